@@ -1,0 +1,410 @@
+Interface specification
+=======================
+
+Bonham-DLL (top module ``bnh_top``) is one end of a half-duplex radio link. Client frames enter on
+one AXI4-Stream port per class, travel to the peer block in bursts of CRC-protected fragments under
+interleaved Reed-Solomon coding, and leave the peer on the port of the same class, in order and
+exactly once. This document specifies what is seen at the ports, on the link and in the registers,
+fully enough to verify from. The microarchitecture note covers the inside.
+
+The design follows the layer described in "Improving goodput and reliability of ultra-high-speed
+wireless communication at data link layer level" (sections 3.3 lane processing, 3.7 and 3.9
+fragments and ACK compression, 3.12 link adaptation, 3.15 interleaved Reed-Solomon codes). The frame
+format is our own.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``BUF_BYTES``
+     - 64 KiB to 2 MiB, power of two
+     - 2 MiB
+     - size of the transmit store and of the reorder store, each
+   * - ``IRS_DEPTH``
+     - 8 or 16
+     - 16
+     - codewords per IRS block (lanes)
+   * - ``NUM_CLASSES``
+     - 1 to 4
+     - 4
+     - client class ports in each direction
+
+Derived values: ``BLOCKS = BUF_BYTES / 256``, ``WINDOW = BLOCKS`` sequence numbers, and
+``P = 64 / IRS_DEPTH`` symbols per lane per beat. The build sets ``PARAMS=min`` is 64 KiB, depth 8
+and one class, ``default`` is the defaults above, and ``max`` is 2 MiB, depth 16 and four classes.
+
+Byte order
+----------
+
+Byte i of every 512-bit beat (client, baseband or internal) is ``data[8i+7:8i]``. Multi-byte fields
+in the burst format are little-endian. Bit fields of packed structs are listed from bit 0 upward.
+
+Burst format
+------------
+
+A burst on air is one burst header beat (``bb_tx_first``) followed by the coded region, whose last
+beat carries ``bb_tx_last``.
+
+Header code
+~~~~~~~~~~~
+
+Burst and fragment headers use one 32-byte code block carrying 104 field bits. The fields ``F[103:0]``
+are protected by a CRC-16 (polynomial 0x1021, initial value 0xFFFF, no reflection, no final XOR)
+computed over the 13 bytes ``F[8i+7:8i]``, i = 0 to 12, each byte taken most significant bit first.
+The 120 information bits are ``I = {crc, F}``.
+
+I is cut into ten 12-bit messages ``m_w = I[12w+11:12w]``. Each is coded as an extended Golay (24,12)
+word ``c_w``: ``c[23:12] = m``, ``c[11:1]`` is the remainder of ``m(x) x^11`` divided by
+``g(x) = x^11 + x^10 + x^6 + x^5 + x^4 + x^2 + 1`` (bit i of m is the coefficient of ``x^i``), and
+``c[0]`` makes the word's weight even. Bit j of word w is placed at block bit ``10j + w``, and block
+bit b is bit ``b mod 8`` of byte ``b / 8``. Bytes 30 and 31 are sent as zero and ignored.
+
+The decoder corrects up to three bit errors in each word and rejects a word with four. The header is
+good when every word decodes, the CRC matches and the spare bits are zero. This corrects any burst of
+up to 30 bits and any three errors per word.
+
+Burst header
+~~~~~~~~~~~~
+
+The beat carries the same code block twice, in bytes 0 to 31 and 32 to 63. The receiver uses the
+first copy that is good.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - btype
+     - 0 DATA, 1 ACK_REQ, 2 SETUP, 3 SETUP_ACK
+   * - 9:2
+     - epoch
+     - link epoch chosen by the initiator at SETUP
+   * - 25:10
+     - burst_num
+     - counts bursts sent since link-up, modulo 2^16
+   * - 27:26
+     - mode
+     - FEC mode of this burst's coded region: 0 OFF, 1 RS(255,249), 2 RS(255,239), 3 RS(255,223)
+   * - 29:28
+     - req_mode
+     - mode the peer must use for its next burst
+   * - 33:30
+     - req_frag
+     - fragment length the peer must use for new fragments, in 256 B units minus one
+   * - 49:34
+     - ack_len
+     - bytes of the ACK section, a multiple of four
+   * - 103:50
+     - spare
+     - zero
+
+Coded region
+~~~~~~~~~~~~
+
+The coded region is a byte stream. It holds, in order, the ACK section (``ack_len`` bytes), fragment
+slots, one END header, and zero fill to the end of the last IRS block.
+
+A fragment slot is the 32-byte fragment header, the payload, zero padding to a multiple of four
+bytes, the CRC-32 of the payload (zlib's CRC-32, little-endian), and zero fill up to 288 bytes when
+the slot is shorter. A SKIP slot is the header and 256 bytes of fill. An END slot is the header alone.
+A 1 KiB fragment therefore takes 1060 bytes of region, and a 64-byte fragment 288.
+
+Fragment header
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - ftype
+     - 0 DATA, 1 SKIP, 2 END; 3 is a header failure
+   * - 2
+     - brk
+     - the class stream is broken before this fragment
+   * - 4:3
+     - cls
+     - class
+   * - 20:5
+     - seq
+     - link sequence number
+   * - 36:21
+     - class_seq
+     - sequence number within the class
+   * - 48:37
+     - len_m1
+     - payload bytes minus one (1 to 4096 bytes)
+   * - 49
+     - ffo_valid
+     - a frame starts in this payload
+   * - 61:50
+     - ffo
+     - payload offset of the first frame delimiter that starts in it
+   * - 103:62
+     - spare
+     - zero
+
+A SKIP names the expired fragment's seq, class, class_seq and length. END carries zeros in every
+other field.
+
+Class byte stream
+~~~~~~~~~~~~~~~~~
+
+Each class's frames are packed back to back, each preceded by a 4-byte delimiter: bits 15:0 are the
+frame length in bytes and bit 16 is set when the client marked the frame bad (tuser on its last beat)
+or the frame is longer than ``MAX_FRAME``. The other bits are zero. Fragment payloads are cut from
+this stream at the fragment length, or shorter when the class is flushed. A frame over ``MAX_FRAME``
+is cut at ``MAX_FRAME`` bytes and the rest of it is discarded.
+
+ACK section
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 1
+     - base: lowest seq not yet resolved
+   * - 2 to 3
+     - end: one past the highest resolved seq (equal to base when nothing beyond base is resolved)
+   * - 4
+     - form: 0 ALL, 1 BITMAP, 2 RANGES
+   * - 5
+     - zero
+   * - 6 to 7
+     - body length in bytes
+   * - 8 to 23
+     - freed block count of classes 0 to 3, four bytes each, bits 19:0
+   * - 24 to 39
+     - receive capacity of classes 0 to 3 in blocks, four bytes each
+   * - 40 to 40 + body - 1
+     - body
+   * - last four
+     - CRC-32 (zlib) of every byte before it
+
+Forms: ALL has no body and is used exactly when base equals end. BITMAP has
+``4 * ceil((end - base) / 32)`` bytes, bit i (bit ``i mod 8`` of body byte ``i / 8``) set when seq
+``base + i`` is resolved. RANGES lists the missing runs inside ``[base, end)`` in ascending order,
+four bytes each: offset from base (16 bits) and length (16 bits). RANGES is used when its body is
+shorter than the BITMAP body, BITMAP otherwise. All arithmetic on seqs is modulo 2^16.
+
+IRS block
+~~~~~~~~~
+
+Lane L (0 to ``IRS_DEPTH - 1``) owns bytes ``P*L`` to ``P*L + P - 1`` of every beat, and beat b of a
+block carries slots ``b*P`` to ``b*P + P - 1`` of every lane codeword. A block is ``256 / P`` beats.
+Slot 0 is a pad sent as zero. Slots 1 to k hold data, slot 1 being the highest-degree coefficient,
+and slots k+1 to 255 the parity of RS(255,k) over GF(2^8) with field polynomial 0x11D and generator
+roots ``alpha^0`` to ``alpha^(2t-1)``. The region's bytes fill the data slots in beat order, and
+within a beat in increasing byte position. A block holds ``IRS_DEPTH * k`` region bytes (3824 at
+k = 239 and depth 16). With FEC off the region is sent as plain beats. A burst without fragments is
+always sent in RS(255,223).
+
+Registers
+---------
+
+The APB slave has 12-bit byte addresses and 32-bit registers. Unlisted addresses read as zero and
+ignore writes. Every access completes without error, except while clk is in reset (see Resets).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x424E4831
+     - block identifier
+   * - 0x004
+     - PARAMS
+     - RO
+     - build
+     - 4:0 log2(BUF_BYTES), 12:8 IRS_DEPTH, 18:16 NUM_CLASSES
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - 0 LINK_EN, 1 ROLE (0 initiator, 1 responder)
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - 1:0 link state (0 down, 1 setup, 2 up), 15:8 epoch, 17:16 TX mode, 19:18 RX mode,
+       21:20 requested mode, 27:24 TX fragment units minus one
+   * - 0x010
+     - BURST_MAX
+     - RW
+     - 0x100000
+     - 21:0 coded-region bytes per burst before FEC
+   * - 0x014
+     - FRAG
+     - RW
+     - 3
+     - 3:0 fragment length in 256 B units minus one
+   * - 0x018
+     - FEC
+     - RW
+     - 0x38
+     - 0 ADAPTIVE, 3:2 fixed mode, 5:4 mode after link-up
+   * - 0x01C
+     - CLASSES
+     - RW
+     - 0xF
+     - 3:0 active classes
+   * - 0x020 + 4c
+     - DRR_QUANTUM[c]
+     - RW
+     - 4096
+     - 15:0 bytes per round
+   * - 0x030 + 4c
+     - TX_LIMIT[c]
+     - RW
+     - BLOCKS/4
+     - 13:0 transmit-store blocks class c may hold, unsent or awaiting ACK
+   * - 0x040 + 4c
+     - RX_CAP[c]
+     - RW
+     - BLOCKS/4
+     - 13:0 reorder-store blocks of class c, sent to the peer at SETUP
+   * - 0x050
+     - LIFETIME_US
+     - RW
+     - 500
+     - 15:0 fragment lifetime in microseconds
+   * - 0x054
+     - US_PRESCALE
+     - RW
+     - 384
+     - 15:0 clk cycles per microsecond
+   * - 0x058
+     - PREAMBLE
+     - RW
+     - 726
+     - cycles
+   * - 0x05C
+     - TURNAROUND
+     - RW
+     - 384
+     - cycles
+   * - 0x060
+     - TIMEOUT_INIT
+     - RW
+     - 32768
+     - initiator response timeout, cycles
+   * - 0x064
+     - TIMEOUT_RESP
+     - RW
+     - 69632
+     - responder response timeout, cycles
+   * - 0x068
+     - TRIES
+     - RW
+     - 4
+     - 7:0 unanswered timeouts before link-down
+   * - 0x06C
+     - RX_HOLD_MAX
+     - RW
+     - 32768
+     - longest burst accepted, cycles from ``bb_rx_first``
+   * - 0x070
+     - FLUSH_IDLE
+     - RW
+     - 3840
+     - cycles without input before an open fragment is closed
+   * - 0x074
+     - MAX_FRAME
+     - RW
+     - 9216
+     - 15:0 bytes
+   * - 0x078
+     - LA_FAIL_LIMIT
+     - RW
+     - 0x0800
+     - 15:0 failed-codeword fraction that moves up one row, unsigned 0.16
+   * - 0x07C
+     - LA_SHIFT
+     - RW
+     - 2
+     - 3:0 smoothing weight 2^-shift
+   * - 0x080 + 8m
+     - LA_ROW_A[m]
+     - RW
+     - see below
+     - 15:0 enter_above, 31:16 leave_below, corrected symbols per codeword, unsigned 8.8
+   * - 0x084 + 8m
+     - LA_ROW_B[m]
+     - RW
+     - see below
+     - 7:0 hold_bursts, 11:8 fragment units minus one
+   * - 0x0A0
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - one bit per interrupt source
+   * - 0x0A4
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same layout
+   * - 0x0A8
+     - IRQ_TEST
+     - WO
+     - 0
+     - a 1 sets the IRQ_STATUS bit
+   * - 0x0AC
+     - ACK_LAT_LAST
+     - RO
+     - 0
+     - 15:0 cycles from the end of the last burst heard to its ACK section
+   * - 0x0B0
+     - ACK_LAT_WORST
+     - RW
+     - 0
+     - 15:0 largest ACK_LAT_LAST; any write clears it
+   * - 0x0B4
+     - SCRATCH
+     - RW
+     - 0
+     - free for software
+   * - 0x100 + 8i
+     - CNT_LO[i]
+     - RO
+     - 0
+     - counter i bits 31:0; the read also captures bits 63:32 for CNT_HI[i]
+   * - 0x104 + 8i
+     - CNT_HI[i]
+     - RO
+     - 0
+     - bits 63:32 captured by the last CNT_LO[i] read
+
+Row m of the adaptation table belongs to mode m. Reset rows: OFF (enter 0, leave 0, hold 4, 4 KiB),
+RS(255,249) (enter 0.25, leave 0.05, hold 4, 4 KiB), RS(255,239) (enter 1.0, leave 0.5, hold 4, 1 KiB),
+RS(255,223) (enter 3.0, leave 1.0, hold 4, 1 KiB).
+
+Counters (index i): 0 goodput bytes delivered, 1 fragments sent, 2 fragments resent, 3 sent fragments
+expired, 4 codewords corrected, 5 codewords failed, 6 symbols corrected, 7 burst headers failed,
+8 fragment headers failed, 9 fragments failed (CRC or failed codeword), 10 duplicates dropped,
+11 timeouts, 12 link-downs, 13 ACK sections failed, 14 bursts of another epoch, 15 bursts sent,
+16 bursts heard, 17 fragments received, 18 SKIPs sent, 19 SKIPs received, 20 frames delivered bad,
+21 fragments dropped without room, 22 unsent fragments expired, 23 frames accepted, 24 to 27 drops
+of classes 0 to 3, 28 bursts sent without fragments, 29 bursts cut off, 30 SETUPs sent,
+31 restarts.
+
+Interrupt sources (bit): 0 link up, 1 link down, 2 timeout, 3 burst header failed, 4 fragment
+failed, 5 mode change, 6 fragment expired, 7 ACK section failed, 8 receive drop. ``irq`` is the OR
+of ``IRQ_STATUS & IRQ_ENABLE``.

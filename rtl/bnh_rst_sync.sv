@@ -1,0 +1,20 @@
+// Reset synchronizer: asynchronous assert, two-flop synchronous release.
+module bnh_rst_sync (
+    input  logic clk,
+    input  logic rst_in_n,
+    output logic rst_out_n
+);
+
+  logic [1:0] sync_q;
+
+  always_ff @(posedge clk or negedge rst_in_n) begin
+    if (!rst_in_n) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[0], 1'b1};
+    end
+  end
+
+  assign rst_out_n = sync_q[1];
+
+endmodule
