@@ -281,7 +281,7 @@ package bnh_pkg;
     logic [CYCLE_W-1:0]                        rx_hold_max;
     logic [7:0]                                tries;
     // adaptation
-    logic [NUM_MODES-1:0][$bits(la_row_t)-1:0] la_row;
+    la_row_t [NUM_MODES-1:0]                   la_row;
     logic [15:0]                               la_fail_limit;   // failed fraction, unsigned 0.16
     logic [3:0]                                la_shift;        // smoothing weight 2^-shift
   } cfg_t;
@@ -361,9 +361,12 @@ package bnh_pkg;
   endfunction
 
   // Store blocks taken by a payload of len_m1 + 1 bytes
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The low byte of the length does not change the block count
   function automatic logic [FRAG_BLKS_W-1:0] len_blocks(logic [LEN_W-1:0] len_m1);
     return FRAG_BLKS_W'(len_m1[LEN_W-1:8]) + FRAG_BLKS_W'(1);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Region bytes of a fragment slot: header, payload and CRC padded to four
   // bytes, at least SLOT_MIN_BYTES

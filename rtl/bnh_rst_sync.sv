@@ -5,16 +5,19 @@ module bnh_rst_sync (
     output logic rst_out_n
 );
 
-  logic [1:0] sync_q;
+  logic meta_q;
+  logic out_q;
 
   always_ff @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin
-      sync_q <= '0;
+      meta_q <= 1'b0;
+      out_q  <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      meta_q <= 1'b1;
+      out_q  <= meta_q;
     end
   end
 
-  assign rst_out_n = sync_q[1];
+  assign rst_out_n = out_q;
 
 endmodule
