@@ -39,6 +39,153 @@ Derived values: ``BLOCKS = BUF_BYTES / 256``, ``WINDOW = BLOCKS`` sequence numbe
 ``P = 64 / IRS_DEPTH`` symbols per lane per beat. The build sets ``PARAMS=min`` is 64 KiB, depth 8
 and one class, ``default`` is the defaults above, and ``max`` is 2 MiB, depth 16 and four classes.
 
+Ports
+-----
+
+Every port is synchronous to ``clk`` except the APB slave, which is synchronous to ``pclk``. Both
+resets are active low and asynchronous. Vectors marked ``[C]`` have one element per class,
+``C = NUM_CLASSES``, and class c uses element c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     -
+     - core clock, 384 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - async
+     - core reset
+   * - ``pclk``
+     - in
+     - 1
+     -
+     - APB clock, asynchronous to clk, up to 200 MHz
+   * - ``presetn``
+     - in
+     - 1
+     - async
+     - APB reset
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - pclk
+     - APB control
+   * - ``paddr``
+     - in
+     - 12
+     - pclk
+     - byte address, bits 1:0 ignored
+   * - ``pwdata``
+     - in
+     - 32
+     - pclk
+     - write data
+   * - ``prdata``
+     - out
+     - 32
+     - pclk
+     - read data, valid with pready
+   * - ``pready``
+     - out
+     - 1
+     - pclk
+     - access complete
+   * - ``pslverr``
+     - out
+     - 1
+     - pclk
+     - access refused (only while clk is in reset)
+   * - ``irq``
+     - out
+     - 1
+     - clk
+     - OR of enabled interrupt status bits, level
+   * - ``s_axis_tvalid[C]``, ``s_axis_tready[C]``
+     - in, out
+     - 1 each
+     - clk
+     - client ingress handshake
+   * - ``s_axis_tdata[C]``
+     - in
+     - 512
+     - clk
+     - frame bytes
+   * - ``s_axis_tkeep[C]``
+     - in
+     - 64
+     - clk
+     - byte enables, all ones except on the last beat, where they are contiguous from byte 0
+   * - ``s_axis_tlast[C]``
+     - in
+     - 1
+     - clk
+     - last beat of a frame
+   * - ``s_axis_tuser[C]``
+     - in
+     - 1
+     - clk
+     - on the last beat: the frame is bad
+   * - ``m_axis_tvalid[C]``, ``m_axis_tready[C]``
+     - out, in
+     - 1 each
+     - clk
+     - client egress handshake
+   * - ``m_axis_tdata[C]``, ``m_axis_tkeep[C]``, ``m_axis_tlast[C]``
+     - out
+     - 512, 64, 1
+     - clk
+     - as on ingress; every frame starts at byte 0 of a beat
+   * - ``m_axis_tuser[C]``
+     - out
+     - 1
+     - clk
+     - on the last beat: the frame is bad or was cut short
+   * - ``bb_tx_valid``, ``bb_tx_ready``
+     - out, in
+     - 1 each
+     - clk
+     - baseband transmit handshake; the baseband paces the link rate with ready
+   * - ``bb_tx_data``
+     - out
+     - 512
+     - clk
+     - burst header beat, then the coded region
+   * - ``bb_tx_first``, ``bb_tx_last``
+     - out
+     - 1 each
+     - clk
+     - burst header beat, last beat of the burst
+   * - ``bb_rx_valid``
+     - in
+     - 1
+     - clk
+     - a received beat; never backpressured
+   * - ``bb_rx_data``
+     - in
+     - 512
+     - clk
+     - received beat
+   * - ``bb_rx_first``, ``bb_rx_last``
+     - in
+     - 1 each
+     - clk
+     - burst header beat, last beat of the burst
+
+The AXI4-Stream and baseband transmit ports follow the usual rule: once valid is high it stays high,
+with the payload unchanged, until the beat is taken. Between ``bb_tx_first`` and ``bb_tx_last``
+``bb_tx_valid`` never falls, so the baseband sees no underflow at raw rates up to 160 Gbps (ready
+high on up to 82 % of cycles). The baseband delivers the beats of one burst with ``bb_rx_valid``,
+with gaps allowed, and sends the preamble before the header beat itself.
+
 Byte order
 ----------
 
@@ -210,6 +357,202 @@ roots ``alpha^0`` to ``alpha^(2t-1)``. The region's bytes fill the data slots in
 within a beat in increasing byte position. A block holds ``IRS_DEPTH * k`` region bytes (3824 at
 k = 239 and depth 16). With FEC off the region is sent as plain beats. A burst without fragments is
 always sent in RS(255,223).
+
+Protocol
+--------
+
+The two ends of a link are identical blocks. One is configured as initiator and the other as
+responder (``CTRL.ROLE``). All timers count clk cycles and are set by the driver from nanoseconds.
+
+Exchange
+~~~~~~~~
+
+The ends alternate strictly. A block transmits only as initiator at link-up, after it has heard a
+burst end and ``TURNAROUND`` cycles have passed, or on its own response timeout. It answers every
+burst it hears, including one whose burst header failed, so that a bad header costs one exchange and
+not a timeout. A block with nothing to send answers with a burst of a header, its ACK section and an
+END header (one IRS block in RS(255,223)). A block whose link is down never transmits, except the
+initiator's SETUP.
+
+The response timer starts at our own ``bb_tx_last`` and is held from ``bb_rx_first`` to the end of
+every burst heard. A burst ends at ``bb_rx_last``, or when ``RX_HOLD_MAX`` cycles have passed since its
+``bb_rx_first``, or when a new ``bb_rx_first`` arrives. A burst cut off this way is ended internally:
+its unfinished IRS block counts as failed, and what its fragments lack is dropped. The initiator
+times out after ``TIMEOUT_INIT`` cycles, which must cover the peer's longest burst plus two
+turnarounds and a preamble. The responder times out after ``TIMEOUT_RESP``, which must be at least
+``2 * TIMEOUT_INIT`` plus a preamble, an ACK_REQ burst and a turnaround, so that the two never expire
+together. On a timeout a block sends an ACK_REQ burst (header, ACK section and END). After ``TRIES``
+timeouts in a row without a good burst header heard, it declares link-down.
+
+Link-up and link-down
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``CTRL.LINK_EN`` set, the initiator picks a new epoch (the previous one plus one) and sends SETUP.
+Its ACK section carries its per-class receive capacities. It repeats SETUP with the same epoch on each
+timeout, and after ``TRIES`` of them starts again with a new epoch. The responder answers a SETUP whose
+ACK section passed its CRC with SETUP_ACK after the turnaround, carrying its own capacities. A SETUP
+whose section failed is not answered, and neither end comes up. The initiator comes up on a
+SETUP_ACK of its current epoch whose section passed its CRC, and the responder on the SETUP it
+answers. Link-up therefore completes only when both ends hold valid capacities.
+
+While linked, a SETUP that repeats the current epoch before any DATA burst of that epoch was heard is
+answered again without other effect. Any other SETUP (a new epoch, or the current one after DATA) is a
+restart: the responder runs its own link-down, comes up with the new epoch and answers SETUP_ACK. This
+covers a peer whose clk domain was reset alone. DATA and ACK_REQ bursts of another epoch are counted
+and ignored, and still answered.
+
+At link-down a block drops every sent fragment and its sequence number, and the reorder store drops
+everything it holds, including in-order data not yet delivered, counted per class. A partial frame
+on an egress port ends with tuser set. Unsent fragments stay queued until they expire or the next
+link-up. Sequence numbers, class sequence numbers and credit counters restart at zero on each
+link-up, and the first fragment of every class after link-up carries the break flag. Clearing
+``CTRL.LINK_EN`` takes the link down at once.
+
+Sequence numbers and credit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+seq and class_seq are assigned together when a fragment is first sent, so an unsent fragment that
+expires leaves no gap. The next fragment of its class carries the break flag instead. Comparisons are
+serial-number arithmetic modulo 2^16. The sender keeps ``next_seq - oldest < WINDOW``, where oldest is
+the base of the last accepted peer ACK.
+
+Credit is kept per class. The receiver's capacities (``RX_CAP``, whose sum may not exceed ``BLOCKS``)
+travel at SETUP and SETUP_ACK and take effect at link-up. A new fragment of class c reserves
+``ceil(len / 256)`` blocks at its first send, and may be sent only if
+``reserved_c - freed_c + blocks <= capacity_c``, with 20-bit counters compared modulo 2^20. The receiver
+adds a fragment's blocks to ``freed_c`` exactly when class c's delivery pointer passes its slot, whether
+the fragment was delivered, discarded while looking for a frame start, or skipped. Retransmissions and
+SKIPs need no credit.
+
+The transmit store is shared by the classes. Class c may hold at most ``TX_LIMIT[c]`` blocks in it,
+unsent or awaiting acknowledgment. A class at its limit is backpressured on its own ingress port and
+no other class is affected. With limits that sum to at most ``BLOCKS``, every class keeps its share
+while another class's peer stalls.
+
+Burst planning
+~~~~~~~~~~~~~~
+
+For each burst the sender takes, in order: retransmission candidates (a candidate whose lifetime has
+passed becomes a SKIP, and its blocks are freed), then new fragments while credit, the window and
+``BURST_MAX`` allow, then END. No fragment is sent twice in one burst. ``BURST_MAX`` counts coded-region
+bytes before FEC: the ACK section, every slot with its fill, and END. Fragments use the fragment
+length requested by the peer's last good burst header when ``FEC.ADAPTIVE`` is set, else ``FRAG``. The
+coded region is sent in the mode the peer requested (``FEC.ADAPTIVE``, ``FEC`` bits 5:4 until the
+first request after link-up) or in the fixed mode, except that a burst without fragments always uses
+RS(255,223).
+
+Acknowledgment
+~~~~~~~~~~~~~~
+
+A fragment is resolved at the receiver when it was received with a good CRC and no failed byte, or
+its SKIP was received. base is the lowest unresolved seq and end is one past the highest resolved
+one. Each burst carries the ACK section built after the last burst heard.
+
+On every accepted peer ACK (CRC good, DATA or ACK_REQ of the current epoch while linked):
+
+- every sent seq below base is resolved, and so is every seq in ``[base, end)`` that the body shows
+  resolved. Resolved fragments are freed.
+- every sent seq from base up to the ``next_seq`` of the moment the ACK was accepted that the ACK does
+  not show resolved is missing, including seqs at or beyond end. A missing fragment is queued for
+  retransmission once, and a missing seq whose fragment already expired is queued again as a SKIP.
+- the retransmission queue of a full window is complete within 160 cycles of the section's CRC
+  check. Candidates are taken only after that scan is complete, and each is checked again at the
+  take, so a fragment freed by a newer ACK is never sent.
+
+A section that fails its CRC is ignored, and nothing is retransmitted on its account.
+
+Expiry
+~~~~~~
+
+Lifetime counts in microseconds (``US_PRESCALE`` cycles each) from a fragment's creation. An unsent
+fragment is checked at the head of its class queue, and never while one of its delimiters is still
+open. A sent fragment is checked when the planner reads it as a candidate. A sent fragment that
+expires frees its data blocks at once and keeps its seq as SKIP pending until the peer's ACK covers
+it.
+
+Receive
+~~~~~~~
+
+A burst whose header fails is dropped whole, with its ACK section, credit and mode request. A
+fragment header that fails (code, CRC, type 3 or spare bits) ends the usable part of the burst, and
+the rest is counted and dropped. A fragment whose CRC fails, or of which any byte came from a
+codeword the decoder could not correct, is dropped and stays a hole. A DATA fragment whose seq is
+below base, at or beyond ``base + WINDOW``, already resolved, or equal to a seq whose verdict is still
+pending, is dropped before it is written, and so is one for whose class the reorder store has no
+room. A SKIP for an unresolved seq resolves it and tells the reorder store to skip its class_seq.
+A SKIP for a resolved seq is ignored.
+
+Delivery
+~~~~~~~~
+
+Each class is delivered in class_seq order, independently of the others. Frames are cut out of the
+class byte stream at their delimiters. A SKIP, or a fragment with the break flag, ends a partial
+frame with tuser set and resumes at the next first-frame offset. Fragments passed over while looking
+for that offset are discarded and counted as drops of their class. Each class port has its own
+backpressure, and a class whose client stalls never holds up another class.
+
+Link adaptation
+~~~~~~~~~~~~~~~
+
+The receiver chooses the mode for the direction it receives and requests it in its burst headers.
+The sender applies it on its next burst and names it in that burst's header, so both ends switch on
+the same burst. The metric of a burst is symbol errors per codeword: corrected symbols plus t+1 for
+each failed codeword, over the codewords of the burst. A move up is immediate, on the last burst's
+figures, to the strongest row whose ``enter_above`` is exceeded, or one row when the burst's failed
+fraction exceeds ``LA_FAIL_LIMIT``. A move down is one row, after the smoothed metric has stayed below
+the current row's ``leave_below`` for ``hold_bursts`` bursts. After link-up the row is the initial
+mode. With adaptation off the fixed mode is used in both directions.
+
+Resets
+------
+
+A reset of clk alone (``rst_n``) returns every register and counter to its reset value and takes the
+link down. While it is asserted, ``s_axis_tready``, ``m_axis_tvalid`` and ``bb_tx_valid`` are low and
+received beats are ignored. An APB access made while clk is in reset completes with PSLVERR and
+writes nothing. An access that the clk reset cuts off in flight also completes with PSLVERR, and it
+is either done whole or not done, in which case the reset has cleared the register anyway.
+
+A reset of pclk alone (``presetn``) leaves traffic running with the current register values. An
+access that it cuts off is either done whole in clk or not done at all.
+
+The two domains exchange each access through a request toggle and an acknowledgment toggle. Both
+toggles, and the synchronizers between them, are reset whenever either domain is reset, so the
+handshake always restarts aligned and never repeats an access that was refused or already done.
+The release of a clk reset reaches the APB side two clk cycles and then three pclk cycles after
+``rst_n`` rises, and until then an access is refused with PSLVERR, as during the reset. An access in
+the first cycles after ``presetn`` rises is held (``pready`` low) until the bridge is ready, and then
+performed normally.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - A W1C of an ``IRQ_STATUS`` bit in the cycle its event sets it
+     - The bit stays set.
+   * - ``IRQ_TEST`` and an event on the same bit
+     - The bit is set.
+   * - A counter read while it counts
+     - ``CNT_LO[i]`` returns the value before that cycle's increment, and ``CNT_HI[i]`` the matching
+       high half. Later increments show at the next ``CNT_LO[i]`` read.
+   * - A configuration write while linked
+     - Takes effect in the next cycle. ``RX_CAP`` is sent only at SETUP and SETUP_ACK, so a change takes
+       effect at the next link-up. ``FRAG`` applies to the next fragment started, ``FEC`` to the next
+       burst, and timers to the next time they start.
+   * - ``CTRL`` write of ``LINK_EN = 0`` during a burst
+     - The burst on air is completed, then the link goes down.
+   * - A SETUP crossing a DATA burst
+     - Cannot happen on a half-duplex link that follows the exchange rules. A SETUP heard while linked
+       follows the restart rule above.
+   * - A burst header in the cycle a previous burst is cut off
+     - The previous burst is ended first, and the new header is processed.
+   * - Ingress write and payload read on one bank of the transmit store
+     - The read wins and the ingress port is backpressured.
+   * - Receive write and egress read on one bank of the reorder store
+     - The write wins and egress stalls.
 
 Registers
 ---------
