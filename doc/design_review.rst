@@ -1,0 +1,134 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it, with only the
+requirements and the plan in hand. They worked concrete cases through it and reported faults they
+could show. A second reading of the plan added cases R-1 to R-6, and the protocol models added M-1
+to M-3. Each row gives the failing case, its severity, the change made and the test or run that
+covers it. The status of each covering test is in the known-issues list when it does not pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A candidate queued by one ACK walk is queued again by the next, sent twice in one burst, and
+       both copies pass the receiver's duplicate check before either verdict sets the bitmap.
+     - high
+     - Queued flag per descriptor, no descriptor twice in a burst, duplicate check against pending
+       verdicts too.
+     - pipeline model (``make model``), bound assertions in the transmit store, test ``ack_loss``
+   * - DR-02
+     - An ACK walk at one seq per cycle takes thousands of cycles, so retransmissions slip an
+       exchange.
+     - medium
+     - Peer-bitmap scan at 64 seqs per cycle, queue complete within 160 cycles, frees behind it.
+     - test ``ber``, pipeline model
+   * - DR-03
+     - A clk reset of the initiator alone makes it relink with the same epoch, and the responder keeps
+       its old state, so credit underflows and nothing moves.
+     - high
+     - A SETUP while linked restarts the link unless it repeats the epoch before any DATA.
+     - test ``reset_clk``
+   * - DR-04
+     - Data kept over a link-down overflows the reorder store after link-up and aliases slots.
+     - high
+     - Link-down flushes the reorder store, counted per class; break flag after link-up.
+     - test ``reset_clk``, message model
+   * - DR-05
+     - A SKIP returned credit while its slot was still held, and discarded fragments never returned
+       theirs.
+     - high
+     - Credit returns exactly when the delivery pointer passes a slot.
+     - message model (credit invariant), test ``expiry``
+   * - DR-06
+     - Both ends time out together and both ACK requests are lost.
+     - medium
+     - Responder timeout at least twice the initiator's plus a preamble, an ACK_REQ burst and a
+       turnaround, and the timer is held while receiving.
+     - test ``ack_loss``
+   * - DR-07
+     - One shared credit pool lets a stalled class starve class 0.
+     - medium
+     - Per-class capacities, reserved and freed counts.
+     - test ``egress_stall``
+   * - DR-08
+     - A delimiter is written before tlast, so a fragment leaves with an unknown length.
+     - medium
+     - The beat with an open delimiter is held until tlast, and a fragment is eligible only when its
+       delimiters are final.
+     - test ``maxframe``
+   * - DR-09
+     - A burst of back-to-back SKIP headers outruns the receive control path and underflows the
+       transmit prefetch.
+     - high
+     - Minimum slot of 288 bytes, counted against ``BURST_MAX``.
+     - test ``expiry``
+   * - DR-10
+     - The corrected-symbol metric saturates in weak modes, so the adaptation table can never move up.
+     - high
+     - Failed codewords count as t+1, immediate moves up, moves down one row after a hold.
+     - test ``adapt_step`` (not built yet)
+   * - DR-11
+     - The ACK-only direction drifts to FEC off and loses its ACK sections when errors rise.
+     - medium
+     - Bursts without fragments always go in RS(255,223); failed ACK sections feed adaptation.
+     - test ``ber``
+   * - DR-12
+     - With 64-byte frames the delimiters alone cost more than the goodput margin.
+     - low
+     - The goodput test draws frames uniformly from 64 B to 9,000 B.
+     - test ``goodput``
+   * - R-1
+     - Fragments lost at the end of a burst (a fragment header fails) are never reported missing, so
+       they are never resent and can hang the link.
+     - high
+     - Every sent seq from base up to next_seq that the ACK does not show resolved is missing.
+     - message model (fails without the rule), test ``frag_hdr_loss``
+   * - R-2
+     - An unsent fragment expires while its delimiter beat is still held, and the held write lands in
+       a block that another class reused.
+     - high
+     - A fragment is never expired while one of its delimiters is open.
+     - test ``expiry_held``
+   * - R-3
+     - A burst cut off mid-way holds the response timer for ever.
+     - high
+     - The hold ends at ``RX_HOLD_MAX`` or a new ``bb_rx_first``; the burst is ended internally.
+     - test ``cutoff``
+   * - R-4
+     - A SETUP whose section is destroyed is still answered, so the link comes up without capacities.
+     - high
+     - SETUP and SETUP_ACK are accepted only when their section passes its CRC.
+     - test ``setup_loss``, message model
+   * - R-5
+     - A class whose peer stalls fills the shared transmit store and holds class 0 off.
+     - medium
+     - Per-class transmit-store limits ``TX_LIMIT``.
+     - test ``egress_stall``
+   * - R-6
+     - After a reset of one domain the APB toggle handshake replays a refused or completed write.
+     - high
+     - Both toggles and their synchronizers are reset by either domain's reset.
+     - tests ``reset_clk``, ``reset_pclk``
+   * - M-1
+     - A lost SKIP is never sent again, so its hole never closes and the window stalls.
+     - high
+     - A SKIP-pending seq that an ACK shows missing is queued again as a SKIP.
+     - message model
+   * - M-2
+     - The planner reads a candidate in the cycle a newer ACK's scan marks it resolved, and its blocks
+       are recycled while its payload is fetched.
+     - high
+     - Candidates are read only after the latest scan completes and are checked again at the take.
+     - pipeline model
+   * - M-3
+     - A fragment first sent during a scan is judged by an ACK that predates it and freed.
+     - high
+     - The scan stops at the next_seq of the moment its ACK was accepted.
+     - pipeline model
