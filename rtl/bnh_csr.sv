@@ -22,7 +22,6 @@ module bnh_csr
     output cfg_t                     csr_all_cfg,
     input  status_t                  all_csr_status,
     input  cnt_inc_t                 all_csr_cnt_inc,
-    output logic                     csr_all_us_tick,
     output logic     [TIME_US_W-1:0] csr_all_now_us
 );
 
@@ -207,15 +206,12 @@ module bnh_csr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prescale_q      <= '0;
-      csr_all_us_tick <= 1'b0;
-      csr_all_now_us  <= '0;
+      prescale_q     <= '0;
+      csr_all_now_us <= '0;
     end else begin
-      csr_all_us_tick <= 1'b0;
       if (prescale_q + 16'd1 >= cfg_q.us_prescale) begin
-        prescale_q      <= '0;
-        csr_all_us_tick <= 1'b1;
-        csr_all_now_us  <= csr_all_now_us + TIME_US_W'(1);
+        prescale_q     <= '0;
+        csr_all_now_us <= csr_all_now_us + TIME_US_W'(1);
       end else begin
         prescale_q <= prescale_q + 16'd1;
       end

@@ -1,6 +1,9 @@
 // Shared widths, formats and unit-to-unit transactions of Bonham-DLL.
 package bnh_pkg;
 
+  /* verilator lint_off UNUSEDPARAM */
+  // Some constants are read only by the bound checkers and software
+
   // BEATS AND STORE BLOCKS
   localparam int unsigned BEAT_BYTES = 64;
   localparam int unsigned BEAT_W = BEAT_BYTES * 8;
@@ -375,5 +378,7 @@ package bnh_pkg;
     raw = 13'(CODE_BLOCK_BYTES) + {1'b0, (len_m1 | 12'h3)} + 13'd1 + 13'(CRC32_BYTES);
     return (raw < 13'(SLOT_MIN_BYTES)) ? 13'(SLOT_MIN_BYTES) : raw;
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

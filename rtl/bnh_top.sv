@@ -73,7 +73,6 @@ module bnh_top
   cnt_inc_t                                    rxc_csr_cnt;
   cnt_inc_t                                    ror_csr_cnt;
   cnt_inc_t                                    ack_csr_cnt;
-  logic                                        csr_all_us_tick;
   logic     [TIME_US_W-1:0]                    csr_all_now_us;
   logic                                        ack_csr_lat_valid;
   logic     [                     15:0]        ack_csr_lat;
@@ -251,7 +250,6 @@ module bnh_top
       .csr_all_cfg    (cfg),
       .all_csr_status (status),
       .all_csr_cnt_inc(cnt_inc),
-      .csr_all_us_tick(csr_all_us_tick),
       .csr_all_now_us (csr_all_now_us)
   );
 
