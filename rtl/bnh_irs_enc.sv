@@ -1,0 +1,307 @@
+// IRS block framer and lane encoders between the burst assembler and the baseband.
+module bnh_irs_enc
+  import bnh_pkg::*;
+  import bnh_rs_pkg::*;
+#(
+    parameter int unsigned IRS_DEPTH = 16
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   bst_enc_valid,
+    output logic                   enc_bst_ready,
+    input  logic      [BEAT_W-1:0] bst_enc_data,
+    input  logic                   bst_enc_first,
+    input  logic                   bst_enc_last,
+    input  fec_mode_e              bst_enc_mode,
+    output logic                   bb_tx_valid,
+    input  logic                   bb_tx_ready,
+    output logic      [BEAT_W-1:0] bb_tx_data,
+    output logic                   bb_tx_first,
+    output logic                   bb_tx_last
+);
+
+  localparam int unsigned P = BEAT_BYTES / IRS_DEPTH;  // symbols per lane per beat
+  localparam int unsigned P_LOG = $clog2(P);
+  localparam int unsigned BLOCK_BEATS = SLOTS / P;
+  localparam int unsigned BIDX_W = $clog2(BLOCK_BEATS);
+  localparam int unsigned CNT_W = $clog2(BEAT_BYTES) + 1;  // 0 to 64 bytes
+  localparam int unsigned FIRST_BYTES = BEAT_BYTES - IRS_DEPTH;
+  localparam int unsigned PART_BYTES = 2 * IRS_DEPTH;
+
+  typedef logic [BEAT_BYTES-1:0][SYM_W-1:0] beat_t;
+  typedef logic [2*BEAT_BYTES-1:0][SYM_W-1:0] window_t;
+
+  typedef enum logic [2:0] {
+    BT_HDR    = 3'd0,
+    BT_PLAIN  = 3'd1,
+    BT_FIRST  = 3'd2,
+    BT_FULL   = 3'd3,
+    BT_PART   = 3'd4,
+    BT_PARITY = 3'd5
+  } beat_type_e;
+
+  typedef enum logic [1:0] {
+    ST_IDLE  = 2'd0,
+    ST_PLAIN = 2'd1,
+    ST_CODED = 2'd2
+  } state_e;
+
+  // FRAMER STATE
+  state_e                  state_q;
+  fec_mode_e               mode_q;
+  logic       [BIDX_W-1:0] bidx_q;
+  beat_t                   prev_q;
+  logic       [ CNT_W-1:0] avail_q;  // unread bytes at the top of prev_q
+  logic                    ended_q;  // last region beat taken
+
+  // Stage 1 register: compact data bytes and beat type
+  logic                    s1_valid_q;
+  beat_t                   s1_data_q;
+  beat_type_e              s1_type_q;
+  logic                    s1_first_q;
+  logic                    s1_last_q;
+  fec_mode_e               s1_mode_q;
+
+  logic                    s2_take;
+  logic                    s1_free;
+  logic                    in_take;
+  logic                    produce;
+
+  // BEAT TYPE OF THE NEXT CODED BEAT
+  logic       [BIDX_W-1:0] last_data_beat;
+  logic                    last_beat_part;
+  beat_type_e              coded_type;
+  logic       [ CNT_W-1:0] need_bytes;
+
+  assign last_data_beat = BIDX_W'(mode_k(mode_q) >> P_LOG);
+  assign last_beat_part = (mode_k(mode_q) & 8'(P - 1)) != 8'(P - 1);
+
+  always_comb begin
+    if (bidx_q == '0) begin
+      coded_type = BT_FIRST;
+      need_bytes = CNT_W'(FIRST_BYTES);
+    end else if (bidx_q < last_data_beat) begin
+      coded_type = BT_FULL;
+      need_bytes = CNT_W'(BEAT_BYTES);
+    end else if (bidx_q == last_data_beat) begin
+      coded_type = last_beat_part ? BT_PART : BT_FULL;
+      need_bytes = last_beat_part ? CNT_W'(PART_BYTES) : CNT_W'(BEAT_BYTES);
+    end else begin
+      coded_type = BT_PARITY;
+      need_bytes = '0;
+    end
+  end
+
+  // GEARBOX
+  logic    need_input;
+  window_t window;
+  // Only the low beat of the shifted window is taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  window_t window_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  beat_t   compact;
+  logic [CNT_W-1:0] avail_next;
+  logic    ended_next;
+  logic    block_end;
+
+  assign need_input = avail_q < need_bytes;
+  assign window = {(ended_q ? '0 : bst_enc_data), prev_q};
+  assign window_shifted = window >> {(CNT_W'(BEAT_BYTES) - avail_q), 3'b000};
+  assign compact = window_shifted[BEAT_BYTES-1:0];
+
+  assign s1_free = !s1_valid_q || s2_take;
+
+  always_comb begin
+    in_take = 1'b0;
+    produce = 1'b0;
+    case (state_q)
+      ST_IDLE, ST_PLAIN: begin
+        in_take = s1_free && bst_enc_valid;
+        produce = in_take;
+      end
+      ST_CODED: begin
+        in_take = s1_free && need_input && !ended_q && bst_enc_valid;
+        produce = s1_free && (!need_input || ended_q || bst_enc_valid);
+      end
+      default: ;
+    endcase
+  end
+
+  assign enc_bst_ready = s1_free && ((state_q != ST_CODED) || (need_input && !ended_q));
+
+  // Zero fill is never counted as held bytes
+  always_comb begin
+    if (!need_input) begin
+      avail_next = avail_q - need_bytes;
+    end else if (ended_q) begin
+      avail_next = '0;
+    end else begin
+      avail_next = avail_q + CNT_W'(BEAT_BYTES) - need_bytes;
+    end
+  end
+  assign ended_next = ended_q || (in_take && bst_enc_last);
+  assign block_end  = bidx_q == BIDX_W'(BLOCK_BEATS - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      mode_q  <= MODE_OFF;
+      bidx_q  <= '0;
+      avail_q <= '0;
+      ended_q <= 1'b0;
+    end else if (produce) begin
+      case (state_q)
+        ST_IDLE: begin
+          mode_q  <= bst_enc_mode;
+          bidx_q  <= '0;
+          avail_q <= '0;
+          ended_q <= 1'b0;
+          if (!bst_enc_last) begin
+            state_q <= (bst_enc_mode == MODE_OFF) ? ST_PLAIN : ST_CODED;
+          end
+        end
+        ST_PLAIN: begin
+          if (bst_enc_last) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        ST_CODED: begin
+          avail_q <= avail_next;
+          ended_q <= ended_next;
+          bidx_q  <= block_end ? '0 : bidx_q + BIDX_W'(1);
+          if (block_end && ended_next && (avail_next == '0)) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_take) begin
+      prev_q <= bst_enc_data;
+    end
+  end
+
+  // STAGE 1 REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_type_q  <= BT_HDR;
+      s1_first_q <= 1'b0;
+      s1_last_q  <= 1'b0;
+      s1_mode_q  <= MODE_OFF;
+    end else if (s1_free) begin
+      s1_valid_q <= produce;
+      if (produce) begin
+        s1_mode_q <= mode_q;
+        case (state_q)
+          ST_IDLE: begin
+            s1_type_q  <= BT_HDR;
+            s1_first_q <= bst_enc_first;
+            s1_last_q  <= bst_enc_last;
+          end
+          ST_PLAIN: begin
+            s1_type_q  <= BT_PLAIN;
+            s1_first_q <= 1'b0;
+            s1_last_q  <= bst_enc_last;
+          end
+          default: begin
+            s1_type_q  <= coded_type;
+            s1_first_q <= 1'b0;
+            s1_last_q  <= block_end && ended_next && (avail_next == '0);
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_free && produce) begin
+      s1_data_q <= (state_q == ST_CODED) ? compact : bst_enc_data;
+    end
+  end
+
+  // STAGE 2: SCATTER, PARITY, OUTPUT REGISTER
+  logic  out_valid_q;
+  beat_t scattered;
+  beat_t parity_beat;
+  beat_t out_beat;
+  logic  lane_start;
+  logic  lane_feed_all;
+  logic  lane_feed_two;
+
+  assign s2_take = s1_valid_q && (!out_valid_q || bb_tx_ready);
+  assign lane_start = s1_type_q == BT_FIRST;
+  assign lane_feed_all = (s1_type_q == BT_FIRST) || (s1_type_q == BT_FULL);
+  assign lane_feed_two = s1_type_q == BT_PART;
+
+  always_comb begin
+    scattered = '0;
+    case (s1_type_q)
+      BT_FIRST: begin
+        for (int unsigned lane = 0; lane < IRS_DEPTH; lane++) begin
+          for (int unsigned j = 1; j < P; j++) begin
+            scattered[P*lane+j] = s1_data_q[(P-1)*lane+j-1];
+          end
+        end
+      end
+      BT_PART: begin
+        for (int unsigned lane = 0; lane < IRS_DEPTH; lane++) begin
+          for (int unsigned j = 0; j < 2; j++) begin
+            scattered[P*lane+j] = s1_data_q[2*lane+j];
+          end
+        end
+      end
+      BT_PARITY: ;
+      default:   scattered = s1_data_q;
+    endcase
+  end
+
+  for (genvar lane = 0; lane < IRS_DEPTH; lane++) begin : g_lane
+    bnh_rs_enc_lane #(
+        .P(P)
+    ) u_lane (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .beat_en    (s2_take && (s1_type_q >= BT_FIRST)),
+        .block_start(lane_start),
+        .feed_all   (lane_feed_all),
+        .feed_two   (lane_feed_two),
+        .mode       (s1_mode_q),
+        .msg        (scattered[P*lane+:P]),
+        .par        (parity_beat[P*lane+:P])
+    );
+  end
+
+  always_comb begin
+    case (s1_type_q)
+      BT_PART, BT_PARITY: out_beat = scattered | parity_beat;
+      default: out_beat = scattered;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      bb_tx_first <= 1'b0;
+      bb_tx_last  <= 1'b0;
+    end else if (!out_valid_q || bb_tx_ready) begin
+      out_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        bb_tx_first <= s1_first_q;
+        bb_tx_last  <= s1_last_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_take) begin
+      bb_tx_data <= out_beat;
+    end
+  end
+
+  assign bb_tx_valid = out_valid_q;
+
+endmodule
