@@ -15,13 +15,18 @@ mkdir -p build/regress
 run_one() {
   local name="$1" s="$2" b="$3" p="$4" sim="$5"
   local log="build/regress/${name}_${p}_${s}_${sim}.log"
-  if [[ "$name" == irs_* ]]; then
-    SIM="$sim" SEED="$s" PARAMS="$p" dv/irs/run.sh "$name" > "$log" 2>&1
+  if [[ "$name" == irs_d* ]]; then
+    # The decoder's own testbench: irs_d8 or irs_d16
+    if [ "$sim" = verilator ]; then
+      SIM=verilator IRS_DEPTH="${name#irs_d}" SEED="$s" BUILD=build/regress dv/irs/run.sh > "$log" 2>&1
+    else
+      SIM=tools SIM_CMD=tools/simulate IRS_DEPTH="${name#irs_d}" SEED="$s" dv/irs/run.sh > "$log" 2>&1
+    fi
   else
     SIM="$sim" dv/scripts/run_test.sh "$name" "$s" "$b" "$p" > "$log" 2>&1
   fi
   local rc=$?
-  if [ $rc -eq 0 ] && ! grep -q "^PASS" "$log"; then
+  if [ $rc -eq 0 ] && ! tail -n 5 "$log" | grep -q "PASS"; then
     rc=3
   fi
   echo "$rc"
