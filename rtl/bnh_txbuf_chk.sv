@@ -1,0 +1,383 @@
+// Bound checker for bnh_txbuf: handshakes, free list, window and release rules.
+module bnh_txbuf_chk
+  import bnh_pkg::*;
+#(
+    parameter  int unsigned BUF_BYTES = 2 * 1024 * 1024,
+    localparam int unsigned BLOCKS    = BUF_BYTES / BLOCK_BYTES,
+    localparam int unsigned WINDOW    = BLOCKS,
+    localparam int unsigned BLK_AW    = $clog2(BLOCKS),
+    localparam int unsigned SLOT_W    = $clog2(WINDOW)
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [TIME_US_W-1:0] now_us,
+    input logic [TIME_US_W-1:0] lifetime_us,
+
+    // Ports
+    input logic                    buf_ing_free_valid,
+    input logic       [ BLK_W-1:0] buf_ing_free_blk,
+    input logic                    ing_buf_free_pop,
+    input logic                    ing_buf_link_valid,
+    input logic                    buf_ing_link_ready,
+    input logic       [ BLK_W-1:0] ing_buf_link_from,
+    input logic       [ BLK_W-1:0] ing_buf_link_to,
+    input logic                    ing_buf_desc_valid,
+    input frag_desc_t              ing_buf_desc,
+    input logic       [ BLK_W-1:0] ing_buf_drop_handle,
+    input logic                    bst_buf_bind_valid,
+    input bind_t                   bst_buf_bind,
+    input logic                    buf_bst_rtx_valid,
+    input rtx_frag_t               buf_bst_rtx,
+    input logic                    bst_buf_rtx_take,
+    input logic                    bst_buf_burst_start,
+    input logic                    bst_buf_fetch_valid,
+    input logic                    buf_bst_fetch_ready,
+    input logic                    buf_bst_data_valid,
+    input logic       [BEAT_W-1:0] buf_bst_data,
+    input logic                    buf_bst_data_last,
+    input logic                    bst_buf_data_ready,
+    input logic       [ SEQ_W-1:0] buf_bst_oldest_seq,
+    input logic                    bst_buf_linkdown,
+    input peer_ack_t               ack_buf_peer,
+    input logic                    buf_ack_pbm_rd_en,
+    input logic       [       6:0] buf_ack_pbm_rd_addr,
+    input logic       [      63:0] ack_buf_pbm_rd_data,
+
+    // Internals
+    input logic                   store_rd_valid,
+    input logic                   store_rd_ready,
+    input logic                   splice_go,
+    input logic [     BLK_AW-1:0] splice_first,
+    input logic [     BLK_AW-1:0] splice_last,
+    input logic [FRAG_BLKS_W-1:0] splice_nblk,
+    input logic [       BLK_AW:0] free_blocks,
+    input logic                   scan_start,
+    input logic                   drain,
+    input logic                   walk_pick,
+    input logic [     SLOT_W-1:0] walk_pick_slot,
+    input logic                   expire_set,
+    input logic [      SEQ_W-1:0] expire_seq,
+    input logic                   drop_go,
+    input logic                   bind_push,
+    input logic                   bind_pop,
+    input logic [            4:0] bind_count,
+    input logic [            2:0] state_op,
+    input logic [          255:0] state_word,
+    input logic [           63:0] state_onehot
+);
+
+  localparam logic [2:0] OP_BIND = 3'd2;
+
+  logic in_reset;
+
+  assign in_reset = !rst_n;
+
+  logic bind_overflow;
+  logic bind_slot_dirty;
+
+  assign bind_overflow = bind_push && !bind_pop && (bind_count == 5'd16);
+  assign bind_slot_dirty = (state_op == OP_BIND) &&
+      (|((state_word[63:0] | state_word[127:64] | state_word[191:128] | state_word[255:192]) &
+         state_onehot));
+
+  // HANDSHAKES
+  assert_data_hold :
+  assert property (@(posedge clk) disable iff (in_reset)
+      buf_bst_data_valid && !bst_buf_data_ready |=>
+      buf_bst_data_valid && $stable(
+      buf_bst_data
+  ) && $stable(
+      buf_bst_data_last
+  ));
+
+  assert_free_hold :
+  assert property (@(posedge clk) disable iff (in_reset)
+      buf_ing_free_valid && !ing_buf_free_pop |=> buf_ing_free_valid && $stable(
+      buf_ing_free_blk
+  ));
+
+  assert_pop_valid :
+  assert property (@(posedge clk) disable iff (in_reset) ing_buf_free_pop |-> buf_ing_free_valid);
+
+  // A candidate is withdrawn only at a burst start, a new ACK or link-down
+  assert_rtx_hold :
+  assert property (@(posedge clk) disable iff (in_reset)
+      buf_bst_rtx_valid && !bst_buf_rtx_take && !bst_buf_burst_start && !scan_start &&
+      !bst_buf_linkdown |=> buf_bst_rtx_valid && $stable(
+      buf_bst_rtx
+  ));
+
+  assert_take_valid :
+  assert property (@(posedge clk) disable iff (in_reset) bst_buf_rtx_take |-> buf_bst_rtx_valid);
+
+  assert_store_read :
+  assert property (@(posedge clk) disable iff (in_reset) store_rd_valid |-> store_rd_ready);
+
+  assert_bind_queue :
+  assert property (@(posedge clk) disable iff (in_reset) !bind_overflow);
+
+  assert_fetch_in_link :
+  assert property (@(posedge clk) disable iff (in_reset)
+      bst_buf_fetch_valid && !buf_bst_fetch_ready |=> bst_buf_fetch_valid);
+
+  // WINDOW
+  assert_window :
+  assert property (@(posedge clk) disable iff (in_reset)
+      bst_buf_bind_valid |-> ((bst_buf_bind.seq - buf_bst_oldest_seq) < SEQ_W'(WINDOW)));
+
+  // A bound slot must be clean: its previous seq resolved and its chain read
+  assert_slot_clean :
+  assert property (@(posedge clk) disable iff (in_reset) !bind_slot_dirty);
+
+  assert_oldest_forward :
+  assert property (@(posedge clk) disable iff (in_reset) !drain && !$past(
+      drain
+  ) && !$past(
+      bst_buf_linkdown
+  ) |-> !seq_lt(
+      buf_bst_oldest_seq, $past(buf_bst_oldest_seq)
+  ));
+
+  // SHADOW BLOCK OWNERSHIP
+  // Blocks held outside the free list, followed through the chain links
+  logic [   BLOCKS-1:0] owned;
+  logic [   BLK_AW-1:0] shadow_link [BLOCKS];
+  logic [BLK_CNT_W-1:0] outstanding;
+  logic                 pop_ok;
+  logic                 splice_ok;
+
+  // Strict compares, so an unknown shadow entry fails instead of passing
+  assign pop_ok = (owned[BLK_AW'(buf_ing_free_blk)] === 1'b0);
+
+  always_comb begin
+    logic [BLK_AW-1:0] blk;
+    splice_ok = 1'b1;
+    blk = splice_first;
+    for (int i = 0; i < FRAG_BLKS_MAX; i++) begin
+      if (i < int'(splice_nblk)) begin
+        if (owned[blk] !== 1'b1) begin
+          splice_ok = 1'b0;
+        end
+        if ((i == int'(splice_nblk) - 1) && (blk !== splice_last)) begin
+          splice_ok = 1'b0;
+        end
+        blk = shadow_link[blk];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned       <= '0;
+      outstanding <= '0;
+    end else begin
+      logic [BLK_AW-1:0] blk;
+      if (ing_buf_free_pop) begin
+        owned[BLK_AW'(buf_ing_free_blk)] <= 1'b1;
+      end
+      if (splice_go) begin
+        blk = splice_first;
+        for (int i = 0; i < FRAG_BLKS_MAX; i++) begin
+          if (i < int'(splice_nblk)) begin
+            owned[blk] <= 1'b0;
+            blk = shadow_link[blk];
+          end
+        end
+      end
+      outstanding <= outstanding + BLK_CNT_W'(ing_buf_free_pop) -
+                     (splice_go ? BLK_CNT_W'(splice_nblk) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_buf_link_valid && buf_ing_link_ready) begin
+      shadow_link[BLK_AW'(ing_buf_link_from)] <= BLK_AW'(ing_buf_link_to);
+    end
+  end
+
+  assert_no_double_alloc :
+  assert property (@(posedge clk) disable iff (in_reset) ing_buf_free_pop |-> pop_ok);
+
+  assert_no_double_free :
+  assert property (@(posedge clk) disable iff (in_reset) splice_go |-> splice_ok);
+
+  assert_free_count :
+  assert property (@(posedge clk) disable iff (in_reset)
+      BLK_CNT_W'(free_blocks) + outstanding == BLK_CNT_W'(BLOCKS));
+
+  // SHADOW FRAGMENT STATE
+  // A chain goes back only when the peer's ACK covered its seq, it expired,
+  // ingress dropped it unsent, or the link went down.
+  logic [   BLOCKS-1:0] unsent;
+  logic [TIME_US_W-1:0] created      [BLOCKS];
+  logic [   WINDOW-1:0] slot_live;
+  logic [   WINDOW-1:0] slot_covered;
+  logic [   WINDOW-1:0] slot_dropped;
+  logic [    SEQ_W-1:0] slot_seq     [WINDOW];
+  logic [   BLK_AW-1:0] slot_handle  [WINDOW];
+  logic [    SEQ_W-1:0] ack_base;
+  logic [    SEQ_W-1:0] ack_end;
+  logic                 pbm_ret;
+  logic [          6:0] pbm_word;
+  logic                 expire_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsent       <= '0;
+      slot_live    <= '0;
+      slot_covered <= '0;
+      slot_dropped <= '0;
+      ack_base     <= '0;
+      ack_end      <= '0;
+      pbm_ret      <= 1'b0;
+    end else begin
+      pbm_ret <= buf_ack_pbm_rd_en;
+      if (ing_buf_desc_valid) begin
+        unsent[BLK_AW'(ing_buf_desc.first_blk)] <= 1'b1;
+      end
+      if (drop_go) begin
+        unsent[BLK_AW'(ing_buf_drop_handle)] <= 1'b0;
+      end
+      if (bst_buf_bind_valid) begin
+        unsent[BLK_AW'(bst_buf_bind.handle)]    <= 1'b0;
+        slot_live[SLOT_W'(bst_buf_bind.seq)]    <= 1'b1;
+        slot_covered[SLOT_W'(bst_buf_bind.seq)] <= 1'b0;
+        slot_dropped[SLOT_W'(bst_buf_bind.seq)] <= 1'b0;
+      end
+      if (scan_start) begin
+        ack_base <= ack_buf_peer.base;
+        ack_end  <= ack_buf_peer.end_seq;
+        for (int s = 0; s < WINDOW; s++) begin
+          if (slot_live[s] && seq_lt(slot_seq[s], ack_buf_peer.base)) begin
+            slot_covered[s] <= 1'b1;
+          end
+        end
+      end
+      if (pbm_ret) begin
+        for (int b = 0; b < 64; b++) begin
+          logic [SLOT_W-1:0] slot;
+          slot = SLOT_W'({pbm_word, 6'(b)});
+          if (slot_live[slot] && ack_buf_pbm_rd_data[b] && !seq_lt(
+                  slot_seq[slot], ack_base
+              ) && seq_lt(
+                  slot_seq[slot], ack_end
+              )) begin
+            slot_covered[slot] <= 1'b1;
+          end
+        end
+      end
+      if (bst_buf_linkdown) begin
+        slot_dropped <= slot_live;
+      end
+      if (walk_pick) begin
+        slot_live[walk_pick_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_buf_desc_valid) begin
+      created[BLK_AW'(ing_buf_desc.first_blk)] <= ing_buf_desc.created_us;
+    end
+    if (bst_buf_bind_valid) begin
+      slot_seq[SLOT_W'(bst_buf_bind.seq)]    <= bst_buf_bind.seq;
+      slot_handle[SLOT_W'(bst_buf_bind.seq)] <= BLK_AW'(bst_buf_bind.handle);
+    end
+    if (buf_ack_pbm_rd_en) begin
+      pbm_word <= buf_ack_pbm_rd_addr;
+    end
+  end
+
+  assign expire_ok = (slot_live[SLOT_W'(expire_seq)] === 1'b1) &&
+                     ((now_us - created[slot_handle[SLOT_W'(expire_seq)]]) > lifetime_us);
+
+  assert_release_covered :
+  assert property (@(posedge clk) disable iff (in_reset)
+      walk_pick |-> (slot_live[walk_pick_slot] === 1'b1) &&
+      ((slot_covered[walk_pick_slot] === 1'b1) || (slot_dropped[walk_pick_slot] === 1'b1)));
+
+  assert_expire_aged :
+  assert property (@(posedge clk) disable iff (in_reset) expire_set |-> expire_ok);
+
+  assert_drop_unsent :
+  assert property (@(posedge clk) disable iff (in_reset)
+      drop_go |-> (unsent[BLK_AW'(ing_buf_drop_handle)] === 1'b1));
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_chk;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_chk = ^{
+    ing_buf_link_from, ing_buf_link_to, ing_buf_desc, ing_buf_drop_handle, bst_buf_bind, expire_seq
+  };
+
+  // COVERAGE
+  cover_scan_restart :
+  cover property (@(posedge clk) disable iff (in_reset) scan_start && $past(scan_start, 2));
+
+  cover_expiry :
+  cover property (@(posedge clk) disable iff (in_reset) expire_set);
+
+  cover_back_to_back :
+  cover property (@(posedge clk) disable iff (in_reset)
+      buf_bst_data_valid && buf_bst_data_last && bst_buf_data_ready ##1 buf_bst_data_valid);
+
+endmodule
+
+`ifndef SYNTHESIS
+bind bnh_txbuf bnh_txbuf_chk #(
+    .BUF_BYTES(BUF_BYTES)
+) u_txbuf_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .now_us             (now_us),
+    .lifetime_us        (cfg.lifetime_us),
+    .buf_ing_free_valid (buf_ing_free_valid),
+    .buf_ing_free_blk   (buf_ing_free_blk),
+    .ing_buf_free_pop   (ing_buf_free_pop),
+    .ing_buf_link_valid (ing_buf_link_valid),
+    .buf_ing_link_ready (buf_ing_link_ready),
+    .ing_buf_link_from  (ing_buf_link_from),
+    .ing_buf_link_to    (ing_buf_link_to),
+    .ing_buf_desc_valid (ing_buf_desc_valid),
+    .ing_buf_desc       (ing_buf_desc),
+    .ing_buf_drop_handle(ing_buf_drop_handle),
+    .bst_buf_bind_valid (bst_buf_bind_valid),
+    .bst_buf_bind       (bst_buf_bind),
+    .buf_bst_rtx_valid  (buf_bst_rtx_valid),
+    .buf_bst_rtx        (buf_bst_rtx),
+    .bst_buf_rtx_take   (bst_buf_rtx_take),
+    .bst_buf_burst_start(bst_buf_burst_start),
+    .bst_buf_fetch_valid(bst_buf_fetch_valid),
+    .buf_bst_fetch_ready(buf_bst_fetch_ready),
+    .buf_bst_data_valid (buf_bst_data_valid),
+    .buf_bst_data       (buf_bst_data),
+    .buf_bst_data_last  (buf_bst_data_last),
+    .bst_buf_data_ready (bst_buf_data_ready),
+    .buf_bst_oldest_seq (buf_bst_oldest_seq),
+    .bst_buf_linkdown   (bst_buf_linkdown),
+    .ack_buf_peer       (ack_buf_peer),
+    .buf_ack_pbm_rd_en  (buf_ack_pbm_rd_en),
+    .buf_ack_pbm_rd_addr(buf_ack_pbm_rd_addr),
+    .ack_buf_pbm_rd_data(ack_buf_pbm_rd_data),
+    .store_rd_valid     (store_rd_valid),
+    .store_rd_ready     (store_rd_ready),
+    .splice_go          (splice_go),
+    .splice_first       (splice_first),
+    .splice_last        (splice_last),
+    .splice_nblk        (splice_nblk),
+    .free_blocks        (free_blocks),
+    .scan_start         (scan_start),
+    .drain              (drain),
+    .walk_pick          (u_walk.pick),
+    .walk_pick_slot     (u_walk.table_rd_slot),
+    .expire_set         (u_rtx.expire_set),
+    .expire_seq         (u_rtx.c2.seq),
+    .drop_go            (drop_go),
+    .bind_push          (bst_buf_bind_valid),
+    .bind_pop           (u_state.bind_pop),
+    .bind_count         (u_state.bind_count),
+    .state_op           (u_state.op_e1),
+    .state_word         (u_state.cur_e1),
+    .state_onehot       (u_state.onehot_e1)
+);
+`endif
