@@ -1,0 +1,128 @@
+// Picks the next new fragment for the planner: class 0 first, deficit round robin among the rest.
+module bnh_ingress_sched
+  import bnh_pkg::*;
+#(
+    parameter int unsigned NUM_CLASSES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_CLASSES_MAX-1:0][15:0] drr_quantum,
+
+    input logic       [NUM_CLASSES_MAX-1:0] head_valid,
+    input frag_desc_t [NUM_CLASSES_MAX-1:0] head,
+    input logic       [NUM_CLASSES_MAX-1:0] head_expired,
+    input logic       [NUM_CLASSES_MAX-1:0] head_busy,
+    input logic       [NUM_CLASSES_MAX-1:0] class_ok,
+
+    output logic      new_valid,
+    output new_frag_t new_frag,
+    input  logic      new_take,
+
+    input logic               linkup,
+    input logic               drop_event,
+    input logic [CLASS_W-1:0] drop_cls,
+
+    output logic               take_pop,
+    output logic [CLASS_W-1:0] take_cls
+);
+
+  localparam int unsigned DEF_W = 17;  // quantum plus one fragment
+
+  logic                                       new_valid_q;
+  new_frag_t                                  new_q;
+  logic      [NUM_CLASSES_MAX-1:0]            brk_q;
+  logic      [        CLASS_W-1:0]            ptr_q;  // DRR class, 1 to 3
+  logic                                       added_q;  // quantum added on this visit
+  logic      [NUM_CLASSES_MAX-1:0][DEF_W-1:0] def_q;
+
+  logic      [NUM_CLASSES_MAX-1:0]            cand;
+  logic      [        CLASS_W-1:0]            ptr_next;
+  logic      [            DEF_W:0]            eff_sum;
+  logic      [          DEF_W-1:0]            eff;
+  logic      [            DEF_W:0]            rest;
+  logic                                       fits;
+  logic                                       pick;
+  logic      [        CLASS_W-1:0]            pick_cls;
+  logic                                       drr_step;
+  logic                                       wait_head;
+
+  assign new_valid = new_valid_q;
+  assign new_frag  = new_q;
+  assign take_pop  = new_valid_q && new_take;
+  assign take_cls  = new_q.cls;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+      cand[c] = (c < NUM_CLASSES) && head_valid[c] && class_ok[c] && !head_expired[c] && !head_busy[c];
+    end
+    ptr_next = (ptr_q == CLASS_W'(NUM_CLASSES_MAX - 1)) ? CLASS_W'(1) : ptr_q + CLASS_W'(1);
+
+    // Deficit of the visited class, quantum added once per visit, saturating
+    eff_sum = {1'b0, def_q[ptr_q]} + (added_q ? '0 : (DEF_W + 1)'(drr_quantum[ptr_q]));
+    eff = eff_sum[DEF_W] ? '1 : eff_sum[DEF_W-1:0];
+    rest = {1'b0, eff} - ((DEF_W + 1)'(head[ptr_q].len_m1) + (DEF_W + 1)'(1));
+    fits = !rest[DEF_W];
+
+    // A head is busy for a few cycles after a pop; class 0 and the visited class are waited for
+    wait_head = (head_busy[0] && class_ok[0]) || head_busy[ptr_q];
+    drr_step = !new_valid_q && !cand[0] && !wait_head;
+    pick = !new_valid_q && (cand[0] || (cand[ptr_q] && fits && !wait_head));
+    pick_cls = cand[0] ? '0 : ptr_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_valid_q <= 1'b0;
+      new_q       <= '0;
+      ptr_q       <= CLASS_W'(1);
+      added_q     <= 1'b0;
+      def_q       <= '0;
+    end else begin
+      if (pick) begin
+        new_valid_q     <= 1'b1;
+        new_q.handle    <= head[pick_cls].first_blk;
+        new_q.cls       <= pick_cls;
+        new_q.len_m1    <= head[pick_cls].len_m1;
+        new_q.nblk      <= head[pick_cls].nblk;
+        new_q.ffo_valid <= head[pick_cls].ffo_valid;
+        new_q.ffo       <= head[pick_cls].ffo;
+        new_q.brk       <= brk_q[pick_cls];
+      end else if (take_pop) begin
+        new_valid_q <= 1'b0;
+      end
+
+      // DRR visit: serve while the deficit covers the head, then move on
+      if (drr_step) begin
+        if (cand[ptr_q] && fits) begin
+          def_q[ptr_q] <= rest[DEF_W-1:0];
+          added_q      <= 1'b1;
+        end else begin
+          if (cand[ptr_q]) begin
+            def_q[ptr_q] <= eff;
+          end else if (!head_valid[ptr_q]) begin
+            def_q[ptr_q] <= '0;
+          end
+          ptr_q   <= ptr_next;
+          added_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // BREAK FLAGS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      brk_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+        if (linkup || (drop_event && (drop_cls == CLASS_W'(c)))) begin
+          brk_q[c] <= 1'b1;
+        end else if (take_pop && new_q.brk && (new_q.cls == CLASS_W'(c))) begin
+          brk_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
