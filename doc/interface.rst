@@ -427,7 +427,9 @@ SKIPs need no credit.
 The transmit store is shared by the classes. Class c may hold at most ``TX_LIMIT[c]`` blocks in it,
 unsent or awaiting acknowledgment. A class at its limit is backpressured on its own ingress port and
 no other class is affected. With limits that sum to at most ``BLOCKS``, every class keeps its share
-while another class's peer stalls.
+while another class's peer stalls. A fragment can leave only when the delimiters in it are final, so
+``TX_LIMIT[c]`` must be at least ``ceil((MAX_FRAME + 4) / 256) + 2`` blocks, or one long frame can fill
+the class's share with fragments that never become eligible.
 
 Burst planning
 ~~~~~~~~~~~~~~
