@@ -1,0 +1,216 @@
+// Bound checks of the burst unit: encoder stream, handshakes, credit and window.
+module bnh_burst_chk
+  import bnh_pkg::*;
+#(
+    parameter int unsigned BUF_BYTES   = 2 * 1024 * 1024,
+    parameter int unsigned NUM_CLASSES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Encoder stream
+    input logic                   bst_enc_valid,
+    input logic                   enc_bst_ready,
+    input logic      [BEAT_W-1:0] bst_enc_data,
+    input logic                   bst_enc_first,
+    input logic                   bst_enc_last,
+    input fec_mode_e              bst_enc_mode,
+
+    // Planner handshakes
+    input logic                         bst_buf_fetch_valid,
+    input fetch_t                       bst_buf_fetch,
+    input logic                         buf_bst_fetch_ready,
+    input logic                         bst_buf_rtx_take,
+    input logic                         buf_bst_rtx_valid,
+    input logic                         bst_ing_new_take,
+    input logic                         ing_bst_new_valid,
+    input logic   [        CLASS_W-1:0] ing_bst_new_cls,
+    input logic   [NUM_CLASSES_MAX-1:0] bst_ing_class_ok,
+    input logic                         bst_buf_data_ready,
+    input logic                         buf_bst_data_valid,
+    input logic                         buf_bst_data_last,
+    input logic                         pay_last,
+    input logic                         bst_ack_sec_rd_en,
+    input logic   [                4:0] bst_ack_sec_rd_addr,
+
+    // Link, credit and window
+    input logic                                      bst_all_linkup,
+    input logic                                      bst_all_linkdown,
+    input logic                                      bst_all_linked,
+    // Classes past NUM_CLASSES are not checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] credit_reserved,
+    input logic [NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] credit_freed,
+    input logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] credit_cap,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [          SEQ_W-1:0]                bst_buf_next_seq,
+    input logic [          SEQ_W-1:0]                buf_bst_oldest_seq,
+
+    // Internal queues
+    input logic       slot_push,
+    input logic       slot_pop,
+    input logic [2:0] slot_count,
+    input logic       fifo_wr,
+    input logic [7:0] fifo_level,
+    input logic       pack_last,
+    input logic [5:0] pack_total
+);
+
+  localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
+  localparam int unsigned SETTLE = 3;  // cycles for the counters to restart after link-up
+
+  // BURST TRACKING
+  logic       in_burst_q;
+  logic [1:0] settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_burst_q <= 1'b0;
+      settle_q   <= '0;
+    end else begin
+      if (bst_enc_valid && enc_bst_ready && bst_enc_last) begin
+        in_burst_q <= 1'b0;
+      end else if (bst_enc_valid && enc_bst_ready && bst_enc_first) begin
+        in_burst_q <= 1'b1;
+      end
+      if (bst_all_linkup) begin
+        settle_q <= 2'(SETTLE);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+    end
+  end
+
+  // ENCODER STREAM
+  ap_enc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_enc_valid && !enc_bst_ready |=> bst_enc_valid && $stable(
+      bst_enc_data
+  ) && $stable(
+      bst_enc_first
+  ) && $stable(
+      bst_enc_last
+  ) && $stable(
+      bst_enc_mode
+  ));
+
+  ap_enc_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) in_burst_q |-> bst_enc_valid);
+
+  ap_enc_first_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_enc_valid && bst_enc_first |-> !in_burst_q && !bst_enc_last);
+
+  ap_enc_mode_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n) in_burst_q |-> $stable(bst_enc_mode));
+
+  // PLANNER HANDSHAKES
+  ap_fetch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_buf_fetch_valid && !buf_bst_fetch_ready |=> bst_buf_fetch_valid &&
+      $stable(
+      bst_buf_fetch
+  ));
+
+  ap_rtx_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) bst_buf_rtx_take |-> buf_bst_rtx_valid);
+
+  ap_new_take_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_ing_new_take |-> ing_bst_new_valid && bst_ing_class_ok[ing_bst_new_cls]);
+
+  for (genvar c = NUM_CLASSES; c < NUM_CLASSES_MAX; c++) begin : g_class_absent
+    ap_class_ok_in_build :
+    assert property (@(posedge clk) disable iff (!rst_n) !bst_ing_class_ok[c]);
+  end
+
+  // The store and the planner agree on every fragment's beat count
+  ap_payload_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_buf_data_ready && buf_bst_data_valid |-> (buf_bst_data_last == pay_last));
+
+  ap_ack_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_ack_sec_rd_en |-> (bst_ack_sec_rd_addr < 5'(ACK_SEC_BEATS_MAX)));
+
+  // LINK EVENTS
+  ap_link_events_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bst_all_linkup && bst_all_linkdown));
+
+  ap_linkup_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) bst_all_linkup |-> bst_all_linked);
+
+  ap_linkdown_unlinked :
+  assert property (@(posedge clk) disable iff (!rst_n) bst_all_linkdown |-> !bst_all_linked);
+
+  // CREDIT AND WINDOW
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_credit
+    ap_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bst_all_linked && (settle_q == '0) |->
+        ({1'b0, credit_reserved[c] - credit_freed[c]} <= (CREDIT_W + 1)'(credit_cap[c])));
+  end
+
+  ap_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_all_linked && (settle_q == '0) |->
+      ({1'b0, bst_buf_next_seq - buf_bst_oldest_seq} < 17'(WINDOW)));
+
+  // QUEUES
+  ap_slot_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_push && !slot_pop |-> (slot_count < 3'd4));
+
+  ap_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_wr |-> (fifo_level < 8'd128));
+
+  ap_region_whole_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_last |-> (pack_total == 6'd16));
+
+endmodule
+
+`ifndef SYNTHESIS
+bind bnh_burst bnh_burst_chk #(
+    .BUF_BYTES  (BUF_BYTES),
+    .NUM_CLASSES(NUM_CLASSES)
+) u_burst_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .bst_enc_valid      (bst_enc_valid),
+    .enc_bst_ready      (enc_bst_ready),
+    .bst_enc_data       (bst_enc_data),
+    .bst_enc_first      (bst_enc_first),
+    .bst_enc_last       (bst_enc_last),
+    .bst_enc_mode       (bst_enc_mode),
+    .bst_buf_fetch_valid(bst_buf_fetch_valid),
+    .bst_buf_fetch      (bst_buf_fetch),
+    .buf_bst_fetch_ready(buf_bst_fetch_ready),
+    .bst_buf_rtx_take   (bst_buf_rtx_take),
+    .buf_bst_rtx_valid  (buf_bst_rtx_valid),
+    .bst_ing_new_take   (bst_ing_new_take),
+    .ing_bst_new_valid  (ing_bst_new_valid),
+    .ing_bst_new_cls    (ing_bst_new.cls),
+    .bst_ing_class_ok   (bst_ing_class_ok),
+    .bst_buf_data_ready (bst_buf_data_ready),
+    .buf_bst_data_valid (buf_bst_data_valid),
+    .buf_bst_data_last  (buf_bst_data_last),
+    .pay_last           (u_asm.pay_last),
+    .bst_ack_sec_rd_en  (bst_ack_sec_rd_en),
+    .bst_ack_sec_rd_addr(bst_ack_sec_rd_addr),
+    .bst_all_linkup     (bst_all_linkup),
+    .bst_all_linkdown   (bst_all_linkdown),
+    .bst_all_linked     (bst_all_linked),
+    .credit_reserved    (u_plan.reserved_q),
+    .credit_freed       (u_plan.freed_q),
+    .credit_cap         (u_plan.caps_q),
+    .bst_buf_next_seq   (bst_buf_next_seq),
+    .buf_bst_oldest_seq (buf_bst_oldest_seq),
+    .slot_push          (u_plan.queue_push),
+    .slot_pop           (u_plan.queue_pop),
+    .slot_count         (u_plan.queue_count_q),
+    .fifo_wr            (u_asm.fifo_wr),
+    .fifo_level         (u_asm.fifo_level),
+    .pack_last          (u_asm.c_valid_q && u_asm.c_last_q),
+    .pack_total         (u_asm.pack_total)
+);
+`endif

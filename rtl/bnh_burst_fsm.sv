@@ -1,0 +1,372 @@
+// Half-duplex exchange: link state, epoch, answer and response timers.
+module bnh_burst_fsm
+  import bnh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // Every unit gets the whole register struct
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Receive side
+    input logic                      hrx_hdr_valid,
+    input logic                      hrx_hdr_ok,
+    input burst_type_e               hrx_btype,
+    input logic        [EPOCH_W-1:0] hrx_epoch,
+    input logic                      hrx_rx_active,
+    input logic                      hrx_rx_end,
+    input logic                      ack_peer_done,
+    input logic                      ack_peer_ok,
+    input logic                      ack_sec_valid,
+
+    // Transmit control
+    output logic        tx_start,
+    output burst_type_e tx_type,
+    output logic        tx_frags,    // DATA burst that may carry fragments
+    output logic        tx_turn_ok,
+    input  logic        tx_end,
+
+    // Link
+    output link_state_e                   link_state,
+    output logic        [    EPOCH_W-1:0] epoch,
+    output logic                          linked,
+    output logic                          linkup,
+    output logic                          linkdown,
+    output logic        [BURST_NUM_W-1:0] burst_num,
+    output logic                          caps_load,   // take the peer capacities now
+    output logic                          freed_load,  // take the peer freed counts now
+    output logic                          req_load,    // take the peer requests now
+
+    // Counter events
+    output logic cnt_timeout,
+    output logic cnt_link_down,
+    output logic cnt_epoch_drop,
+    output logic cnt_restart
+);
+
+  localparam logic [1:0] SETTLE = 2'd3;  // cycles after a link event while bnh_ack restarts its section
+  localparam int unsigned SEC_WAIT_BIT = 12;  // give up waiting for a rebuilt section after 4096 cycles
+
+  // STATE
+  link_state_e                   state_q;
+  logic        [    EPOCH_W-1:0] epoch_q;
+  logic                          heard_data_q;  // DATA of this epoch heard since link-up
+  logic        [            7:0] tries_q;
+  logic        [    CYCLE_W-1:0] timer_q;
+  logic                          timer_armed_q;
+  logic        [    CYCLE_W-1:0] turn_q;
+  logic                          turn_need_q;
+  logic                          tx_busy_q;
+  logic                          answer_q;  // a heard burst waits for its answer
+  logic                          sec_low_q;  // section rebuild seen since the burst ended
+  logic        [            1:0] settle_q;
+  logic                          send_q;  // timeout or setup send waiting for the ACK section
+  burst_type_e                   send_type_q;
+  logic                          setup_ack_q;  // answer with SETUP_ACK
+  logic                          restart_q;  // link-up of a restart is due
+  logic        [    EPOCH_W-1:0] restart_epoch_q;
+  logic        [BURST_NUM_W-1:0] burst_num_q;
+  logic                          linkup_q;
+  logic                          linkdown_q;
+
+  // Record of the last burst heard
+  logic                          rec_ok_q;
+  burst_type_e                   rec_type_q;
+  logic        [    EPOCH_W-1:0] rec_epoch_q;
+  logic                          rec_sec_done_q;
+
+  // EVENTS
+  logic                          link_en;
+  logic                          responder;
+  logic                          hdr_good;
+  logic                          hdr_current;
+  logic                          ev_disable;
+  logic                          ev_init;
+  logic                          ev_rx_end;
+  logic                          sec_event;
+  logic                          setup_good;
+  logic                          setup_linkup;
+  logic                          setup_repeat;
+  logic                          setup_restart;
+  logic                          setup_ack_good;
+  logic                          rec_settled;
+  logic                          sec_fresh;
+  logic                          settled;
+  logic                          turn_done;
+  logic                          ev_decide;
+  logic                          answer_yes;
+  burst_type_e                   answer_type;
+  logic                          ev_send;
+  logic        [    CYCLE_W-1:0] timeout_limit;
+  logic                          ev_timeout;
+  logic                          tries_spent;
+  logic                          ev_tries_down;
+
+  assign link_en = cfg.link_en;
+  assign responder = cfg.role_responder;
+  assign hdr_good = hrx_hdr_valid && hrx_hdr_ok;
+  assign hdr_current = (hrx_epoch == epoch_q);
+
+  // Link enable cleared; waits for our own burst to finish
+  assign ev_disable = !link_en && (state_q != LINK_DOWN) && !tx_busy_q && !restart_q;
+
+  // Initiator opens a new epoch
+  assign ev_init = link_en && !responder && (state_q == LINK_DOWN) && !tx_busy_q && !restart_q;
+
+  // Bursts heard while we transmit are not answered
+  assign ev_rx_end = hrx_rx_end && link_en && !tx_busy_q;
+
+  // Peer ACK section result of a burst with a good header
+  assign sec_event = ack_peer_done && rec_ok_q && !tx_busy_q && link_en && !restart_q;
+  assign setup_good = sec_event && ack_peer_ok && (rec_type_q == BURST_SETUP) && responder;
+  assign setup_linkup = setup_good && (state_q == LINK_DOWN);
+  assign setup_repeat = setup_good && (state_q == LINK_UP) && (rec_epoch_q == epoch_q) &&
+      !heard_data_q;
+  assign setup_restart = setup_good && (state_q == LINK_UP) && !setup_repeat;
+  assign setup_ack_good = sec_event && ack_peer_ok && (rec_type_q == BURST_SETUP_ACK) &&
+      !responder && (state_q == LINK_SETUP) && (rec_epoch_q == epoch_q);
+
+  assign freed_load = ack_peer_done && ack_peer_ok && rec_ok_q && (state_q == LINK_UP) &&
+      (rec_epoch_q == epoch_q) &&
+      ((rec_type_q == BURST_DATA) || (rec_type_q == BURST_ACK_REQ));
+  assign caps_load = setup_linkup || setup_restart || setup_ack_good;
+
+  // ANSWER
+  // The ACK section stays valid from the previous burst until bnh_ack starts
+  // the rebuild for the burst just heard, so the answer waits for the valid to
+  // drop and come back. A SETUP or SETUP_ACK is answered only once its section
+  // result is known, unless the turnaround has already run out.
+  assign turn_done = (turn_q >= cfg.turnaround);
+  assign settled = (settle_q == '0) && !linkup_q && !linkdown_q && !restart_q;
+  assign sec_fresh = ack_sec_valid && settled && (sec_low_q || turn_q[SEC_WAIT_BIT]);
+  assign rec_settled = !(rec_ok_q && ((rec_type_q == BURST_SETUP) ||
+                                      (rec_type_q == BURST_SETUP_ACK)) && !rec_sec_done_q);
+  assign ev_decide = answer_q && sec_fresh && !tx_busy_q && !ack_peer_done &&
+      !restart_q && link_en && (rec_settled || turn_done);
+
+  always_comb begin
+    answer_yes  = 1'b0;
+    answer_type = BURST_DATA;
+    case (state_q)
+      LINK_UP: begin
+        if (setup_ack_q) begin
+          answer_yes  = 1'b1;
+          answer_type = BURST_SETUP_ACK;
+        end else if (!(responder && rec_ok_q && (rec_type_q == BURST_SETUP))) begin
+          answer_yes  = 1'b1;
+          answer_type = BURST_DATA;
+        end
+      end
+      LINK_SETUP: begin
+        answer_yes  = 1'b1;
+        answer_type = BURST_SETUP;
+      end
+      default: begin
+        answer_yes = 1'b0;
+      end
+    endcase
+  end
+
+  // TIMEOUT
+  assign timeout_limit = responder ? cfg.timeout_resp : cfg.timeout_init;
+  assign ev_timeout = timer_armed_q && !answer_q && !send_q && !tx_busy_q && link_en &&
+      (timer_q >= timeout_limit);
+  assign tries_spent = ({1'b0, tries_q} + 9'd1) >= {1'b0, cfg.tries};
+  assign ev_tries_down = ev_timeout && tries_spent;
+
+  assign ev_send = send_q && ack_sec_valid && settled && !tx_busy_q && !answer_q && link_en;
+
+  // TRANSMIT REQUEST
+  assign tx_start = (ev_decide && answer_yes) || ev_send;
+  assign tx_type = ev_send ? send_type_q : answer_type;
+  assign tx_frags = !ev_send && answer_yes && (answer_type == BURST_DATA);
+
+  // LINK STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= LINK_DOWN;
+      epoch_q         <= '0;
+      heard_data_q    <= 1'b0;
+      tries_q         <= '0;
+      restart_q       <= 1'b0;
+      restart_epoch_q <= '0;
+      linkup_q        <= 1'b0;
+      linkdown_q      <= 1'b0;
+      burst_num_q     <= '0;
+    end else begin
+      linkup_q   <= 1'b0;
+      linkdown_q <= 1'b0;
+
+      if (ev_disable) begin
+        state_q    <= LINK_DOWN;
+        linkdown_q <= (state_q == LINK_UP);
+      end else if (ev_init) begin
+        state_q     <= LINK_SETUP;
+        epoch_q     <= epoch_q + 1'b1;
+        tries_q     <= '0;
+        burst_num_q <= '0;
+      end else if (restart_q) begin
+        restart_q    <= 1'b0;
+        state_q      <= LINK_UP;
+        epoch_q      <= restart_epoch_q;
+        linkup_q     <= 1'b1;
+        heard_data_q <= 1'b0;
+        tries_q      <= '0;
+        burst_num_q  <= '0;
+      end else if (setup_linkup || setup_ack_good) begin
+        state_q      <= LINK_UP;
+        epoch_q      <= rec_epoch_q;
+        linkup_q     <= 1'b1;
+        heard_data_q <= 1'b0;
+        tries_q      <= '0;
+        burst_num_q  <= '0;
+      end else if (setup_restart) begin
+        state_q         <= LINK_DOWN;
+        linkdown_q      <= 1'b1;
+        restart_q       <= 1'b1;
+        restart_epoch_q <= rec_epoch_q;
+      end else if (ev_tries_down) begin
+        state_q    <= LINK_DOWN;
+        linkdown_q <= (state_q == LINK_UP);
+        tries_q    <= '0;
+      end else begin
+        if (ev_timeout) begin
+          tries_q <= tries_q + 1'b1;
+        end else if (hdr_good && (state_q == LINK_UP) && hdr_current) begin
+          tries_q <= '0;
+        end
+        if (hdr_good && (state_q == LINK_UP) && hdr_current && (hrx_btype == BURST_DATA)) begin
+          heard_data_q <= 1'b1;
+        end
+        if (tx_end) begin
+          burst_num_q <= burst_num_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // RECORD OF THE BURST HEARD
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_ok_q       <= 1'b0;
+      rec_type_q     <= BURST_DATA;
+      rec_epoch_q    <= '0;
+      rec_sec_done_q <= 1'b0;
+      setup_ack_q    <= 1'b0;
+    end else begin
+      if (hrx_hdr_valid) begin
+        rec_ok_q       <= hrx_hdr_ok;
+        rec_type_q     <= hrx_btype;
+        rec_epoch_q    <= hrx_epoch;
+        rec_sec_done_q <= 1'b0;
+      end else if (ack_peer_done) begin
+        rec_sec_done_q <= 1'b1;
+      end
+
+      if (hrx_hdr_valid || ev_decide || ev_disable || ev_tries_down) begin
+        setup_ack_q <= 1'b0;
+      end else if (setup_linkup || setup_repeat || setup_restart) begin
+        setup_ack_q <= 1'b1;
+      end
+    end
+  end
+
+  // ANSWER AND SEND REQUESTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_q    <= 1'b0;
+      sec_low_q   <= 1'b0;
+      settle_q    <= '0;
+      turn_q      <= '0;
+      turn_need_q <= 1'b0;
+      send_q      <= 1'b0;
+      send_type_q <= BURST_SETUP;
+      tx_busy_q   <= 1'b0;
+    end else begin
+      // The dip of a section restart after a link event is not the rebuild
+      if (ev_rx_end) begin
+        sec_low_q <= 1'b0;
+      end else if (!ack_sec_valid && settled) begin
+        sec_low_q <= 1'b1;
+      end
+
+      if (linkup_q || linkdown_q) begin
+        settle_q <= SETTLE;
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+
+      if (ev_rx_end) begin
+        turn_q <= '0;
+      end else begin
+        if (turn_q != '1) begin
+          turn_q <= turn_q + 1'b1;
+        end
+      end
+
+      if (ev_disable || ev_tries_down || !link_en) begin
+        answer_q <= 1'b0;
+      end else if (ev_rx_end) begin
+        answer_q <= 1'b1;
+      end else if (ev_decide) begin
+        answer_q <= 1'b0;
+      end
+
+      if (ev_disable || ev_tries_down || ev_rx_end || ev_send || !link_en) begin
+        send_q <= 1'b0;
+      end else if (ev_init) begin
+        send_q      <= 1'b1;
+        send_type_q <= BURST_SETUP;
+      end else if (ev_timeout) begin
+        send_q      <= 1'b1;
+        send_type_q <= (state_q == LINK_UP) ? BURST_ACK_REQ : BURST_SETUP;
+      end
+
+      if (tx_start) begin
+        tx_busy_q   <= 1'b1;
+        turn_need_q <= !ev_send;
+      end else if (tx_end) begin
+        tx_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // RESPONSE TIMER
+  // Runs from the end of our own burst, held while a burst is heard, and
+  // stopped while an answer is pending or a burst is on its way out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_armed_q <= 1'b0;
+      timer_q       <= '0;
+    end else begin
+      if (tx_end) begin
+        timer_armed_q <= 1'b1;
+        timer_q       <= '0;
+      end else if (tx_start || ev_timeout || ev_disable || !link_en) begin
+        timer_armed_q <= 1'b0;
+        timer_q       <= '0;
+      end else if (timer_armed_q && !hrx_rx_active && !answer_q && (timer_q != '1)) begin
+        timer_q <= timer_q + 1'b1;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign tx_turn_ok = !turn_need_q || turn_done;
+  assign link_state = state_q;
+  assign epoch = epoch_q;
+  assign linked = (state_q == LINK_UP);
+  assign linkup = linkup_q;
+  assign linkdown = linkdown_q;
+  assign burst_num = burst_num_q;
+  assign req_load       = hdr_good && (state_q == LINK_UP) && hdr_current &&
+      ((hrx_btype == BURST_DATA) || (hrx_btype == BURST_ACK_REQ));
+
+  assign cnt_timeout = ev_timeout;
+  assign cnt_link_down = ev_tries_down || (ev_disable && (state_q == LINK_UP));
+  assign cnt_epoch_drop = hdr_good && (state_q != LINK_DOWN) && !hdr_current &&
+      ((hrx_btype == BURST_DATA) || (hrx_btype == BURST_ACK_REQ));
+  assign cnt_restart = setup_restart;
+
+endmodule

@@ -1,0 +1,380 @@
+// Burst planner: retransmissions, SKIPs and new fragments under credit, window and burst_max.
+module bnh_burst_plan
+  import bnh_pkg::*;
+#(
+    parameter int unsigned BUF_BYTES   = 2 * 1024 * 1024,
+    parameter int unsigned NUM_CLASSES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    // Every unit gets the whole register struct
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Exchange
+    input logic                                           linkup,
+    input logic                                           caps_load,
+    input logic                                           freed_load,
+    input logic                                           req_load,
+    input fec_mode_e                                      req_mode_in,
+    input logic      [   FRAG_UNITS_W-1:0]                req_frag_in,
+    input logic      [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] peer_caps,
+    input logic      [NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] peer_freed,
+    input logic                                           plan_start,
+    input logic                                           plan_frags,
+    input logic      [               15:0]                ack_len,
+
+    // Ingress
+    input  logic      [NUM_CLASSES_MAX-1:0]                  ing_head_valid,
+    input  logic      [NUM_CLASSES_MAX-1:0][FRAG_BLKS_W-1:0] ing_head_nblk,
+    output logic      [NUM_CLASSES_MAX-1:0]                  ing_class_ok,
+    input  logic                                             ing_new_valid,
+    input  new_frag_t                                        ing_new,
+    output logic                                             ing_new_take,
+    output logic                                             ing_flush,
+    output logic      [   FRAG_UNITS_W-1:0]                  ing_frag_units_m1,
+
+    // Transmit store
+    output logic                  buf_bind_valid,
+    output bind_t                 buf_bind,
+    input  logic                  buf_rtx_valid,
+    // Retransmissions need no credit, so the block count is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rtx_frag_t             buf_rtx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                  buf_rtx_take,
+    output logic                  buf_burst_start,
+    output logic                  buf_fetch_valid,
+    output fetch_t                buf_fetch,
+    input  logic                  buf_fetch_ready,
+    input  logic      [SEQ_W-1:0] buf_oldest_seq,
+    output logic      [SEQ_W-1:0] buf_next_seq,
+
+    // Slots to the assembler
+    output logic      slot_valid,
+    output frag_hdr_t slot_hdr,
+    input  logic      slot_ready,
+    output logic      has_slot,
+    output fec_mode_e data_mode,
+
+    // Counter events
+    output logic cnt_frag_sent,
+    output logic cnt_frag_resent,
+    output logic cnt_skip_sent
+);
+
+  localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_AW = $clog2(QUEUE_DEPTH);
+  localparam int unsigned IDLE_W = 7;
+  localparam logic [IDLE_W-1:0] IDLE_FIRST = 7'd64;  // cycles without a candidate before the first slot
+  localparam logic [IDLE_W-1:0] IDLE_NEXT = 7'd8;  // and after it
+  localparam logic [12:0] SKIP_SLOT_BYTES = 13'(SLOT_MIN_BYTES);
+  localparam logic [12:0] SLOT_OVERHEAD = 13'(CODE_BLOCK_BYTES + CRC32_BYTES);
+
+  typedef enum logic [1:0] {
+    P_IDLE = 2'd0,
+    P_TAKE = 2'd1,
+    P_END  = 2'd2
+  } plan_state_e;
+
+  // STATE
+  plan_state_e state_q;
+  logic [BYTE_CNT_W-1:0] room_q;  // region bytes left for slots
+  logic [IDLE_W-1:0] idle_q;
+  logic cool_q;  // one cycle after a take
+  logic [12:0] taken_bytes_q;  // leaves room_q in the cool cycle
+  logic has_slot_q;
+  logic [SEQ_W-1:0] next_seq_q;
+  logic [NUM_CLASSES_MAX-1:0][SEQ_W-1:0] class_next_q;
+  logic [NUM_CLASSES_MAX-1:0] class_fresh_q;  // no fragment of the class since link-up
+  logic new_brk;
+  logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] reserved_q;
+  logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] freed_q;
+  logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] caps_q;
+  logic [NUM_CLASSES_MAX-1:0][CREDIT_W:0] headroom_q;  // capacity minus blocks held
+  logic window_ok_q;
+  fec_mode_e req_mode_q;
+  logic [FRAG_UNITS_W-1:0] req_frag_q;
+
+  // Slot queue
+  frag_hdr_t [QUEUE_DEPTH-1:0] queue_q;
+  logic [QUEUE_AW-1:0] queue_wr_q;
+  logic [QUEUE_AW-1:0] queue_rd_q;
+  logic [QUEUE_AW:0] queue_count_q;
+  logic queue_push;
+  logic queue_pop;
+  frag_hdr_t push_hdr;
+
+  // Fetch register
+  logic fetch_valid_q;
+  fetch_t fetch_q;
+
+  // CANDIDATES
+  logic can_take;
+  logic [12:0] rtx_bytes;
+  logic rtx_fits;
+  logic [12:0] new_bytes;
+  logic take_rtx;
+  logic take_new;
+  logic idle_out;
+  logic [IDLE_W-1:0] idle_limit;
+  logic [NUM_CLASSES_MAX-1:0] class_ok;
+  logic [BYTE_CNT_W-1:0] room_start;
+  logic [SEQ_W-1:0] window_span;
+
+  assign can_take = (state_q == P_TAKE) && !cool_q && !fetch_valid_q &&
+      (queue_count_q < (QUEUE_AW + 1)'(QUEUE_DEPTH));
+
+  assign rtx_bytes = buf_rtx.expired ? SKIP_SLOT_BYTES : slot_bytes(buf_rtx.len_m1);
+  assign rtx_fits = ({{(BYTE_CNT_W - 13) {1'b0}}, rtx_bytes} <= room_q);
+  assign new_bytes = slot_bytes(ing_new.len_m1);
+
+  // Class check against registered headroom and room; a take is followed by
+  // one idle cycle so that both have caught up before the next check.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+      logic [BYTE_CNT_W-1:0] slot_bound;
+      slot_bound = BYTE_CNT_W'({ing_head_nblk[c], 8'd0}) + BYTE_CNT_W'(SLOT_OVERHEAD);
+      class_ok[c] = (c < NUM_CLASSES) && ing_head_valid[c] && can_take && window_ok_q &&
+          !headroom_q[c][CREDIT_W] && ((CREDIT_W + 1)'(ing_head_nblk[c]) <= headroom_q[c]) &&
+          (slot_bound <= room_q);
+    end
+  end
+
+  assign take_rtx = can_take && buf_rtx_valid && rtx_fits;
+  assign take_new = can_take && !buf_rtx_valid && ing_new_valid && class_ok[ing_new.cls];
+  assign idle_limit = has_slot_q ? IDLE_NEXT : IDLE_FIRST;
+  assign idle_out   = (state_q == P_TAKE) && !take_rtx && !take_new &&
+      ((can_take && buf_rtx_valid && !rtx_fits) || (idle_q >= idle_limit));
+
+  assign room_start = (BYTE_CNT_W'(ack_len) >= cfg.burst_max) ? '0 :
+      (cfg.burst_max - BYTE_CNT_W'(ack_len));
+  assign window_span = next_seq_q - buf_oldest_seq;
+
+  // SLOT HEADERS
+  always_comb begin
+    push_hdr = '0;
+    if (take_rtx) begin
+      push_hdr.ftype     = buf_rtx.expired ? FRAG_SKIP : FRAG_DATA;
+      push_hdr.cls       = buf_rtx.cls;
+      push_hdr.seq       = buf_rtx.seq;
+      push_hdr.class_seq = buf_rtx.class_seq;
+      push_hdr.len_m1    = buf_rtx.len_m1;
+      if (!buf_rtx.expired) begin
+        push_hdr.brk       = buf_rtx.brk;
+        push_hdr.ffo_valid = buf_rtx.ffo_valid;
+        push_hdr.ffo       = buf_rtx.ffo;
+      end
+    end else if (take_new) begin
+      push_hdr.ftype     = FRAG_DATA;
+      push_hdr.brk       = new_brk;
+      push_hdr.cls       = ing_new.cls;
+      push_hdr.seq       = next_seq_q;
+      push_hdr.class_seq = class_next_q[ing_new.cls];
+      push_hdr.len_m1    = ing_new.len_m1;
+      push_hdr.ffo_valid = ing_new.ffo_valid;
+      push_hdr.ffo       = ing_new.ffo;
+    end else begin
+      push_hdr.ftype = FRAG_END;
+    end
+  end
+
+  assign queue_push = take_rtx || take_new ||
+      ((state_q == P_END) && (queue_count_q < (QUEUE_AW + 1)'(QUEUE_DEPTH)));
+  assign queue_pop = slot_valid && slot_ready;
+
+  // PLAN STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= P_IDLE;
+      room_q     <= '0;
+      idle_q     <= '0;
+      cool_q     <= 1'b0;
+      has_slot_q <= 1'b0;
+    end else begin
+      cool_q <= take_rtx || take_new;
+      if (cool_q) begin
+        room_q <= room_q - BYTE_CNT_W'(taken_bytes_q);
+      end
+      case (state_q)
+        P_IDLE: begin
+          if (plan_start) begin
+            state_q    <= plan_frags ? P_TAKE : P_END;
+            room_q     <= room_start;
+            idle_q     <= '0;
+            has_slot_q <= 1'b0;
+          end
+        end
+        P_TAKE: begin
+          if (take_rtx || take_new) begin
+            idle_q     <= '0;
+            has_slot_q <= 1'b1;
+          end else if (idle_out) begin
+            state_q <= P_END;
+          end else if (can_take) begin
+            idle_q <= idle_q + 1'b1;
+          end
+        end
+        default: begin
+          if (queue_push) begin
+            state_q <= P_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // SEQUENCE NUMBERS AND CREDIT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_seq_q   <= '0;
+      class_next_q <= '0;
+      reserved_q   <= '0;
+      freed_q      <= '0;
+      caps_q       <= '0;
+      headroom_q   <= '0;
+      window_ok_q  <= 1'b0;
+    end else begin
+      if (linkup) begin
+        next_seq_q   <= '0;
+        class_next_q <= '0;
+        reserved_q   <= '0;
+        freed_q      <= '0;
+      end else begin
+        if (take_new) begin
+          next_seq_q                <= next_seq_q + 1'b1;
+          class_next_q[ing_new.cls] <= class_next_q[ing_new.cls] + 1'b1;
+          reserved_q[ing_new.cls]   <= reserved_q[ing_new.cls] + CREDIT_W'(ing_new.nblk);
+        end
+        if (freed_load) begin
+          freed_q <= peer_freed;
+        end
+      end
+      if (caps_load) begin
+        caps_q <= peer_caps;
+      end
+      for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+        headroom_q[c] <= (CREDIT_W + 1)'(caps_q[c]) - {1'b0, reserved_q[c] - freed_q[c]};
+      end
+      window_ok_q <= ({1'b0, window_span} + 17'd1 < 17'(WINDOW));
+    end
+  end
+
+  // REQUESTED MODE AND FRAGMENT LENGTH
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_mode_q <= MODE_RS223;
+      req_frag_q <= '0;
+    end else begin
+      if (linkup) begin
+        req_mode_q <= cfg.fec_initial;
+        req_frag_q <= cfg.frag_units_m1;
+      end else if (req_load) begin
+        req_mode_q <= req_mode_in;
+        req_frag_q <= req_frag_in;
+      end
+    end
+  end
+
+  // BREAK AFTER LINK-UP
+  // The pick that ingress already offered at link-up may lack the break flag,
+  // so the first new fragment of each class after link-up gets it here.
+  assign new_brk = ing_new.brk || class_fresh_q[ing_new.cls];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_fresh_q <= '1;
+    end else if (linkup) begin
+      class_fresh_q <= '1;
+    end else if (take_new) begin
+      class_fresh_q[ing_new.cls] <= 1'b0;
+    end
+  end
+
+  // SLOT QUEUE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_wr_q    <= '0;
+      queue_rd_q    <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_wr_q <= queue_wr_q + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_rd_q <= queue_rd_q + 1'b1;
+      end
+      if (queue_push && !queue_pop) begin
+        queue_count_q <= queue_count_q + 1'b1;
+      end else if (!queue_push && queue_pop) begin
+        queue_count_q <= queue_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      queue_q[queue_wr_q] <= push_hdr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_rtx) begin
+      taken_bytes_q <= rtx_bytes;
+    end else if (take_new) begin
+      taken_bytes_q <= new_bytes;
+    end
+  end
+
+  // FETCH
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
+    end else begin
+      if ((take_rtx && !buf_rtx.expired) || take_new) begin
+        fetch_valid_q <= 1'b1;
+      end else if (buf_fetch_ready) begin
+        fetch_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_rtx) begin
+      fetch_q.handle <= buf_rtx.handle;
+      fetch_q.len_m1 <= buf_rtx.len_m1;
+    end else if (take_new) begin
+      fetch_q.handle <= ing_new.handle;
+      fetch_q.len_m1 <= ing_new.len_m1;
+    end
+  end
+
+  // OUTPUTS
+  assign ing_class_ok       = class_ok;
+  assign ing_new_take       = take_new;
+  assign ing_flush          = plan_start && plan_frags && (state_q == P_IDLE);
+  assign ing_frag_units_m1  = cfg.fec_adaptive ? req_frag_q : cfg.frag_units_m1;
+
+  assign buf_bind_valid     = take_new;
+  assign buf_bind.handle    = ing_new.handle;
+  assign buf_bind.seq       = next_seq_q;
+  assign buf_bind.class_seq = class_next_q[ing_new.cls];
+  assign buf_bind.brk       = new_brk;
+  assign buf_rtx_take       = take_rtx;
+  assign buf_burst_start    = ing_flush;
+  assign buf_fetch_valid    = fetch_valid_q;
+  assign buf_fetch          = fetch_q;
+  assign buf_next_seq       = next_seq_q;
+
+  assign slot_valid         = (queue_count_q != '0);
+  assign slot_hdr           = queue_q[queue_rd_q];
+  assign has_slot           = has_slot_q;
+  assign data_mode          = cfg.fec_adaptive ? req_mode_q : cfg.fec_fixed;
+
+  assign cnt_frag_sent      = (take_rtx && !buf_rtx.expired) || take_new;
+  assign cnt_frag_resent    = take_rtx && !buf_rtx.expired;
+  assign cnt_skip_sent      = take_rtx && buf_rtx.expired;
+
+endmodule
