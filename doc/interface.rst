@@ -438,7 +438,7 @@ For each burst the sender takes, in order: retransmission candidates (a candidat
 passed becomes a SKIP, and its blocks are freed), then new fragments while credit, the window and
 ``BURST_MAX`` allow, then END. No fragment is sent twice in one burst. ``BURST_MAX`` counts coded-region
 bytes before FEC: the ACK section, every slot with its fill, and END. It must be at least the
-largest ACK section plus the largest slot (5,448 bytes), or a picked fragment that never fits holds
+largest ACK section, the largest slot and END (5,232 bytes), or a picked fragment that never fits holds
 back every new fragment. Fragments use the fragment
 length requested by the peer's last good burst header when ``FEC.ADAPTIVE`` is set, else ``FRAG``. The
 coded region is sent in the mode the peer requested (``FEC.ADAPTIVE``, ``FEC`` bits 5:4 until the
