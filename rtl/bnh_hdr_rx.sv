@@ -1,0 +1,285 @@
+// Burst header front end: decode both header copies, gate and delay the region beats.
+module bnh_hdr_rx
+  import bnh_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    // Only rx_hold_max of the register set is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                    cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Baseband receive
+    input  logic                    bb_rx_valid,
+    input  logic       [BEAT_W-1:0] bb_rx_data,
+    input  logic                    bb_rx_first,
+    input  logic                    bb_rx_last,
+    // Region beats to the decoder
+    output logic                    hrx_dec_valid,
+    output logic       [BEAT_W-1:0] hrx_dec_data,
+    output logic                    hrx_dec_first,
+    output logic                    hrx_dec_last,
+    output logic                    hrx_dec_trunc,
+    output fec_mode_e               hrx_dec_mode,
+    // Header broadcast
+    output logic                    hrx_hdr_valid,
+    output logic                    hrx_hdr_ok,
+    output burst_hdr_t              hrx_hdr,
+    output logic                    hrx_rx_active,
+    output logic                    hrx_rx_end,
+    // Adaptation and registers
+    output logic                    hrx_la_valid,
+    output logic       [       5:0] hrx_la_bits_corrected,
+    output fec_mode_e               hrx_csr_rx_mode,
+    output cnt_inc_t                hrx_csr_cnt
+);
+
+  localparam int unsigned SPARE_LSB = 50;  // burst header spare bits 103:50
+
+  // Delay line slot, one per baseband cycle
+  typedef struct packed {
+    logic head;   // header beat of a new burst, never forwarded
+    logic beat;   // region beat of the open burst
+    logic fin;    // the burst ends in this slot
+    logic trunc;  // the end is a cut-off, sent as a zero beat
+  } slot_t;
+
+  // INPUT SIDE
+  logic                rx_first;
+  logic                rx_open;
+  logic  [CYCLE_W-1:0] rx_age;  // cycles since the header beat
+  logic                rx_head_only;  // header beat carried bb_rx_last
+  logic                rx_timeout;
+  logic                rx_region;
+  logic                rx_open_next;
+  slot_t               slot_in;
+
+  assign rx_first   = bb_rx_valid && bb_rx_first;
+  assign rx_timeout = rx_open && !rx_first && (rx_age >= cfg.rx_hold_max);
+  assign rx_region  = rx_open && !rx_first && !rx_timeout && bb_rx_valid;
+
+  // A header beat that carries bb_rx_last ends its burst in the next slot, so
+  // that every slot holds at most one burst end.
+  always_comb begin
+    slot_in.head = rx_first;
+    slot_in.beat = rx_region;
+    slot_in.fin = (rx_region && bb_rx_last) || rx_timeout || (rx_open && rx_first) || rx_head_only;
+    slot_in.trunc = rx_timeout || (rx_open && rx_first) || rx_head_only;
+  end
+
+  always_comb begin
+    if (rx_first) begin
+      rx_open_next = !bb_rx_last;
+    end else begin
+      rx_open_next = rx_open && !(rx_region && bb_rx_last) && !rx_timeout;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_open       <= 1'b0;
+      rx_head_only  <= 1'b0;
+      hrx_rx_active <= 1'b0;
+    end else begin
+      rx_open       <= rx_open_next;
+      rx_head_only  <= rx_first && bb_rx_last;
+      hrx_rx_active <= rx_open_next || rx_first;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_age <= '0;
+    end else if (rx_first) begin
+      rx_age <= CYCLE_W'(1);
+    end else if (rx_open) begin
+      rx_age <= rx_age + CYCLE_W'(1);
+    end
+  end
+
+  // HEADER DECODERS
+  logic                   dec_a_valid;
+  logic [HDR_FIELD_W-1:0] dec_a_fields;
+  logic                   dec_a_ok;
+  logic [            5:0] dec_a_bits;
+  // Copy B runs in step with copy A, so its valid is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   dec_b_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HDR_FIELD_W-1:0] dec_b_fields;
+  logic                   dec_b_ok;
+  logic [            5:0] dec_b_bits;
+
+  bnh_hdr_dec u_dec_a (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (rx_first),
+      .in_block          (bb_rx_data[0+:CODE_BLOCK_W]),
+      .out_valid         (dec_a_valid),
+      .out_fields        (dec_a_fields),
+      .out_ok            (dec_a_ok),
+      .out_bits_corrected(dec_a_bits)
+  );
+
+  bnh_hdr_dec u_dec_b (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (rx_first),
+      .in_block          (bb_rx_data[CODE_BLOCK_W+:CODE_BLOCK_W]),
+      .out_valid         (dec_b_valid),
+      .out_fields        (dec_b_fields),
+      .out_ok            (dec_b_ok),
+      .out_bits_corrected(dec_b_bits)
+  );
+
+  // COPY SELECT
+  logic             copy_a_good;
+  logic             copy_b_good;
+  logic             hdr_good;
+  burst_hdr_t       hdr_pick;
+  logic       [5:0] bits_pick;
+
+  assign copy_a_good = dec_a_ok && (dec_a_fields[HDR_FIELD_W-1:SPARE_LSB] == '0);
+  assign copy_b_good = dec_b_ok && (dec_b_fields[HDR_FIELD_W-1:SPARE_LSB] == '0);
+  assign hdr_good = copy_a_good || copy_b_good;
+
+  always_comb begin
+    if (!copy_a_good && copy_b_good) begin
+      hdr_pick  = burst_hdr_t'(dec_b_fields);
+      bits_pick = dec_b_bits;
+    end else begin
+      hdr_pick  = burst_hdr_t'(dec_a_fields);
+      bits_pick = dec_a_bits;
+    end
+  end
+
+  // HEADER DECISION
+  logic      burst_good;
+  fec_mode_e burst_mode;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hrx_hdr_valid   <= 1'b0;
+      hrx_hdr_ok      <= 1'b0;
+      hrx_la_valid    <= 1'b0;
+      burst_good      <= 1'b0;
+      burst_mode      <= MODE_RS223;
+      hrx_csr_rx_mode <= MODE_RS223;
+    end else begin
+      hrx_hdr_valid <= dec_a_valid;
+      hrx_la_valid  <= dec_a_valid && hdr_good;
+      if (dec_a_valid) begin
+        hrx_hdr_ok <= hdr_good;
+        burst_good <= hdr_good;
+        burst_mode <= hdr_pick.mode;
+      end
+      if (dec_a_valid && hdr_good) begin
+        hrx_csr_rx_mode <= hdr_pick.mode;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_a_valid) begin
+      hrx_hdr               <= hdr_pick;
+      hrx_la_bits_corrected <= bits_pick;
+    end
+  end
+
+  // DELAY LINE
+  // Slot k leaves the second stage in the cycle that the decision for a
+  // header in slot k-1 comes out of the decoders, so that decision is taken
+  // from the decoders directly and older ones from the register.
+  slot_t                  slot_s1;
+  slot_t                  slot_s2;
+  logic      [BEAT_W-1:0] data_s1;
+  logic      [BEAT_W-1:0] data_s2;
+  logic                   gate_good;
+  fec_mode_e              gate_mode;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_s1 <= '0;
+      slot_s2 <= '0;
+    end else begin
+      slot_s1 <= slot_in;
+      slot_s2 <= slot_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_in.beat) begin
+      data_s1 <= bb_rx_data;
+    end
+    if (slot_s1.beat) begin
+      data_s2 <= data_s1;
+    end
+  end
+
+  assign gate_good = dec_a_valid ? hdr_good : burst_good;
+  assign gate_mode = dec_a_valid ? hdr_pick.mode : burst_mode;
+
+  // DECODER OUTPUT
+  logic emit;
+  logic emit_end;
+  logic first_pending;  // no beat of the current burst sent yet
+
+  assign emit_end = slot_s2.fin && gate_good;
+  assign emit = emit_end || (slot_s2.beat && gate_good);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hrx_dec_valid <= 1'b0;
+      hrx_dec_first <= 1'b0;
+      hrx_dec_last  <= 1'b0;
+      hrx_dec_trunc <= 1'b0;
+      hrx_dec_mode  <= MODE_RS223;
+      hrx_rx_end    <= 1'b0;
+      first_pending <= 1'b0;
+    end else begin
+      hrx_dec_valid <= emit;
+      hrx_dec_first <= emit && first_pending;
+      hrx_dec_last  <= emit_end;
+      hrx_dec_trunc <= emit_end && slot_s2.trunc;
+      hrx_rx_end    <= slot_s2.fin;
+      if (emit) begin
+        hrx_dec_mode <= gate_mode;
+      end
+      if (slot_s2.head) begin
+        first_pending <= 1'b1;
+      end else if (emit) begin
+        first_pending <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      hrx_dec_data <= slot_s2.trunc ? '0 : data_s2;
+    end
+  end
+
+  // COUNTERS
+  logic cnt_burst;
+  logic cnt_fail;
+  logic cnt_trunc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_burst <= 1'b0;
+      cnt_fail  <= 1'b0;
+      cnt_trunc <= 1'b0;
+    end else begin
+      cnt_burst <= rx_first;
+      cnt_fail  <= dec_a_valid && !hdr_good;
+      cnt_trunc <= slot_s2.fin && slot_s2.trunc;
+    end
+  end
+
+  always_comb begin
+    hrx_csr_cnt               = '0;
+    hrx_csr_cnt[CNT_BURST_RX] = CNT_INC_W'(cnt_burst);
+    hrx_csr_cnt[CNT_HDR_FAIL] = CNT_INC_W'(cnt_fail);
+    hrx_csr_cnt[CNT_TRUNC_RX] = CNT_INC_W'(cnt_trunc);
+  end
+
+endmodule

@@ -1,0 +1,150 @@
+// Assertions on the burst header front end.
+module bnh_hdr_rx_chk
+  import bnh_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 bb_rx_valid,
+    input logic                 bb_rx_first,
+    input logic                 hrx_dec_valid,
+    input logic [   BEAT_W-1:0] hrx_dec_data,
+    input logic                 hrx_dec_first,
+    input logic                 hrx_dec_last,
+    input logic                 hrx_dec_trunc,
+    input logic                 hrx_hdr_valid,
+    input logic                 hrx_hdr_ok,
+    input logic [         53:0] hrx_hdr_spare,
+    input logic                 hrx_rx_active,
+    input logic                 hrx_rx_end,
+    input logic                 hrx_la_valid,
+    input logic [CNT_INC_W-1:0] cnt_burst_rx,
+    input logic [CNT_INC_W-1:0] cnt_hdr_fail,
+    input logic [CNT_INC_W-1:0] cnt_trunc_rx
+);
+
+  localparam int unsigned HDR_LAT = HDR_DEC_LAT + 1;
+
+  // BURST TRACKING
+  logic [2:0] age;  // cycles since reset, saturating
+  logic armed;
+  logic dec_open;  // between hrx_dec_first and hrx_dec_last
+  logic hdr_open;  // header broadcast and its end not yet seen
+  logic last_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age      <= '0;
+      dec_open <= 1'b0;
+      hdr_open <= 1'b0;
+      last_ok  <= 1'b0;
+    end else begin
+      if (age != '1) begin
+        age <= age + 3'd1;
+      end
+      if (hrx_dec_valid && hrx_dec_last) begin
+        dec_open <= 1'b0;
+      end else if (hrx_dec_valid && hrx_dec_first) begin
+        dec_open <= 1'b1;
+      end
+      if (hrx_hdr_valid) begin
+        hdr_open <= !hrx_rx_end;
+        last_ok  <= hrx_hdr_ok;
+      end else if (hrx_rx_end) begin
+        hdr_open <= 1'b0;
+      end
+    end
+  end
+
+  // The checks key off a flop rather than rst_n, so that rst_n stays a pure
+  // asynchronous reset for lint. They start once every $past reaches past
+  // the reset.
+  assign armed = (age == '1);
+
+  // HEADER TIMING
+  hdr_latency_a :
+  assert property (@(posedge clk) disable iff (!armed) age >= 3'(HDR_LAT) && $past(
+      bb_rx_valid && bb_rx_first, HDR_LAT
+  ) |-> hrx_hdr_valid);
+
+  hdr_source_a :
+  assert property (@(posedge clk) disable iff (!armed) hrx_hdr_valid |-> $past(
+      bb_rx_valid && bb_rx_first, HDR_LAT
+  ));
+
+  hdr_spare_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_hdr_valid && hrx_hdr_ok |-> hrx_hdr_spare == '0);
+
+  la_valid_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_la_valid |-> hrx_hdr_valid && hrx_hdr_ok);
+
+  active_a :
+  assert property (@(posedge clk) disable iff (!armed) $past(
+      bb_rx_valid && bb_rx_first
+  ) |-> hrx_rx_active);
+
+  // ONE END PER HEADER
+  // The end of a burst never comes before its header and always before the
+  // next header.
+  end_after_hdr_a :
+  assert property (@(posedge clk) disable iff (!armed) hrx_rx_end |-> hdr_open || hrx_hdr_valid);
+
+  hdr_after_end_a :
+  assert property (@(posedge clk) disable iff (!armed) hrx_hdr_valid |-> !hdr_open);
+
+  // DECODER STREAM
+  flags_need_valid_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_dec_first || hrx_dec_last || hrx_dec_trunc |-> hrx_dec_valid);
+
+  trunc_zero_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_dec_trunc |-> hrx_dec_last && hrx_dec_data == '0);
+
+  first_once_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_dec_valid |-> (hrx_dec_first != dec_open));
+
+  good_burst_only_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_dec_valid |-> (hrx_hdr_valid ? hrx_hdr_ok : last_ok));
+
+  last_at_end_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_dec_valid && hrx_dec_last |-> hrx_rx_end);
+
+  end_closes_good_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_rx_end && (hrx_hdr_valid ? hrx_hdr_ok : last_ok) |-> hrx_dec_valid && hrx_dec_last);
+
+  // COUNTER LANES
+  counter_lanes_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    cnt_burst_rx <= CNT_INC_W'(1) && cnt_hdr_fail <= CNT_INC_W'(1)
+    && cnt_trunc_rx <= CNT_INC_W'(1));
+
+endmodule
+
+`ifndef SYNTHESIS
+bind bnh_hdr_rx bnh_hdr_rx_chk u_hdr_rx_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .bb_rx_valid  (bb_rx_valid),
+    .bb_rx_first  (bb_rx_first),
+    .hrx_dec_valid(hrx_dec_valid),
+    .hrx_dec_data (hrx_dec_data),
+    .hrx_dec_first(hrx_dec_first),
+    .hrx_dec_last (hrx_dec_last),
+    .hrx_dec_trunc(hrx_dec_trunc),
+    .hrx_hdr_valid(hrx_hdr_valid),
+    .hrx_hdr_ok   (hrx_hdr_ok),
+    .hrx_hdr_spare(hrx_hdr.spare),
+    .hrx_rx_active(hrx_rx_active),
+    .hrx_rx_end   (hrx_rx_end),
+    .hrx_la_valid (hrx_la_valid),
+    .cnt_burst_rx (hrx_csr_cnt[CNT_BURST_RX]),
+    .cnt_hdr_fail (hrx_csr_cnt[CNT_HDR_FAIL]),
+    .cnt_trunc_rx (hrx_csr_cnt[CNT_TRUNC_RX])
+);
+`endif

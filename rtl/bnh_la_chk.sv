@@ -1,0 +1,103 @@
+// Assertions on link adaptation.
+module bnh_la_chk
+  import bnh_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         fec_adaptive,
+    input fec_mode_e                    fec_fixed,
+    input fec_mode_e                    fec_initial,
+    input logic      [FRAG_UNITS_W-1:0] frag_units_m1,
+    input logic                         bst_la_linkup,
+    input logic                         rxc_la_valid,
+    input fec_mode_e                    row,
+    input logic                         idle,
+    input logic                         decide,
+    input fec_mode_e                    la_bst_req_mode,
+    input logic      [FRAG_UNITS_W-1:0] la_bst_req_frag
+);
+
+  // The checks key off a flop rather than rst_n, so that rst_n stays a pure
+  // asynchronous reset for lint. They start once every $past reaches past
+  // the reset.
+  logic [2:0] age;
+  logic       armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age <= '0;
+    end else if (!armed) begin
+      age <= age + 3'd1;
+    end
+  end
+
+  assign armed = (age == '1);
+
+  // REQUEST
+  fixed_request_a :
+  assert property (@(posedge clk) disable iff (!armed) $past(
+      !fec_adaptive
+  ) |-> la_bst_req_mode == $past(
+      fec_fixed
+  ) && la_bst_req_frag == $past(
+      frag_units_m1
+  ));
+
+  adaptive_request_a :
+  assert property (@(posedge clk) disable iff (!armed) $past(
+      fec_adaptive
+  ) |-> la_bst_req_mode == $past(
+      row
+  ));
+
+  // ROW MOVES
+  linkup_row_a :
+  assert property (@(posedge clk) disable iff (!armed) $past(
+      bst_la_linkup
+  ) |-> row == $past(
+      fec_initial
+  ));
+
+  row_moves_at_decision_a :
+  assert property (@(posedge clk) disable iff (!armed) row != $past(
+      row
+  ) |-> $past(
+      decide
+  ) || $past(
+      bst_la_linkup
+  ));
+
+  down_one_row_a :
+  assert property (@(posedge clk) disable iff (!armed) $past(
+      decide
+  ) && !$past(
+      bst_la_linkup
+  ) && row < $past(
+      row
+  ) |-> 2'(row) == 2'($past(
+      row
+  )) - 2'd1);
+
+  // One evaluation at a time; bursts are far longer than the evaluation
+  burst_while_idle_a :
+  assert property (@(posedge clk) disable iff (!armed) rxc_la_valid |-> idle || bst_la_linkup);
+
+endmodule
+
+`ifndef SYNTHESIS
+bind bnh_la bnh_la_chk u_la_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fec_adaptive   (cfg.fec_adaptive),
+    .fec_fixed      (cfg.fec_fixed),
+    .fec_initial    (cfg.fec_initial),
+    .frag_units_m1  (cfg.frag_units_m1),
+    .bst_la_linkup  (bst_la_linkup),
+    .rxc_la_valid   (rxc_la_valid),
+    .row            (row),
+    .idle           (state == ST_IDLE),
+    .decide         (state == ST_DECIDE),
+    .la_bst_req_mode(la_bst_req_mode),
+    .la_bst_req_frag(la_bst_req_frag)
+);
+`endif
