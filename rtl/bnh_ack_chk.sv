@@ -1,0 +1,117 @@
+// Assertions on the ACK unit: section buffer use, section length, peer result pulses.
+module bnh_ack_chk
+  import bnh_pkg::*;
+#(
+    parameter int unsigned WINDOW = 8192
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            sec_valid,
+    input logic     [15:0] sec_len,
+    input logic            sec_rd_en,
+    input logic     [ 4:0] sec_rd_addr,
+    input logic            sec_taken,
+    input logic            peer_done,
+    input logic            peer_ok,
+    input logic            peer_valid,
+    input logic            la_fail,
+    input logic            lat_valid,
+    input logic            bm_rd_en,
+    input logic     [ 6:0] bm_rd_addr,
+    input logic            cnt_fail,
+    input cnt_inc_t        cnt,
+    input logic            expanding,
+    input logic            capture_start
+);
+
+  localparam int unsigned SEC_MAX = ACK_HEAD_BYTES + WINDOW / 8 + CRC32_BYTES;
+  function automatic cnt_inc_t own_lanes();
+    cnt_inc_t lanes;
+    lanes               = '0;
+    lanes[CNT_ACK_FAIL] = '1;
+    return lanes;
+  endfunction
+
+  localparam cnt_inc_t OWN_LANES = own_lanes();
+
+  // OUR SECTION
+  section_read_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sec_rd_en |-> sec_valid);
+
+  section_read_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sec_rd_en |-> (32'(sec_rd_addr) * BEAT_BYTES < 32'(sec_len)));
+
+  section_taken_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sec_taken |-> sec_valid);
+
+  section_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sec_valid |-> ((sec_len >= 16'(ACK_HEAD_BYTES + CRC32_BYTES)) &&
+                     (sec_len <= 16'(SEC_MAX)) && (sec_len[1:0] == 2'b00)));
+
+  bitmap_read_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bm_rd_en |-> (32'(bm_rd_addr) < WINDOW / 64));
+
+  latency_is_a_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) lat_valid |=> !lat_valid);
+
+  // PEER SECTION
+  logic ok_seen;  // a good section since the last peer ACK handed on
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ok_seen <= 1'b0;
+    end else if (peer_done && peer_ok) begin
+      ok_seen <= 1'b1;
+    end else if (peer_valid) begin
+      ok_seen <= 1'b0;
+    end
+  end
+
+  peer_done_is_a_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) peer_done |=> !peer_done);
+
+  peer_ack_after_good_section :
+  assert property (@(posedge clk) disable iff (!rst_n) peer_valid |-> (ok_seen || (peer_done && peer_ok)));
+
+  fail_pulse_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) la_fail == (peer_done && !peer_ok));
+
+  fail_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) la_fail |=> cnt_fail);
+
+  own_counter_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) (cnt & ~OWN_LANES) == '0);
+
+  // The next section arrives only after the last one was expanded
+  expansion_not_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_start |-> !expanding);
+
+endmodule
+
+`ifndef SYNTHESIS
+bind bnh_ack bnh_ack_chk #(
+    .WINDOW(BUF_BYTES / BLOCK_BYTES)
+) u_ack_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .sec_valid    (ack_bst_sec_valid),
+    .sec_len      (ack_bst_sec_len),
+    .sec_rd_en    (bst_ack_sec_rd_en),
+    .sec_rd_addr  (bst_ack_sec_rd_addr),
+    .sec_taken    (bst_ack_sec_taken),
+    .peer_done    (ack_bst_peer_done),
+    .peer_ok      (ack_bst_peer_ok),
+    .peer_valid   (ack_buf_peer_valid),
+    .la_fail      (ack_la_fail),
+    .lat_valid    (ack_csr_lat_valid),
+    .bm_rd_en     (ack_rxc_bm_rd_en),
+    .bm_rd_addr   (ack_rxc_bm_rd_addr),
+    .cnt_fail     (ack_csr_cnt[CNT_ACK_FAIL] != '0),
+    .cnt          (ack_csr_cnt),
+    .expanding    (u_parse.ex_state != 2'd0),
+    .capture_start(u_parse.cap_start)
+);
+`endif

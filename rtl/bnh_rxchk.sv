@@ -1,0 +1,413 @@
+// Receive check: fragment parse, duplicate drop, CRC verdict and the receive bitmap.
+module bnh_rxchk
+  import bnh_pkg::*;
+#(
+    parameter int unsigned BUF_BYTES   = 2 * 1024 * 1024,
+    parameter int unsigned NUM_CLASSES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Link events
+    input logic               bst_rxc_linkup,
+    input logic               bst_rxc_linkdown,
+    input logic               bst_rxc_linked,
+    input logic [EPOCH_W-1:0] bst_rxc_epoch,
+
+    // Burst header
+    input logic       hrx_rxc_hdr_valid,
+    input logic       hrx_rxc_hdr_ok,
+    input burst_hdr_t hrx_rxc_hdr,
+    input logic       hrx_rxc_rx_end,
+
+    // Decoded region
+    input logic                  dec_rxc_valid,
+    input logic [    BEAT_W-1:0] dec_rxc_data,
+    input logic [BEAT_BYTES-1:0] dec_rxc_fail,
+    input logic                  dec_rxc_first,
+    input logic                  dec_rxc_last,
+
+    // To bnh_reorder
+    output logic                                          rxc_ror_frag_valid,
+    output rx_frag_t                                      rxc_ror_frag,
+    output logic                                          rxc_ror_data_valid,
+    output logic     [         BEAT_W-1:0]                rxc_ror_data,
+    output logic                                          rxc_ror_data_last,
+    output logic                                          rxc_ror_verdict_valid,
+    output logic                                          rxc_ror_verdict_ok,
+    output logic                                          rxc_ror_skip_valid,
+    output rx_skip_t                                      rxc_ror_skip,
+    input  logic     [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ror_rxc_free_blks,
+
+    // Bitmap and ACK
+    input  logic             ack_rxc_bm_rd_en,
+    input  logic [      6:0] ack_rxc_bm_rd_addr,
+    output logic [     63:0] rxc_ack_bm_rd_data,
+    output logic [SEQ_W-1:0] rxc_ack_base,
+    output logic [SEQ_W-1:0] rxc_ack_end,
+    output logic             rxc_ack_done,
+
+    // Adaptation and counters
+    output logic            rxc_la_valid,
+    output logic     [15:0] rxc_la_frags,
+    output logic     [15:0] rxc_la_frags_failed,
+    output cnt_inc_t        rxc_csr_cnt
+);
+
+  localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
+  localparam int unsigned ABS_W = 16;
+  localparam int unsigned PAY_W = ABS_W + 6;
+  localparam int unsigned END_DEPTH = 4;
+  localparam int unsigned END_AW = $clog2(END_DEPTH);
+  localparam int unsigned REGION_WAIT_W = 12;  // cycles a good header waits for its region
+
+  logic clear;
+
+  assign clear = bst_rxc_linkup || bst_rxc_linkdown;
+
+  // RUNNING BEAT NUMBER
+  logic [ABS_W-1:0] abs_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abs_beat <= '0;
+    end else if (dec_rxc_valid) begin
+      abs_beat <= abs_beat + ABS_W'(1);
+    end
+  end
+
+  // HEADER WALK
+  logic                       fh_valid;
+  logic                       fh_good;
+  /* verilator lint_off UNUSEDSIGNAL */
+  frag_hdr_t                  fh;  // spare bits checked in the parser
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [BYTE_CNT_W-1:0] fh_off;
+  logic      [     ABS_W-1:0] fh_stream;
+  logic                       parse_busy;
+
+  bnh_rxchk_parse #(
+      .NUM_CLASSES(NUM_CLASSES),
+      .ABS_W      (ABS_W)
+  ) u_parse (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .abort    (clear),
+      .linked   (bst_rxc_linked),
+      .epoch    (bst_rxc_epoch),
+      .hdr_valid(hrx_rxc_hdr_valid),
+      .hdr_ok   (hrx_rxc_hdr_ok),
+      .hdr      (hrx_rxc_hdr),
+      .in_valid (dec_rxc_valid),
+      .in_data  (dec_rxc_data),
+      .in_fail  (dec_rxc_fail),
+      .in_first (dec_rxc_first),
+      .in_last  (dec_rxc_last),
+      .in_abs   (abs_beat),
+      .fh_valid (fh_valid),
+      .fh_good  (fh_good),
+      .fh       (fh),
+      .fh_off   (fh_off),
+      .fh_stream(fh_stream),
+      .busy     (parse_busy)
+  );
+
+  // ROOM CHECK
+  logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] inflight;  // accepted, frag event not yet sent
+  logic                                      fh_data;
+  logic                                      fh_skip;
+  logic                                      fh_fail;
+  logic [    FRAG_BLKS_W-1:0]                fh_blocks;
+  logic                                      fh_room;
+
+  assign fh_data = fh_valid && fh_good && (fh.ftype == FRAG_DATA) && !clear;
+  assign fh_skip = fh_valid && fh_good && (fh.ftype == FRAG_SKIP) && !clear;
+  assign fh_fail = fh_valid && !fh_good;
+  assign fh_blocks = len_blocks(fh.len_m1);
+  assign fh_room = {1'b0, ror_rxc_free_blks[fh.cls]} >=
+                   ({1'b0, inflight[fh.cls]} + (BLK_CNT_W + 1)'(fh_blocks));
+
+  // BITMAP
+  logic             hres_valid;
+  logic             hres_skip;
+  logic             hres_accept;
+  logic             hres_nospace;
+  logic             vop_valid;
+  logic             vop_ok;
+  logic [SEQ_W-1:0] vop_seq;
+  logic             bitmap_busy;
+
+  bnh_rxchk_bitmap #(
+      .WINDOW(WINDOW)
+  ) u_bitmap (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .hop_valid   (fh_data || fh_skip),
+      .hop_skip    (fh_skip),
+      .hop_room    (fh_room),
+      .hop_seq     (fh.seq),
+      .hres_valid  (hres_valid),
+      .hres_skip   (hres_skip),
+      .hres_accept (hres_accept),
+      .hres_nospace(hres_nospace),
+      .vop_valid   (vop_valid),
+      .vop_ok      (vop_ok),
+      .vop_seq     (vop_seq),
+      .ack_rd_en   (ack_rxc_bm_rd_en),
+      .ack_rd_addr (ack_rxc_bm_rd_addr),
+      .ack_rd_data (rxc_ack_bm_rd_data),
+      .base        (rxc_ack_base),
+      .end_seq     (rxc_ack_end),
+      .busy        (bitmap_busy)
+  );
+
+  // HEADER DETAILS WAITING FOR THE CHECK
+  logic                 p1_valid;
+  logic                 p2_valid;
+  rx_frag_t             p1_frag;
+  rx_frag_t             p2_frag;
+  logic     [SEQ_W-1:0] p1_seq;
+  logic     [SEQ_W-1:0] p2_seq;
+  logic     [PAY_W-1:0] p1_pay;
+  logic     [PAY_W-1:0] p2_pay;
+  logic     [ABS_W-1:0] p1_stream;
+  logic     [ABS_W-1:0] p2_stream;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+      p2_valid <= 1'b0;
+    end else begin
+      p1_valid <= fh_data || fh_skip;
+      p2_valid <= p1_valid && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fh_valid) begin
+      p1_frag <= '{
+          cls: fh.cls,
+          class_seq: fh.class_seq,
+          len_m1: fh.len_m1,
+          ffo_valid: fh.ffo_valid,
+          ffo: fh.ffo,
+          brk: fh.brk
+      };
+      p1_seq <= fh.seq;
+      p1_pay <= {fh_stream, 6'b0} + PAY_W'(fh_off) + PAY_W'(CODE_BLOCK_BYTES);
+      p1_stream <= fh_stream;
+    end
+    if (p1_valid) begin
+      p2_frag   <= p1_frag;
+      p2_seq    <= p1_seq;
+      p2_pay    <= p1_pay;
+      p2_stream <= p1_stream;
+    end
+  end
+
+  // ACCEPTED FRAGMENTS AND SKIPS
+  logic desc_valid;
+  logic skip_accept;
+
+  assign desc_valid  = hres_valid && !hres_skip && hres_accept && !clear;
+  assign skip_accept = hres_valid && hres_skip && hres_accept && !clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxc_ror_skip_valid <= 1'b0;
+      rxc_ror_skip       <= '0;
+    end else begin
+      rxc_ror_skip_valid <= skip_accept;
+      if (skip_accept) begin
+        rxc_ror_skip.cls       <= p2_frag.cls;
+        rxc_ror_skip.class_seq <= p2_frag.class_seq;
+        rxc_ror_skip.len_m1    <= p2_frag.len_m1;
+      end
+    end
+  end
+
+  // PAYLOAD PATH
+  logic data_busy;
+  logic frag_void;
+
+  bnh_rxchk_data #(
+      .ABS_W(ABS_W)
+  ) u_data (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .in_valid     (dec_rxc_valid),
+      .in_data      (dec_rxc_data),
+      .in_fail      (dec_rxc_fail),
+      .in_first     (dec_rxc_first),
+      .in_last      (dec_rxc_last),
+      .in_abs       (abs_beat),
+      .desc_valid   (desc_valid),
+      .desc_stream  (p2_stream),
+      .desc_pay     (p2_pay),
+      .desc_len_m1  (p2_frag.len_m1),
+      .desc_frag    (p2_frag),
+      .desc_seq     (p2_seq),
+      .frag_valid   (rxc_ror_frag_valid),
+      .frag         (rxc_ror_frag),
+      .frag_void    (frag_void),
+      .data_valid   (rxc_ror_data_valid),
+      .data         (rxc_ror_data),
+      .data_last    (rxc_ror_data_last),
+      .verdict_valid(rxc_ror_verdict_valid),
+      .verdict_ok   (rxc_ror_verdict_ok),
+      .vop_valid    (vop_valid),
+      .vop_ok       (vop_ok),
+      .vop_seq      (vop_seq),
+      .busy         (data_busy)
+  );
+
+  // BLOCKS IN FLIGHT TO THE REORDER STORE
+  // The store's free count shows a fragment two cycles after its frag event, so
+  // the fragment stays counted here until then.
+  logic                   sent_valid;
+  logic [    CLASS_W-1:0] sent_cls;
+  logic [FRAG_BLKS_W-1:0] sent_blocks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_valid  <= 1'b0;
+      sent_cls    <= '0;
+      sent_blocks <= '0;
+    end else begin
+      sent_valid  <= rxc_ror_frag_valid && !frag_void && !clear;
+      sent_cls    <= rxc_ror_frag.cls;
+      sent_blocks <= len_blocks(rxc_ror_frag.len_m1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight <= '0;
+    end else if (clear) begin
+      inflight <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+        inflight[c] <= inflight[c] +
+            ((desc_valid && (32'(p2_frag.cls) == c)) ? BLK_CNT_W'(len_blocks(p2_frag.len_m1)) :
+            '0) - ((sent_valid && (32'(sent_cls) == c)) ? BLK_CNT_W'(sent_blocks) : '0);
+      end
+    end
+  end
+
+  // BURST END BOOKKEEPING
+  logic                     hdr_ok_last;
+  logic [    END_DEPTH-1:0] end_needs;  // burst had a good header, so a region follows
+  logic [       END_AW-1:0] end_head;
+  logic [       END_AW-1:0] end_tail;
+  logic [         END_AW:0] end_count;
+  logic [              2:0] regions_ended;
+  logic                     idle;
+  logic                     head_needs;
+  logic                     done_fire;
+  logic                     region_end;
+  logic [             15:0] burst_frags;
+  logic [             15:0] burst_failed;
+  logic [REGION_WAIT_W-1:0] region_wait;
+  logic                     region_lost;
+
+  assign region_end = dec_rxc_valid && dec_rxc_last;
+  assign idle = !parse_busy && !bitmap_busy && !data_busy && !p1_valid && !p2_valid &&
+                !rxc_ror_skip_valid;
+  assign head_needs = end_needs[end_head];
+  assign done_fire = (end_count != '0) && idle && !rxc_ack_done &&
+                     (!head_needs || (regions_ended != '0) || region_lost);
+
+  // A burst cut off right after its header may bring no region at all, so the
+  // wait for it is bounded to keep ACK sections coming
+  assign region_lost = &region_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_wait <= '0;
+    end else if (done_fire || (end_count == '0) || !head_needs || (regions_ended != '0) ||
+                 dec_rxc_valid) begin
+      region_wait <= '0;
+    end else begin
+      region_wait <= region_wait + REGION_WAIT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_ok_last   <= 1'b0;
+      end_needs     <= '0;
+      end_head      <= '0;
+      end_tail      <= '0;
+      end_count     <= '0;
+      regions_ended <= '0;
+    end else begin
+      if (hrx_rxc_hdr_valid) begin
+        hdr_ok_last <= hrx_rxc_hdr_ok;
+      end
+      if (hrx_rxc_rx_end) begin
+        end_needs[end_tail] <= hdr_ok_last;
+        end_tail            <= end_tail + END_AW'(1);
+      end
+      if (done_fire) begin
+        end_head <= end_head + END_AW'(1);
+      end
+      end_count <= end_count + (END_AW + 1)'(hrx_rxc_rx_end) - (END_AW + 1)'(done_fire);
+      regions_ended <= regions_ended + 3'(region_end) -
+                       3'(done_fire && head_needs && (regions_ended != '0));
+    end
+  end
+
+  // BURST STATISTICS
+  logic frag_checked;
+  logic frag_failed;
+
+  assign frag_checked = vop_valid || fh_fail;
+  assign frag_failed  = (vop_valid && !vop_ok) || fh_fail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_frags         <= '0;
+      burst_failed        <= '0;
+      rxc_ack_done        <= 1'b0;
+      rxc_la_valid        <= 1'b0;
+      rxc_la_frags        <= '0;
+      rxc_la_frags_failed <= '0;
+    end else begin
+      rxc_ack_done <= done_fire;
+      rxc_la_valid <= done_fire;
+      if (done_fire) begin
+        rxc_la_frags        <= head_needs ? burst_frags : '0;
+        rxc_la_frags_failed <= head_needs ? burst_failed : '0;
+      end
+      if (done_fire && head_needs) begin
+        burst_frags  <= '0;
+        burst_failed <= '0;
+      end else begin
+        burst_frags  <= burst_frags + 16'(frag_checked);
+        burst_failed <= burst_failed + 16'(frag_failed);
+      end
+    end
+  end
+
+  // COUNTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxc_csr_cnt <= '0;
+    end else begin
+      rxc_csr_cnt <= '0;
+      rxc_csr_cnt[CNT_FHDR_FAIL] <= CNT_INC_W'(fh_fail);
+      rxc_csr_cnt[CNT_CRC_FAIL] <= CNT_INC_W'(vop_valid && !vop_ok);
+      rxc_csr_cnt[CNT_FRAG_RCVD] <= CNT_INC_W'(vop_valid && vop_ok);
+      rxc_csr_cnt[CNT_DUP_DROP]   <= CNT_INC_W'(hres_valid && !hres_skip && !hres_accept &&
+                                                !hres_nospace);
+      rxc_csr_cnt[CNT_RX_NOSPACE] <= CNT_INC_W'(hres_valid && !hres_skip && hres_nospace);
+      rxc_csr_cnt[CNT_SKIP_RCVD] <= CNT_INC_W'(hres_valid && hres_skip);
+    end
+  end
+
+endmodule

@@ -1,0 +1,472 @@
+// Receive bitmap: duplicate check, verdict and SKIP marks, base and end tracking.
+module bnh_rxchk_bitmap
+  import bnh_pkg::*;
+#(
+    parameter int unsigned WINDOW = 8192
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Header check, answered two cycles later
+    input  logic             hop_valid,
+    input  logic             hop_skip,
+    input  logic             hop_room,
+    input  logic [SEQ_W-1:0] hop_seq,
+    output logic             hres_valid,
+    output logic             hres_skip,
+    output logic             hres_accept,
+    output logic             hres_nospace,
+
+    // Verdicts of accepted fragments, in order
+    input logic             vop_valid,
+    input logic             vop_ok,
+    input logic [SEQ_W-1:0] vop_seq,
+
+    // Read port for the ACK builder
+    input  logic        ack_rd_en,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ 6:0] ack_rd_addr,  // upper bits zero in smaller builds
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [63:0] ack_rd_data,
+
+    output logic [SEQ_W-1:0] base,
+    output logic [SEQ_W-1:0] end_seq,
+    output logic             busy
+);
+
+  localparam int unsigned WORDS = WINDOW / 64;
+  localparam int unsigned WORD_AW = $clog2(WORDS);
+  localparam int unsigned WIN_W = $clog2(WINDOW);
+  localparam int unsigned VQ_DEPTH = 4;
+  localparam int unsigned VQ_AW = $clog2(VQ_DEPTH);
+  localparam int unsigned PEND_DEPTH = 8;
+  localparam int unsigned PEND_AW = $clog2(PEND_DEPTH);
+  localparam int unsigned CHUNK = (WORDS < 64) ? WORDS : 64;
+
+  typedef enum logic [1:0] {
+    OP_CHK  = 2'd0,
+    OP_SKP  = 2'd1,
+    OP_VER  = 2'd2,
+    OP_BASE = 2'd3
+  } op_e;
+
+  typedef logic [WORD_AW-1:0] word_t;
+  typedef logic [WORDS-1:0] words_t;
+
+  // HELPERS
+  function automatic logic [6:0] first_one64(logic [63:0] value);
+    logic [6:0] result;
+    result = 7'd64;
+    for (int i = 63; i >= 0; i--) begin
+      if (value[i]) begin
+        result = 7'(i);
+      end
+    end
+    return result;
+  endfunction
+
+  // Lowest set bit, searched in chunks of at most 64
+  function automatic logic [WORD_AW:0] first_one_words(words_t value);
+    logic [WORD_AW:0] result;
+    logic [CHUNK-1:0] part;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [6:0] pos;
+    /* verilator lint_on UNUSEDSIGNAL */
+    result = (WORD_AW + 1)'(WORDS);
+    for (int c = WORDS / CHUNK - 1; c >= 0; c--) begin
+      part = value[c*CHUNK+:CHUNK];
+      pos  = first_one64(64'(part));
+      if (part != '0) begin
+        result = (WORD_AW + 1)'(c * CHUNK) + (WORD_AW + 1)'(pos);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic words_t below_mask(word_t index);
+    return (words_t'(1) << index) - words_t'(1);
+  endfunction
+
+  // Words from first up to last, circularly, last excluded
+  function automatic words_t span_mask(word_t first, word_t last);
+    if (first < last) begin
+      return ~below_mask(first) & below_mask(last);
+    end else if (first > last) begin
+      return ~below_mask(first) | below_mask(last);
+    end else begin
+      return '0;
+    end
+  endfunction
+
+  // STATE
+  logic   [SEQ_W-1:0] base_q;
+  logic   [SEQ_W-1:0] end_q;
+  words_t             live;  // RAM word holds data of the current lap
+  words_t             full;  // word all ones
+  word_t              base_word;
+  logic   [      5:0] base_off;
+
+  assign base_word = base_q[WIN_W-1:6];
+  assign base_off  = base_q[5:0];
+
+  // VERDICT QUEUE
+  logic [VQ_DEPTH-1:0][SEQ_W:0] vq_data;
+  logic [   VQ_AW-1:0]          vq_head;
+  logic [   VQ_AW-1:0]          vq_tail;
+  logic [     VQ_AW:0]          vq_count;
+  logic                         vq_pop;
+
+  always_ff @(posedge clk) begin
+    if (vop_valid) begin
+      vq_data[vq_tail] <= {vop_ok, vop_seq};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vq_head  <= '0;
+      vq_tail  <= '0;
+      vq_count <= '0;
+    end else if (clear) begin
+      vq_head  <= '0;
+      vq_tail  <= '0;
+      vq_count <= '0;
+    end else begin
+      if (vop_valid) begin
+        vq_tail <= vq_tail + VQ_AW'(1);
+      end
+      if (vq_pop) begin
+        vq_head <= vq_head + VQ_AW'(1);
+      end
+      vq_count <= vq_count + (VQ_AW + 1)'(vop_valid) - (VQ_AW + 1)'(vq_pop);
+    end
+  end
+
+  // READ STAGE
+  logic              base_req;
+  word_t             base_req_word;
+  logic              base_take;
+  logic              r_valid;
+  op_e               r_kind;
+  logic  [SEQ_W-1:0] r_seq;
+  logic              r_ok;
+  word_t             r_addr;
+
+  assign vq_pop    = !hop_valid && (vq_count != '0);
+  assign base_take = !hop_valid && (vq_count == '0) && base_req;
+  assign r_valid   = hop_valid || (vq_count != '0) || base_req;
+
+  always_comb begin
+    r_ok = vq_data[vq_head][SEQ_W];
+    if (hop_valid) begin
+      r_kind = hop_skip ? OP_SKP : OP_CHK;
+      r_seq  = hop_seq;
+    end else if (vq_count != '0) begin
+      r_kind = OP_VER;
+      r_seq  = vq_data[vq_head][SEQ_W-1:0];
+    end else begin
+      r_kind = OP_BASE;
+      r_seq  = '0;
+    end
+    r_addr = (r_kind == OP_BASE) ? base_req_word : r_seq[WIN_W-1:6];
+  end
+
+  // BITMAP RAM
+  logic         ram_wr_en;
+  word_t        ram_wr_addr;
+  logic  [63:0] ram_wr_data;
+  logic  [63:0] ram_rd_data;
+  logic         ack_served_q;
+  logic         ack_live_q;
+
+  bnh_ram_1r1w #(
+      .DEPTH(WORDS),
+      .WIDTH(64)
+  ) u_bitmap (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .rd_en  (r_valid || ack_rd_en),
+      .rd_addr(r_valid ? r_addr : ack_rd_addr[WORD_AW-1:0]),
+      .rd_data(ram_rd_data)
+  );
+
+  // A read lost to the receive side returns zero, which only reports seqs as missing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_served_q <= 1'b0;
+      ack_live_q   <= 1'b0;
+    end else begin
+      ack_served_q <= ack_rd_en && !r_valid;
+      ack_live_q   <= live[ack_rd_addr[WORD_AW-1:0]];
+    end
+  end
+
+  assign ack_rd_data = (ack_served_q && ack_live_q) ? ram_rd_data : '0;
+
+  // MODIFY STAGE
+  logic                              m_valid;
+  op_e                               m_kind;
+  logic  [     SEQ_W-1:0]            m_seq;
+  logic                              m_ok;
+  logic                              m_room;
+  word_t                             m_addr;
+  logic                              fwd_valid;
+  word_t                             fwd_addr;
+  logic  [          63:0]            fwd_data;
+  logic  [          63:0]            m_word;
+  logic                              m_bit;
+  logic  [     SEQ_W-1:0]            m_dist;
+  logic                              m_in_window;
+  logic                              m_pending;
+  logic                              m_fresh;
+  logic                              chk_accept;
+  logic                              chk_nospace;
+  logic                              skp_accept;
+
+  // Pending verdicts
+  logic  [PEND_DEPTH-1:0][SEQ_W-1:0] pend_seq;
+  logic  [PEND_DEPTH-1:0]            pend_valid;
+  logic  [   PEND_AW-1:0]            pend_head;
+  logic  [   PEND_AW-1:0]            pend_tail;
+  logic                              pend_push;
+  logic                              pend_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_valid <= 1'b0;
+      m_kind  <= OP_CHK;
+      m_seq   <= '0;
+      m_ok    <= 1'b0;
+      m_room  <= 1'b0;
+      m_addr  <= '0;
+    end else begin
+      m_valid <= r_valid && !clear;
+      m_kind  <= r_kind;
+      m_seq   <= r_seq;
+      m_ok    <= r_ok;
+      m_room  <= hop_room;
+      m_addr  <= r_addr;
+    end
+  end
+
+  assign m_word = (fwd_valid && (fwd_addr == m_addr)) ? fwd_data :
+                  (live[m_addr] ? ram_rd_data : '0);
+  assign m_bit = m_word[m_seq[5:0]];
+
+  // Seqs of the base word's next lap are refused, so a word never holds two laps
+  assign m_dist = m_seq - {base_q[SEQ_W-1:6], 6'b0};
+  assign m_in_window = (m_dist[SEQ_W-1:WIN_W] == '0) && (m_dist[WIN_W-1:0] >= WIN_W'(base_off));
+
+  always_comb begin
+    m_pending = 1'b0;
+    for (int i = 0; i < PEND_DEPTH; i++) begin
+      m_pending = m_pending || (pend_valid[i] && (pend_seq[i] == m_seq));
+    end
+  end
+
+  assign m_fresh     = m_in_window && !m_bit && !m_pending;
+  assign chk_accept  = m_valid && (m_kind == OP_CHK) && m_fresh && m_room;
+  assign chk_nospace = m_valid && (m_kind == OP_CHK) && m_fresh && !m_room;
+  assign skp_accept  = m_valid && (m_kind == OP_SKP) && m_fresh;
+  assign ram_wr_en   = !clear && (skp_accept || (m_valid && (m_kind == OP_VER) && m_ok));
+  assign ram_wr_addr = m_addr;
+  assign ram_wr_data = m_word | (64'd1 << m_seq[5:0]);
+  assign pend_push   = chk_accept && !clear;
+  assign pend_pop    = m_valid && (m_kind == OP_VER) && !clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_valid <= 1'b0;
+      fwd_addr  <= '0;
+      fwd_data  <= '0;
+    end else begin
+      fwd_valid <= ram_wr_en;
+      fwd_addr  <= ram_wr_addr;
+      fwd_data  <= ram_wr_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pend_push) begin
+      pend_seq[pend_tail] <= m_seq;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid <= '0;
+      pend_head  <= '0;
+      pend_tail  <= '0;
+    end else if (clear) begin
+      pend_valid <= '0;
+      pend_head  <= '0;
+      pend_tail  <= '0;
+    end else begin
+      if (pend_push) begin
+        pend_valid[pend_tail] <= 1'b1;
+        pend_tail             <= pend_tail + PEND_AW'(1);
+      end
+      if (pend_pop) begin
+        pend_valid[pend_head] <= 1'b0;
+        pend_head             <= pend_head + PEND_AW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hres_valid   <= 1'b0;
+      hres_skip    <= 1'b0;
+      hres_accept  <= 1'b0;
+      hres_nospace <= 1'b0;
+    end else begin
+      hres_valid   <= m_valid && ((m_kind == OP_CHK) || (m_kind == OP_SKP)) && !clear;
+      hres_skip    <= m_kind == OP_SKP;
+      hres_accept  <= chk_accept || skp_accept;
+      hres_nospace <= chk_nospace;
+    end
+  end
+
+  // BASE STAGE
+  logic          b_valid;
+  logic          b_from_read;  // word loaded for a base move, else a write to the base word
+  logic   [63:0] b_word;
+  word_t         b_addr;
+  logic   [63:0] b_word_now;
+  logic   [63:0] b_holes;
+  logic   [ 6:0] b_zero;
+  logic          b_found;
+  word_t         b_dist;
+  logic          b_move;
+  logic          b_search;
+  word_t         b_search_from;
+  words_t        b_span;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid     <= 1'b0;
+      b_from_read <= 1'b0;
+      b_word      <= '0;
+      b_addr      <= '0;
+    end else begin
+      b_valid     <= !clear && ((ram_wr_en && (ram_wr_addr == base_word)) ||
+                                (m_valid && (m_kind == OP_BASE)));
+      b_from_read <= m_kind == OP_BASE;
+      b_word <= ram_wr_en ? ram_wr_data : m_word;
+      b_addr <= m_addr;
+    end
+  end
+
+  assign b_word_now = (ram_wr_en && (ram_wr_addr == b_addr)) ? ram_wr_data : b_word;
+  assign b_holes = b_from_read ? ~b_word_now : ~(b_word_now | ((64'd1 << base_off) - 64'd1));
+  assign b_zero = first_one64(b_holes);
+  assign b_found = !b_zero[6];
+  assign b_dist = b_addr - base_word;
+  assign b_move = b_valid && b_found && (b_from_read || (b_addr == base_word));
+  assign b_search = b_valid && !b_found && (b_from_read || (b_addr == base_word));
+  assign b_search_from = b_addr + word_t'(1);
+  assign b_span = span_mask(base_word, b_addr);
+
+  // SEARCH FOR THE NEXT WORD WITH A HOLE
+  logic               s1_valid;
+  words_t             s1_upper;
+  words_t             s1_lower;
+  logic   [WORD_AW:0] s1_first_upper;
+  logic   [WORD_AW:0] s1_first_lower;
+  logic               s1_found;
+  word_t              s1_pick;
+  logic               wrap;
+  logic               search_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_upper <= '0;
+      s1_lower <= '0;
+    end else begin
+      s1_valid <= b_search && !clear;
+      s1_upper <= ~full & span_mask(b_search_from, base_word) & ~below_mask(b_search_from);
+      s1_lower <= ~full & span_mask(b_search_from, base_word) & below_mask(b_search_from);
+    end
+  end
+
+  assign s1_first_upper = first_one_words(s1_upper);
+  assign s1_first_lower = first_one_words(s1_lower);
+  assign s1_found = !s1_first_upper[WORD_AW] || !s1_first_lower[WORD_AW];
+  assign s1_pick = !s1_first_upper[WORD_AW] ? s1_first_upper[WORD_AW-1:0] :
+                   s1_first_lower[WORD_AW-1:0];
+  assign wrap = s1_valid && !s1_found;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_req      <= 1'b0;
+      base_req_word <= '0;
+      search_busy   <= 1'b0;
+    end else if (clear) begin
+      base_req    <= 1'b0;
+      search_busy <= 1'b0;
+    end else begin
+      if (b_search) begin
+        search_busy <= 1'b1;
+      end else if (b_move || wrap) begin
+        search_busy <= 1'b0;
+      end
+      if (s1_valid && s1_found) begin
+        base_req      <= 1'b1;
+        base_req_word <= s1_pick;
+      end else if (base_take) begin
+        base_req <= 1'b0;
+      end
+    end
+  end
+
+  // BASE, END AND WORD FLAGS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q <= '0;
+      end_q  <= '0;
+      live   <= '0;
+      full   <= '0;
+    end else if (clear) begin
+      base_q <= '0;
+      end_q  <= '0;
+      live   <= '0;
+      full   <= '0;
+    end else begin
+      if (ram_wr_en && !seq_lt(m_seq, end_q)) begin
+        end_q <= m_seq + SEQ_W'(1);
+      end
+      if (wrap) begin
+        base_q <= {base_q[SEQ_W-1:6], 6'b0} + SEQ_W'(WINDOW);
+        live   <= '0;
+        full   <= '0;
+      end else begin
+        if (b_move) begin
+          if (b_from_read) begin
+            base_q <= {base_q[SEQ_W-1:6] + (SEQ_W - 6)'(b_dist), b_zero[5:0]};
+          end else begin
+            base_q <= {base_q[SEQ_W-1:6], b_zero[5:0]};
+          end
+        end
+        for (int w = 0; w < WORDS; w++) begin
+          if (ram_wr_en && (ram_wr_addr == word_t'(w))) begin
+            live[w] <= 1'b1;
+            full[w] <= &ram_wr_data;
+          end else if (b_move && b_from_read && b_span[w]) begin
+            live[w] <= 1'b0;
+            full[w] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign base = base_q;
+  assign end_seq = end_q;
+  assign busy = hop_valid || m_valid || hres_valid || b_valid || s1_valid || search_busy ||
+                base_req || (vq_count != '0);
+
+endmodule

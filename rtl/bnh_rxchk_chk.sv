@@ -1,0 +1,149 @@
+// Assertions on the receive check: reorder handshake order, bitmap bounds, queue limits.
+module bnh_rxchk_chk
+  import bnh_pkg::*;
+#(
+    parameter int unsigned WINDOW = 8192
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 frag_valid,
+    input logic                 data_valid,
+    input logic                 data_last,
+    input logic                 verdict_valid,
+    input logic                 done,
+    input logic                 la_valid,
+    input logic     [SEQ_W-1:0] base,
+    input logic     [SEQ_W-1:0] end_seq,
+    input cnt_inc_t             cnt,
+    input logic     [      7:0] pend_valid,
+    input logic                 pend_push,
+    input logic     [      2:0] vq_count,
+    input logic                 vop_valid,
+    input logic     [      3:0] dq_count,
+    input logic                 desc_valid,
+    input logic                 step,
+    input logic                 beat0_virtual,
+    input logic     [     15:0] beat0_abs,
+    input logic     [     15:0] wr_next,
+    input logic                 seek,
+    input logic                 header_missed,
+    input logic     [      2:0] end_count,
+    input logic                 rx_end
+);
+
+  function automatic cnt_inc_t own_lanes();
+    cnt_inc_t lanes;
+    lanes                 = '0;
+    lanes[CNT_FHDR_FAIL]  = '1;
+    lanes[CNT_CRC_FAIL]   = '1;
+    lanes[CNT_DUP_DROP]   = '1;
+    lanes[CNT_FRAG_RCVD]  = '1;
+    lanes[CNT_SKIP_RCVD]  = '1;
+    lanes[CNT_RX_NOSPACE] = '1;
+    return lanes;
+  endfunction
+
+  localparam cnt_inc_t OWN_LANES = own_lanes();
+
+  // FRAGMENT ORDER SEEN BY THE REORDER STORE
+  logic        in_frag;  // between a frag event and its last beat
+  logic [15:0] ended;  // fragments whose last beat went out, verdict not yet given
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frag <= 1'b0;
+      ended   <= '0;
+    end else begin
+      if (data_valid && data_last) begin
+        in_frag <= 1'b0;
+      end else if (frag_valid) begin
+        in_frag <= 1'b1;
+      end
+      ended <= ended + 16'(data_valid && data_last) - 16'(verdict_valid);
+    end
+  end
+
+  frag_with_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) frag_valid |-> data_valid);
+
+  last_is_a_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) data_last |-> data_valid);
+
+  beats_inside_fragment :
+  assert property (@(posedge clk) disable iff (!rst_n) (data_valid && !frag_valid) |-> in_frag);
+
+  no_frag_inside_fragment :
+  assert property (@(posedge clk) disable iff (!rst_n) frag_valid |-> !in_frag);
+
+  verdict_after_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> (ended != '0));
+
+  // BURST END AND STATISTICS
+  done_is_a_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+
+  statistics_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) la_valid == done);
+
+  burst_ends_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_end |-> (end_count < 3'd4));
+
+  // BITMAP
+  span_within_window :
+  assert property (@(posedge clk) disable iff (!rst_n) 16'(end_seq - base) <= 16'(WINDOW));
+
+  pending_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_push |-> !(&pend_valid));
+
+  verdict_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) vop_valid |-> (vq_count < 3'd4));
+
+  // PAYLOAD PATH
+  descriptor_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> (dq_count < 4'd8));
+
+  // A beat read for a payload must still be in the 32-beat window
+  window_not_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (step && !beat0_virtual) |-> (16'(wr_next - beat0_abs) <= 16'd32));
+
+  header_never_late :
+  assert property (@(posedge clk) disable iff (!rst_n) seek |-> !header_missed);
+
+  // COUNTERS
+  own_counter_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) (cnt & ~OWN_LANES) == '0);
+
+endmodule
+
+`ifndef SYNTHESIS
+bind bnh_rxchk bnh_rxchk_chk #(
+    .WINDOW(BUF_BYTES / BLOCK_BYTES)
+) u_rxchk_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .frag_valid   (rxc_ror_frag_valid),
+    .data_valid   (rxc_ror_data_valid),
+    .data_last    (rxc_ror_data_last),
+    .verdict_valid(rxc_ror_verdict_valid),
+    .done         (rxc_ack_done),
+    .la_valid     (rxc_la_valid),
+    .base         (rxc_ack_base),
+    .end_seq      (rxc_ack_end),
+    .cnt          (rxc_csr_cnt),
+    .pend_valid   (u_bitmap.pend_valid),
+    .pend_push    (u_bitmap.pend_push),
+    .vq_count     (u_bitmap.vq_count),
+    .vop_valid    (vop_valid),
+    .dq_count     (u_data.dq_count),
+    .desc_valid   (desc_valid),
+    .step         (u_data.step),
+    .beat0_virtual(u_data.beat0_virtual),
+    .beat0_abs    (u_data.beat0_abs),
+    .wr_next      (u_data.wr_next),
+    .seek         (u_parse.state == 2'd1),
+    .header_missed(u_parse.w0_valid && (u_parse.w0_idx > u_parse.end_idx)),
+    .end_count    (end_count),
+    .rx_end       (hrx_rxc_rx_end)
+);
+`endif

@@ -1,0 +1,401 @@
+// Payload path of the receive check: beat window, realignment, CRC-32 and verdict.
+module bnh_rxchk_data
+  import bnh_pkg::*;
+#(
+    parameter int unsigned ABS_W = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Decoded region
+    input logic                  in_valid,
+    input logic [    BEAT_W-1:0] in_data,
+    input logic [BEAT_BYTES-1:0] in_fail,
+    input logic                  in_first,
+    input logic                  in_last,
+    input logic [     ABS_W-1:0] in_abs,
+
+    // Accepted fragments
+    input logic                   desc_valid,
+    input logic     [  ABS_W-1:0] desc_stream,  // running beat number of region byte 0
+    input logic     [ABS_W+6-1:0] desc_pay,     // running byte number of payload byte 0
+    input logic     [  LEN_W-1:0] desc_len_m1,
+    input rx_frag_t               desc_frag,
+    input logic     [  SEQ_W-1:0] desc_seq,
+
+    // To bnh_reorder
+    output logic                  frag_valid,
+    output rx_frag_t              frag,
+    output logic                  frag_void,      // accepted before a link event, already dropped
+    output logic                  data_valid,
+    output logic     [BEAT_W-1:0] data,
+    output logic                  data_last,
+    output logic                  verdict_valid,
+    output logic                  verdict_ok,
+
+    // Verdict for the bitmap
+    output logic             vop_valid,
+    output logic             vop_ok,
+    output logic [SEQ_W-1:0] vop_seq,
+
+    output logic busy
+);
+
+  localparam int unsigned WIN_DEPTH = 32;  // beats held for the payload walk
+  localparam int unsigned WIN_AW = $clog2(WIN_DEPTH);
+  localparam int unsigned CELL_W = BEAT_W + BEAT_BYTES;
+  localparam int unsigned DESC_DEPTH = 8;
+  localparam int unsigned DESC_AW = $clog2(DESC_DEPTH);
+  localparam int unsigned PAY_W = ABS_W + 6;
+
+  typedef struct packed {
+    logic [ABS_W-1:0] stream;
+    logic [PAY_W-1:0] pay;
+    logic [LEN_W-1:0] len_m1;
+    rx_frag_t         frag;
+    logic [SEQ_W-1:0] seq;
+  } desc_t;
+
+  function automatic logic abs_before(logic [ABS_W-1:0] a, logic [ABS_W-1:0] b);
+    logic [ABS_W-1:0] diff;
+    diff = a - b;
+    return diff[ABS_W-1];
+  endfunction
+
+  // STREAM BOUNDS
+  logic [ABS_W-1:0] wr_next;
+  logic [ABS_W-1:0] cur_start;
+  logic             cur_ended;
+  logic [ABS_W-1:0] last_end;
+  logic [ABS_W-1:0] prev_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_next   <= '0;
+      cur_start <= '0;
+      cur_ended <= 1'b1;
+      last_end  <= '0;
+      prev_end  <= '0;
+    end else if (in_valid) begin
+      wr_next <= in_abs + ABS_W'(1);
+      if (in_first) begin
+        cur_start <= in_abs;
+        prev_end  <= cur_ended ? last_end : in_abs;
+      end
+      if (in_last) begin
+        last_end <= in_abs + ABS_W'(1);
+      end
+      cur_ended <= in_last;
+    end
+  end
+
+  // BEAT WINDOW, TWO READ COPIES
+  logic [CELL_W-1:0] rd_cell0;
+  logic [CELL_W-1:0] rd_cell1;
+  logic              step;
+  logic [ ABS_W-1:0] beat0_abs;
+  logic [ ABS_W-1:0] beat1_abs;
+
+  bnh_ram_1r1w #(
+      .DEPTH(WIN_DEPTH),
+      .WIDTH(CELL_W)
+  ) u_window0 (
+      .clk    (clk),
+      .wr_en  (in_valid),
+      .wr_addr(in_abs[WIN_AW-1:0]),
+      .wr_data({in_fail, in_data}),
+      .rd_en  (step),
+      .rd_addr(beat0_abs[WIN_AW-1:0]),
+      .rd_data(rd_cell0)
+  );
+
+  bnh_ram_1r1w #(
+      .DEPTH(WIN_DEPTH),
+      .WIDTH(CELL_W)
+  ) u_window1 (
+      .clk    (clk),
+      .wr_en  (in_valid),
+      .wr_addr(in_abs[WIN_AW-1:0]),
+      .wr_data({in_fail, in_data}),
+      .rd_en  (step),
+      .rd_addr(beat1_abs[WIN_AW-1:0]),
+      .rd_data(rd_cell1)
+  );
+
+  // DESCRIPTOR QUEUE
+  desc_t [DESC_DEPTH-1:0] dq_data;
+  logic  [   DESC_AW-1:0] dq_head;
+  logic  [   DESC_AW-1:0] dq_tail;
+  logic  [     DESC_AW:0] dq_count;
+  logic                   dq_pop;
+
+  always_ff @(posedge clk) begin
+    if (desc_valid) begin
+      dq_data[dq_tail] <= '{
+          stream: desc_stream,
+          pay: desc_pay,
+          len_m1: desc_len_m1,
+          frag: desc_frag,
+          seq: desc_seq
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dq_head  <= '0;
+      dq_tail  <= '0;
+      dq_count <= '0;
+    end else if (clear) begin
+      dq_head  <= '0;
+      dq_tail  <= '0;
+      dq_count <= '0;
+    end else begin
+      if (desc_valid) begin
+        dq_tail <= dq_tail + DESC_AW'(1);
+      end
+      if (dq_pop) begin
+        dq_head <= dq_head + DESC_AW'(1);
+      end
+      dq_count <= dq_count + (DESC_AW + 1)'(desc_valid) - (DESC_AW + 1)'(dq_pop);
+    end
+  end
+
+  // PAYLOAD WALK, ONE OUTPUT BEAT PER STEP
+  logic              act_valid;
+  desc_t             act;
+  logic  [      5:0] act_beat;
+  logic              act_void;
+  logic              act_last;
+  logic              end_known;
+  logic  [ABS_W-1:0] end_abs;
+  logic              beat0_virtual;
+  logic              beat1_virtual;
+  logic              ready;
+
+  assign beat0_abs = act.pay[PAY_W-1:6] + ABS_W'(act_beat);
+  assign beat1_abs = beat0_abs + ABS_W'(1);
+  assign act_last  = (act_beat == act.len_m1[LEN_W-1:6]);
+
+  always_comb begin
+    if (act.stream == cur_start) begin
+      end_known = cur_ended;
+      end_abs   = last_end;
+    end else begin
+      end_known = 1'b1;
+      end_abs   = prev_end;
+    end
+  end
+
+  // Beats past the end of a cut-off region read as zero and failed
+  assign beat0_virtual = end_known && !abs_before(beat0_abs, end_abs);
+  assign beat1_virtual = end_known && !abs_before(beat1_abs, end_abs);
+  assign ready = abs_before(beat1_abs, wr_next) || beat1_virtual;
+  assign step = act_valid && ready;
+  assign dq_pop = (dq_count != '0) && (!act_valid || (step && act_last)) && !clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_valid <= 1'b0;
+      act       <= '0;
+      act_beat  <= '0;
+      act_void  <= 1'b0;
+    end else begin
+      if (dq_pop) begin
+        act_valid <= 1'b1;
+        act       <= dq_data[dq_head];
+        act_beat  <= '0;
+        act_void  <= 1'b0;
+      end else if (step) begin
+        if (act_last) begin
+          act_valid <= 1'b0;
+        end
+        act_beat <= act_beat + 6'd1;
+      end
+      if (clear) begin
+        act_void <= 1'b1;
+      end
+    end
+  end
+
+  // REALIGN
+  logic                 s1_valid;
+  logic                 s1_first;
+  logic                 s1_last;
+  logic                 s1_virtual0;
+  logic                 s1_virtual1;
+  logic     [      5:0] s1_shift;
+  logic     [      5:0] s1_len_low;
+  rx_frag_t             s1_frag;
+  logic     [SEQ_W-1:0] s1_seq;
+  logic                 s1_void;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_void  <= 1'b0;
+    end else begin
+      s1_valid <= step;
+      s1_void  <= act_void || clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      s1_first    <= act_beat == '0;
+      s1_last     <= act_last;
+      s1_virtual0 <= beat0_virtual;
+      s1_virtual1 <= beat1_virtual;
+      s1_shift    <= act.pay[5:0];
+      s1_len_low  <= act.len_m1[5:0];
+      s1_frag     <= act.frag;
+      s1_seq      <= act.seq;
+    end
+  end
+
+  logic [    2*BEAT_W-1:0] pair_data;
+  logic [2*BEAT_BYTES-1:0] pair_fail;
+  logic [      BEAT_W-1:0] s1_data;
+  logic [  BEAT_BYTES-1:0] s1_fail;
+  logic [             6:0] s1_bytes;
+  logic [  BEAT_BYTES-1:0] s1_byte_mask;
+  logic [             6:0] s1_trailer_off;
+  logic [            31:0] s1_trailer;
+  logic [             3:0] s1_trailer_fail;
+
+  assign pair_data[BEAT_W-1:0] = s1_virtual0 ? '0 : rd_cell0[BEAT_W-1:0];
+  assign pair_data[2*BEAT_W-1:BEAT_W] = s1_virtual1 ? '0 : rd_cell1[BEAT_W-1:0];
+  assign pair_fail[BEAT_BYTES-1:0] = s1_virtual0 ? '1 : rd_cell0[CELL_W-1:BEAT_W];
+  assign pair_fail[2*BEAT_BYTES-1:BEAT_BYTES] = s1_virtual1 ? '1 : rd_cell1[CELL_W-1:BEAT_W];
+
+  assign s1_data = BEAT_W'(pair_data >> {s1_shift, 3'b000});
+  assign s1_fail = BEAT_BYTES'(pair_fail >> s1_shift);
+  assign s1_bytes = s1_last ? ({1'b0, s1_len_low} + 7'd1) : 7'd64;
+  assign s1_byte_mask = s1_bytes[6] ? '1 : ((BEAT_BYTES'(1) << s1_bytes[5:0]) - BEAT_BYTES'(1));
+
+  // The trailer follows the padded payload, inside the same two beats as the last step
+  assign s1_trailer_off = {1'b0, s1_shift} + {1'b0, s1_len_low | 6'd3} + 7'd1;
+  assign s1_trailer = 32'(pair_data >> {s1_trailer_off, 3'b000});
+  assign s1_trailer_fail = 4'(pair_fail >> s1_trailer_off);
+
+  // CRC AND FAIL FLAGS
+  logic                  s2_valid;
+  logic                  s2_first;
+  logic                  s2_last;
+  logic     [BEAT_W-1:0] s2_data;
+  logic     [       6:0] s2_bytes;
+  logic                  s2_step_fail;
+  logic     [      31:0] s2_trailer;
+  logic                  s2_trailer_fail;
+  rx_frag_t              s2_frag;
+  logic     [ SEQ_W-1:0] s2_seq;
+  logic                  s2_void;
+  logic                  fail_acc;
+  logic                  s2_fail_total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s2_void  <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+      s2_void  <= s1_void || clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_first        <= s1_first;
+      s2_last         <= s1_last;
+      s2_data         <= s1_data;
+      s2_bytes        <= s1_bytes;
+      s2_step_fail    <= |(s1_fail & s1_byte_mask);
+      s2_trailer      <= s1_trailer;
+      s2_trailer_fail <= |s1_trailer_fail;
+      s2_frag         <= s1_frag;
+      s2_seq          <= s1_seq;
+    end
+  end
+
+  assign s2_fail_total = (!s2_first && fail_acc) || s2_step_fail || s2_trailer_fail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_acc <= 1'b0;
+    end else if (s2_valid) begin
+      fail_acc <= (!s2_first && fail_acc) || s2_step_fail;
+    end
+  end
+
+  logic        crc_valid;
+  logic [31:0] crc_value;
+
+  bnh_crc32 u_crc32 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s2_valid),
+      .in_first (s2_first),
+      .in_last  (s2_last),
+      .in_data  (s2_data),
+      .in_bytes (s2_bytes),
+      .out_valid(crc_valid),
+      .out_crc  (crc_value)
+  );
+
+  // OUTPUT BEATS
+  logic             s3_last_step;
+  logic             s3_fail;
+  logic [     31:0] s3_trailer;
+  logic [SEQ_W-1:0] s3_seq;
+  logic             s3_void;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frag_valid   <= 1'b0;
+      frag_void    <= 1'b0;
+      data_valid   <= 1'b0;
+      data_last    <= 1'b0;
+      s3_last_step <= 1'b0;
+      s3_void      <= 1'b0;
+    end else begin
+      frag_valid   <= s2_valid && s2_first;
+      frag_void    <= s2_void || clear;
+      data_valid   <= s2_valid;
+      data_last    <= s2_valid && s2_last;
+      s3_last_step <= s2_valid && s2_last;
+      s3_void      <= s2_void || clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      data       <= s2_data;
+      frag       <= s2_frag;
+      s3_fail    <= s2_fail_total;
+      s3_trailer <= s2_trailer;
+      s3_seq     <= s2_seq;
+    end
+  end
+
+  // VERDICT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_valid <= 1'b0;
+      verdict_ok    <= 1'b0;
+      vop_valid     <= 1'b0;
+      vop_ok        <= 1'b0;
+      vop_seq       <= '0;
+    end else begin
+      verdict_valid <= s3_last_step;
+      verdict_ok    <= crc_valid && (crc_value == s3_trailer) && !s3_fail && !s3_void && !clear;
+      vop_valid     <= s3_last_step && !s3_void && !clear;
+      vop_ok        <= crc_valid && (crc_value == s3_trailer) && !s3_fail;
+      vop_seq       <= s3_seq;
+    end
+  end
+
+  assign busy = act_valid || (dq_count != '0) || s1_valid || s2_valid || s3_last_step ||
+                verdict_valid;
+
+endmodule

@@ -1,0 +1,267 @@
+// Fragment header walk over the decoded region: extraction, decode and checks.
+module bnh_rxchk_parse
+  import bnh_pkg::*;
+#(
+    parameter int unsigned NUM_CLASSES = 4,
+    parameter int unsigned ABS_W       = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic abort,
+
+    // Burst context
+    input logic                     linked,
+    input logic       [EPOCH_W-1:0] epoch,
+    input logic                     hdr_valid,
+    input logic                     hdr_ok,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input burst_hdr_t               hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Decoded region
+    input logic                  in_valid,
+    input logic [    BEAT_W-1:0] in_data,
+    input logic [BEAT_BYTES-1:0] in_fail,
+    input logic                  in_first,
+    input logic                  in_last,
+    input logic [     ABS_W-1:0] in_abs,    // running beat number of this beat
+
+    // Decoded fragment headers
+    output logic                       fh_valid,
+    output logic                       fh_good,
+    output frag_hdr_t                  fh,
+    output logic      [BYTE_CNT_W-1:0] fh_off,    // header offset in the region
+    output logic      [     ABS_W-1:0] fh_stream, // running beat number of region byte 0
+
+    output logic busy
+);
+
+  localparam int unsigned IDX_W = BYTE_CNT_W - 6;  // beat index in the region
+  localparam int unsigned WIN_WORDS = 2 * BEAT_BYTES / 4;
+  localparam int unsigned BLK_WORDS = CODE_BLOCK_BYTES / 4;
+  localparam int unsigned GUARD_CYCLES = 96;  // longest cut-off fragment plus the pipeline
+  localparam int unsigned GUARD_W = $clog2(GUARD_CYCLES + 1);
+  localparam logic [BYTE_CNT_W-1:0] SKIP_SLOT = BYTE_CNT_W'(SLOT_MIN_BYTES);
+
+  typedef enum logic [1:0] {
+    ST_IDLE = 2'd0,
+    ST_SEEK = 2'd1,
+    ST_DEC  = 2'd2
+  } state_e;
+
+  // BURST HEADER OF THE NEXT REGION
+  logic                      burst_ok_q;
+  burst_type_e               burst_type_q;
+  logic        [EPOCH_W-1:0] burst_epoch_q;
+  logic        [       15:0] burst_ack_len_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_ok_q      <= 1'b0;
+      burst_type_q    <= BURST_DATA;
+      burst_epoch_q   <= '0;
+      burst_ack_len_q <= '0;
+    end else if (hdr_valid) begin
+      burst_ok_q <= hdr_ok;
+      if (hdr_ok) begin
+        burst_type_q    <= hdr.btype;
+        burst_epoch_q   <= hdr.epoch;
+        burst_ack_len_q <= hdr.ack_len;
+      end
+    end
+  end
+
+  // BEAT WINDOW
+  logic [    BEAT_W-1:0] w0_data;
+  logic [    BEAT_W-1:0] w1_data;
+  logic [BEAT_BYTES-1:0] w0_fail;
+  logic [BEAT_BYTES-1:0] w1_fail;
+  logic [     IDX_W-1:0] w0_idx;
+  logic                  w0_valid;
+  logic                  w0_last;
+  logic [     IDX_W-1:0] in_idx;
+
+  assign in_idx = in_first ? '0 : w0_idx + IDX_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      w0_data <= in_data;
+      w0_fail <= in_fail;
+      w1_data <= w0_data;
+      w1_fail <= w0_fail;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w0_idx   <= '0;
+      w0_valid <= 1'b0;
+      w0_last  <= 1'b0;
+    end else if (in_valid) begin
+      w0_idx   <= in_idx;
+      w0_valid <= 1'b1;
+      w0_last  <= in_last;
+    end
+  end
+
+  // WALK STATE
+  state_e                     state;
+  logic      [BYTE_CNT_W-1:0] hdr_off;
+  logic      [     ABS_W-1:0] stream_abs;
+  logic      [   GUARD_W-1:0] guard;
+  logic                       start_parse;
+  logic      [     IDX_W-1:0] end_idx;
+  logic                       hdr_spans;
+  logic                       at_end_beat;
+  logic                       extract;
+  logic                       cut_off;
+  logic      [           2:0] dec_live;
+  logic                       dec_done;
+  logic                       hdr_byte_fail;
+  logic                       hdr_byte_fail_q;
+  frag_hdr_t                  dec_fields;
+  logic                       dec_ok;
+  logic                       fields_good;
+  logic      [BYTE_CNT_W-1:0] slot;
+  logic      [BYTE_CNT_W-1:0] next_off;
+
+  // Header bytes off to off+31 end in beat end_idx; off is a multiple of four
+  assign hdr_spans = (hdr_off[5:0] >= 6'd36);
+  assign end_idx = hdr_off[BYTE_CNT_W-1:6] + IDX_W'(hdr_spans);
+  assign at_end_beat = w0_valid && (w0_idx == end_idx);
+  assign extract = (state == ST_SEEK) && at_end_beat;
+  assign cut_off = (state == ST_SEEK) && w0_valid && w0_last && (w0_idx < end_idx);
+
+  assign start_parse = burst_ok_q && linked && (burst_epoch_q == epoch) &&
+                       ((burst_type_q == BURST_DATA) || (burst_type_q == BURST_ACK_REQ)) &&
+                       (burst_ack_len_q[1:0] == 2'b00) && (guard == '0);
+
+  // EXTRACTION
+  logic [WIN_WORDS-1:0][31:0] win_words;
+  logic [2*BEAT_BYTES-1:0] win_fail;
+  logic [$clog2(WIN_WORDS)-1:0] word_sel;
+  logic [CODE_BLOCK_W-1:0] block;
+  logic [CODE_BLOCK_BYTES-1:0] block_fail;
+
+  assign win_words = {w0_data, w1_data};
+  assign win_fail  = {w0_fail, w1_fail};
+  assign word_sel  = {!hdr_spans, hdr_off[5:2]};
+
+  always_comb begin
+    for (int i = 0; i < BLK_WORDS; i++) begin
+      block[32*i+:32] = win_words[(32'(word_sel)+i)%WIN_WORDS];
+    end
+    block_fail = CODE_BLOCK_BYTES'(win_fail >> (32'(word_sel) * 4));
+  end
+
+  assign hdr_byte_fail = |block_fail;
+
+  logic                   dec_out_valid;
+  logic [HDR_FIELD_W-1:0] dec_out_fields;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [            5:0] dec_out_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dec_done = dec_out_valid && dec_live[2];
+
+  bnh_hdr_dec u_hdr_dec (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (extract),
+      .in_block          (block),
+      .out_valid         (dec_out_valid),
+      .out_fields        (dec_out_fields),
+      .out_ok            (dec_ok),
+      .out_bits_corrected(dec_out_bits)
+  );
+
+  // CHECKS AND NEXT SLOT
+  assign dec_fields = frag_hdr_t'(dec_out_fields);
+  assign fields_good = dec_ok && !hdr_byte_fail_q && (dec_fields.ftype != FRAG_RSVD) &&
+                       (dec_fields.spare == '0) && (32'(dec_fields.cls) < NUM_CLASSES) &&
+                       (!dec_fields.ffo_valid || (dec_fields.ffo <= dec_fields.len_m1));
+
+  always_comb begin
+    if (dec_fields.ftype == FRAG_SKIP) begin
+      slot = SKIP_SLOT;
+    end else if (dec_fields.len_m1 >= LEN_W'(SLOT_MIN_BYTES - CODE_BLOCK_BYTES - CRC32_BYTES - 4)) begin
+      slot = BYTE_CNT_W'(dec_fields.len_m1 | LEN_W'(3)) + BYTE_CNT_W'(CODE_BLOCK_BYTES + CRC32_BYTES + 1);
+    end else begin
+      slot = SKIP_SLOT;
+    end
+  end
+
+  assign next_off = hdr_off + slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state           <= ST_IDLE;
+      hdr_off         <= '0;
+      stream_abs      <= '0;
+      guard           <= '0;
+      dec_live        <= '0;
+      hdr_byte_fail_q <= 1'b0;
+    end else begin
+      dec_live <= {dec_live[1:0], extract};
+      if (guard != '0) begin
+        guard <= guard - GUARD_W'(1);
+      end
+      if (extract) begin
+        hdr_byte_fail_q <= hdr_byte_fail;
+      end
+
+      if (abort) begin
+        state    <= ST_IDLE;
+        dec_live <= '0;
+      end else if (in_valid && in_first) begin
+        state      <= start_parse ? ST_SEEK : ST_IDLE;
+        hdr_off    <= BYTE_CNT_W'(burst_ack_len_q);
+        stream_abs <= in_abs;
+        dec_live   <= '0;
+      end else begin
+        case (state)
+          ST_SEEK: begin
+            if (extract) begin
+              state <= ST_DEC;
+            end else if (cut_off) begin
+              state <= ST_IDLE;
+              guard <= GUARD_W'(GUARD_CYCLES);
+            end
+          end
+          ST_DEC: begin
+            if (dec_done) begin
+              if (!fields_good || (dec_fields.ftype == FRAG_END)) begin
+                state <= ST_IDLE;
+              end else begin
+                state   <= ST_SEEK;
+                hdr_off <= next_off;
+              end
+            end
+          end
+          default: state <= ST_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // HEADER EVENT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fh_valid <= 1'b0;
+    end else begin
+      fh_valid <= dec_done && (state == ST_DEC) && !abort && !(in_valid && in_first);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_done) begin
+      fh_good   <= fields_good;
+      fh        <= dec_fields;
+      fh_off    <= hdr_off;
+      fh_stream <= stream_abs;
+    end
+  end
+
+  assign busy = (state != ST_IDLE) || fh_valid;
+
+endmodule
