@@ -590,9 +590,11 @@ ignore writes. Every access completes without error, except while clk is in rese
    * - 0x00C
      - STATUS
      - RO
-     - 0
-     - 1:0 link state (0 down, 1 setup, 2 up), 15:8 epoch, 17:16 TX mode, 19:18 RX mode,
-       21:20 requested mode, 27:24 TX fragment units minus one
+     - 0x032E0000
+     - 1:0 link state (0 down, 1 setup, 2 up), 15:8 epoch, 17:16 TX mode of the next data burst,
+       19:18 mode of the last good burst header heard (RS(255,223) before any), 21:20 mode requested
+       from the peer, 27:24 TX fragment units minus one. The reset value is read with every other
+       register at its reset value.
    * - 0x010
      - BURST_MAX
      - RW

@@ -253,15 +253,19 @@ module bnh_csr
     return inc[id] != '0;
   endfunction
 
+  logic status_seen_q;  // the modes below hold a sampled value
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_state_q <= LINK_DOWN;
-      tx_mode_q    <= MODE_OFF;
-      rx_mode_q    <= MODE_OFF;
+      status_seen_q <= 1'b0;
+      link_state_q  <= LINK_DOWN;
+      tx_mode_q     <= MODE_OFF;
+      rx_mode_q     <= MODE_OFF;
     end else begin
-      link_state_q <= all_csr_status.link_state;
-      tx_mode_q    <= all_csr_status.tx_mode;
-      rx_mode_q    <= all_csr_status.rx_mode;
+      status_seen_q <= 1'b1;
+      link_state_q  <= all_csr_status.link_state;
+      tx_mode_q     <= all_csr_status.tx_mode;
+      rx_mode_q     <= all_csr_status.rx_mode;
     end
   end
 
@@ -272,8 +276,8 @@ module bnh_csr
     irq_event[IRQ_TIMEOUT] = any_inc(all_csr_cnt_inc, CNT_TIMEOUT);
     irq_event[IRQ_HDR_FAIL] = any_inc(all_csr_cnt_inc, CNT_HDR_FAIL);
     irq_event[IRQ_CRC_FAIL] = any_inc(all_csr_cnt_inc, CNT_CRC_FAIL);
-    irq_event[IRQ_MODE_CHANGE] = (all_csr_status.tx_mode != tx_mode_q) ||
-                                 (all_csr_status.rx_mode != rx_mode_q);
+    irq_event[IRQ_MODE_CHANGE] = status_seen_q && ((all_csr_status.tx_mode != tx_mode_q) ||
+                                                   (all_csr_status.rx_mode != rx_mode_q));
     irq_event[IRQ_EXPIRED] = any_inc(all_csr_cnt_inc, CNT_FRAG_EXPIRED) ||
         any_inc(all_csr_cnt_inc, CNT_UNSENT_EXPIRED);
     irq_event[IRQ_ACK_FAIL] = any_inc(all_csr_cnt_inc, CNT_ACK_FAIL);

@@ -1,0 +1,2 @@
+-f rtl/bnh.f
+-f rtl/models.f
