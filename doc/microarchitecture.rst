@@ -156,7 +156,8 @@ bnh_rxchk, bnh_reorder and bnh_ack
        for it (``ror_rxc_free_blks[c]`` at least its blocks).
    * - ``rxc_ror_data_*``
      - The payload beats, realigned so that payload byte 0 is byte 0 of the first beat,
-       ``ceil(len/64)`` beats, the last flagged.
+       ``ceil(len/64)`` beats, the last flagged. The first beat may come in the cycle of the
+       fragment's ``rxc_ror_frag`` event.
    * - ``rxc_ror_verdict_*``
      - Event after the last data beat: keep the fragment (CRC good, no failed byte) or free it.
        Exactly one verdict follows each ``rxc_ror_frag`` event, in order.
