@@ -270,8 +270,9 @@ def read_table():
 HEADER = (
     "# Mutants: deliberate test bugs, one-line RTL faults drawn by dv/mutants/draw.sh.\n"
     "# Each is applied only to a copy of rtl/ under build/mut/ by dv/mutants/run.sh, never to the product.\n"
-    "# old and new are the whole line without its indentation; test is the test expected to kill it.\n"
-    "# status: killed, survived, no-build, line-gone, or pending with its reason.\n"
+    "# old and new are the line's code without indentation or end-of-line comment; test is the test expected\n"
+    "# to kill it. status: killed, survived, no-build, line-gone, or pending with its reason.\n"
+    "# Units run in CI are listed in dv/mutants/enabled, waived survivors in dv/mutants/waivers.tsv.\n"
 )
 
 
