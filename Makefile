@@ -11,7 +11,8 @@ BUILD  := build
 PARAMS_min     := BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=1
 PARAMS_default := BUF_BYTES=2097152 IRS_DEPTH=16 NUM_CLASSES=4
 PARAMS_max     := BUF_BYTES=2097152 IRS_DEPTH=16 NUM_CLASSES=4
-PARAM_SETS     := min default max
+# The default build is also the largest, so max is checked as default
+PARAM_SETS     := min default
 
 RTL_F    := rtl/bnh.f
 MODELS_F := rtl/models.f
@@ -19,17 +20,19 @@ TB_F     := dv/tb.f
 
 include tools/flow.mk
 
-.PHONY: all lint test elab coverage formal mutants model synth pnr clean
+.PHONY: all lint test elab coverage formal mutants model synth pnr clean $(addprefix lint-,$(PARAM_SETS))
 
 all: lint test elab
 
-# Lint every shipped build, first the synthesized text, then with the bound checkers
-lint:
-	@set -e; for p in $(PARAM_SETS); do \
-	  echo "lint: $$p"; \
-	  $(call verilator_lint,$(PARAMS_$$p)); \
-	  $(call slang_lint,$(PARAMS_$$p)); \
-	done
+# Lint every shipped build, first the synthesized text, then with the bound
+# checkers; the builds run side by side
+lint: $(addprefix lint-,$(PARAM_SETS))
+
+$(addprefix lint-,$(PARAM_SETS)): lint-%:
+	@mkdir -p $(BUILD)/lint
+	@{ $(call verilator_lint,$(PARAMS_$*)); } > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
+	@{ $(call slang_lint,$(PARAMS_$*)); } > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
+	@echo "lint: $* clean"
 
 # Regression, or one test with TEST=name
 test:
@@ -59,6 +62,31 @@ model:
 	@timeout 300 $(BUILD)/model/txbuf_pipe > $(BUILD)/model/txbuf_pipe.log 2>&1 || true
 	@grep -q "No error found" $(BUILD)/model/txbuf_pipe.log || { grep -v explored $(BUILD)/model/txbuf_pipe.log | tail -60; exit 1; }
 	@grep "states," $(BUILD)/model/txbuf_pipe.log
+
+# Planted faults of the units listed in dv/mutants/enabled, each run on a copy of rtl/
+mutants:
+	@dv/mutants/run.sh --ci
+
+# Synthesis of the full-size top against syn/bnh_top.sdc
+synth:
+	@$(call synth)
+
+# Proofs: every task of every formal/*/*.sby; a failed, undecided or timed-out task fails
+FORMAL_SBY := $(sort $(wildcard formal/*/*.sby))
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@rc=0; for f in $(FORMAL_SBY); do \
+	  n=$$(basename $$f .sby); \
+	  log=$(CURDIR)/$(BUILD)/formal/$$n.log; \
+	  ( cd $$(dirname $$f) && sby -f $$n.sby --prefix $(CURDIR)/$(BUILD)/formal/$$n ) > $$log 2>&1 || rc=1; \
+	  grep -q "DONE (" $$log || { echo "formal: $$n ERROR (no result, see $$log)"; rc=1; }; \
+	  sed -n 's|.*\[.*/formal/\([^]]*\)\] DONE (\([A-Z]*\).*|\1 \2|p' $$log | while read task result; do \
+	    secs=$$(sed -n "s|.*\[.*/formal/$$task\] summary: Elapsed clock time.*(\([0-9]*\)).*|\1|p" $$log); \
+	    echo "formal: $$task $$result $${secs}s"; \
+	  done; \
+	done; \
+	if [ $$rc -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; echo "formal: all proofs passed"
 
 clean:
 	rm -rf $(BUILD)
