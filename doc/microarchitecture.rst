@@ -179,8 +179,164 @@ bnh_rxchk, bnh_reorder and bnh_ack
      - The peer's ACK, accepted and expanded. The peer bitmap word layout matches the receive
        bitmap. Bits of seqs in ``[base, end)`` are valid.
 
-Stores and RAMs
----------------
+Units
+-----
+
+bnh_ingress
+~~~~~~~~~~~
+
+One packer per class takes AXI4-Stream beats, cuts frames at ``MAX_FRAME``, and merges delimiters and
+frame bytes into 64-byte store beats with one rotate and merge per cycle. A delimiter can straddle
+two beats, so up to two beats per class are held until the frame's tlast patches its length and
+error flag. Fragments are cut at the fragment length or closed by a flush, and each takes whole
+256-byte blocks from the free list. Completed fragments wait in per-class queues kept as linked
+lists in one RAM indexed by handle, and a fragment whose held beat is not yet written stays
+ineligible together with everything behind it. The scheduler picks among allowed class heads, class
+0 first and deficit round robin among the rest, visiting one class per cycle. Lifetime is checked at
+the head of each queue, and only eligible fragments can expire. A class holding ``TX_LIMIT`` blocks
+is backpressured on its own port.
+
+bnh_txbuf
+~~~~~~~~~
+
+The data store is four single-port banks with reads first. Block links and the free list share one
+link RAM. A fresh-block counter hands out never-used blocks before recycled ones, so there is no
+initialisation pass after reset. Freeing a fragment is one splice of its chain. Descriptors of
+unsent fragments are indexed by handle. At bind, the descriptor with its seq, class_seq and break
+flag is copied into a table indexed by ``seq mod WINDOW``, because an expired fragment frees its
+blocks (handle included) while its SKIP is still pending.
+
+Per-seq state (live, queued, skip pending, awaiting free) is kept in 64-seq words. The ACK scan
+reads one word per cycle from the oldest unresolved seq up to the next_seq latched when the ACK was
+accepted, and sends resolved seqs to the free walk and missing ones to the retransmission queue.
+The free walk frees one fragment per cycle behind the scan. The candidate walk waits for the scan to
+complete, re-reads each candidate's state before offering it, and checks its lifetime there.
+``buf_bst_oldest_seq`` is the lower of the last scan's base and the oldest seq not yet freed, so a
+bind can never overwrite a seq the free walk still has to read. Binds arriving during a scan wait in
+a 16-entry queue.
+
+bnh_burst
+~~~~~~~~~
+
+The exchange state machine owns the link state, the epoch, the response timer and the tries. The
+planner starts when the answer is decided, usually during the turnaround, takes retransmissions
+first and then new fragments under per-class credit, the window and ``BURST_MAX``, at most one take
+every two cycles, and queues slot headers for the assembler. The assembler builds the header beat
+with two header encoders, copies the ACK section, and packs headers, payloads, CRC trailers and fill
+at 4-byte granularity into full beats. A 128-beat prefetch FIFO is filled before the header beat goes
+out, so the encoder input never runs dry between the header and the last region beat.
+
+bnh_hdr
+~~~~~~~
+
+The extended Golay decoder is algebraic. Stage 1 computes the syndrome and its transpose, stage 2
+runs the 26 weight tests of each word in parallel and merges the hits, and stage 3 checks the CRC-16
+and adds up the corrected bits. The decoder takes a block every cycle with a latency of three. The
+front end decodes both header copies at once, delays the coded beats by three cycles so the mode
+reaches the decoder with the first coded beat, and ends a burst internally on the hold limit or a
+new ``bb_rx_first``.
+
+bnh_irs_enc and bnh_irs_dec
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The encoder scatters the region's bytes into the data slots of each lane and runs one LFSR per lane,
+P symbols per cycle. The decoder computes P-parallel syndromes while the block arrives, runs one
+pipelined inversionless Berlekamp-Massey solver per lane, counts the roots of each error locator at
+16 slots per cycle (a codeword can only be marked failed once every slot has been checked, and the
+flag must travel with its bytes), and then corrects the block with P-parallel Chien search and Forney
+as it leaves the codeword buffer. The buffer is one 256-beat by 512-bit 1R1W RAM used as a ring. The
+output packer removes pad and parity and emits the dense byte stream with a failure flag per byte.
+
+bnh_rxchk and bnh_ack
+~~~~~~~~~~~~~~~~~~~~~
+
+The receive check walks the fragment headers through a 32-beat window of the decoded stream, decodes
+each header with a header decoder, realigns the payload to byte 0, computes its CRC-32 and gathers
+the per-byte failure flags into a verdict. The receive bitmap is 64-bit words in a 1R1W RAM, each
+with a live flag, so link-up, link-down and the words that base leaves are cleared without a RAM
+loop. base moves past set bits one word per cycle.
+
+The ACK builder scans the bitmap from base to end one word per cycle and builds the BITMAP body and
+the RANGES body at once, several range edges per cycle, and keeps the shorter. The parser checks the
+peer's section and expands it into the peer bitmap for the transmit store.
+
+bnh_reorder
+~~~~~~~~~~~
+
+The allocator mirrors the transmit store's: a free list linked through a link RAM, kept in two copies
+so that the free-list head and delivery each have a read port, and a fresh-block counter. Each class
+has a slot map entry RAM and one valid bit per slot, held as 64-bit words of flops so a flush clears
+every map at once. Delivery reads slots ahead of each class's pointer, and the shared store read port
+serves class 0 first and the others round robin. A class requests a read only when its own FIFO has
+room, so a stalled port never holds the read port. Each class has a frame extractor (one rotate and
+merge per cycle) and a 4-entry output FIFO.
+
+bnh_la and bnh_csr
+~~~~~~~~~~~~~~~~~~
+
+Adaptation keeps smoothed sums with shift weights and compares by multiplication on two shared
+16-by-16 multipliers, one decision taking about 13 cycles. The register block sits in clk behind the
+APB bridge. Counters add their increment into the low half and carry into the high half a cycle
+later, so no adder is longer than 32 bits.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits (2 MiB build)
+     - Wrapper
+   * - Transmit and reorder data stores
+     - 32,768 x 512 each, four banks
+     - ``bnh_ram_banked`` on fakeram7_256x256
+   * - Transmit link, descriptor and seq tables
+     - 8,192 words each
+     - ``bnh_ram_1r1w`` on fakeregfile_128x64
+   * - Reorder slot maps
+     - 32,768 x 56
+     - ``bnh_ram_1r1w`` on fakeregfile_128x64
+   * - Receive and peer bitmaps
+     - 128 x 64 each
+     - ``bnh_ram_1r1w`` on fakeregfile_128x64
+   * - IRS codeword buffer
+     - 256 x 512
+     - ``bnh_ram_1r1w`` on fakeregfile_128x64
+   * - Encoder prefetch FIFO
+     - 128 x 512
+     - ``bnh_ram_1r1w`` on fakeregfile_128x64
+
+The only 1R1W macro of the kit is the 128 x 64 register file, so deep 1R1W tables tile it in depth.
+The full-size chip uses 512 fakeram7_256x256 and 848 fakeregfile_128x64 macros (``make synth``).
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Budget
+     - Limit
+     - Design
+   * - IRS decode latency, last input beat to last output beat, t = 16
+     - 128 cycles
+     - asserted by the decoder's own testbench (``make test TEST=irs_d16``)
+   * - ACK section ready after ``bb_rx_last``
+     - 384 cycles
+     - header 4, decode up to 128, verdict and done about 11, build up to 163
+   * - Retransmission queue complete after the ACK's CRC check
+     - 160 cycles
+     - full-window scan of 128 words
+   * - Receive control path
+     - one fragment per 4 cycles
+     - 288-byte minimum slot
+   * - Clock at the slow corner
+     - 2,604 ps
+     - whole chip met (``make synth``, see ``tools/synth_summary.txt``)
+
+Stores
+------
 
 Both stores use single-port macros behind ``bnh_ram_banked``, four banks selected by the low beat
 address bits, so that a sequential read stream and a sequential write stream collide at most once
