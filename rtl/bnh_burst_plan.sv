@@ -39,6 +39,7 @@ module bnh_burst_plan
     output logic                  buf_bind_valid,
     output bind_t                 buf_bind,
     input  logic                  buf_rtx_valid,
+    input  logic                  buf_rtx_idle,
     // Retransmissions need no credit, so the block count is not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  rtx_frag_t             buf_rtx,
@@ -144,7 +145,9 @@ module bnh_burst_plan
   end
 
   assign take_rtx = can_take && buf_rtx_valid && rtx_fits;
-  assign take_new = can_take && !buf_rtx_valid && ing_new_valid && class_ok[ing_new.cls];
+  // New fragments wait until the retransmission walk has offered everything
+  assign take_new = can_take && !buf_rtx_valid && buf_rtx_idle && ing_new_valid &&
+      class_ok[ing_new.cls];
   assign idle_limit = has_slot_q ? IDLE_NEXT : IDLE_FIRST;
   assign idle_out   = (state_q == P_TAKE) && !take_rtx && !take_new &&
       ((can_take && buf_rtx_valid && !rtx_fits) || (idle_q >= idle_limit));
@@ -213,7 +216,8 @@ module bnh_burst_plan
             has_slot_q <= 1'b1;
           end else if (idle_out) begin
             state_q <= P_END;
-          end else if (can_take) begin
+          end else if (can_take && buf_rtx_idle) begin
+            // The wait counts only once the retransmission walk is finished
             idle_q <= idle_q + 1'b1;
           end
         end

@@ -62,27 +62,27 @@ module bnh_top
   );
 
   // REGISTERS AND STATUS
-  cfg_t                                        cfg;
-  status_t                                     status;
-  cnt_inc_t                                    cnt_inc;
-  cnt_inc_t                                    ing_csr_cnt;
-  cnt_inc_t                                    buf_csr_cnt;
-  cnt_inc_t                                    bst_csr_cnt;
-  cnt_inc_t                                    hrx_csr_cnt;
-  cnt_inc_t                                    dec_csr_cnt;
-  cnt_inc_t                                    rxc_csr_cnt;
-  cnt_inc_t                                    ror_csr_cnt;
-  cnt_inc_t                                    ack_csr_cnt;
-  logic     [TIME_US_W-1:0]                    csr_all_now_us;
-  logic                                        ack_csr_lat_valid;
-  logic     [                     15:0]        ack_csr_lat;
-  link_state_e                                 bst_csr_link_state;
-  logic     [EPOCH_W-1:0]                      bst_csr_epoch;
-  fec_mode_e                                   bst_csr_tx_mode;
-  fec_mode_e                                   hrx_csr_rx_mode;
-  fec_mode_e                                   la_bst_req_mode;
-  logic     [FRAG_UNITS_W-1:0]                 la_bst_req_frag;
-  logic     [FRAG_UNITS_W-1:0]                 bst_ing_frag_units_m1;
+  cfg_t                           cfg;
+  status_t                        status;
+  cnt_inc_t                       cnt_inc;
+  cnt_inc_t                       ing_csr_cnt;
+  cnt_inc_t                       buf_csr_cnt;
+  cnt_inc_t                       bst_csr_cnt;
+  cnt_inc_t                       hrx_csr_cnt;
+  cnt_inc_t                       dec_csr_cnt;
+  cnt_inc_t                       rxc_csr_cnt;
+  cnt_inc_t                       ror_csr_cnt;
+  cnt_inc_t                       ack_csr_cnt;
+  logic        [   TIME_US_W-1:0] csr_all_now_us;
+  logic                           ack_csr_lat_valid;
+  logic        [            15:0] ack_csr_lat;
+  link_state_e                    bst_csr_link_state;
+  logic        [     EPOCH_W-1:0] bst_csr_epoch;
+  fec_mode_e                      bst_csr_tx_mode;
+  fec_mode_e                      hrx_csr_rx_mode;
+  fec_mode_e                      la_bst_req_mode;
+  logic        [FRAG_UNITS_W-1:0] la_bst_req_frag;
+  logic        [FRAG_UNITS_W-1:0] bst_ing_frag_units_m1;
 
   // Each counter lane has exactly one source unit
   assign cnt_inc = ing_csr_cnt | buf_csr_cnt | bst_csr_cnt | hrx_csr_cnt |
@@ -101,132 +101,133 @@ module bnh_top
   end
 
   // LINK EVENTS
-  logic                                        bst_all_linkup;  // pulse, counters restart
-  logic                                        bst_all_linkdown;  // pulse, sent state dropped
-  logic                                        bst_all_linked;
-  logic     [EPOCH_W-1:0]                      bst_all_epoch;
+  logic bst_all_linkup;  // pulse, counters restart
+  logic bst_all_linkdown;  // pulse, sent state dropped
+  logic bst_all_linked;
+  logic [EPOCH_W-1:0] bst_all_epoch;
 
   // INGRESS TO TRANSMIT STORE
-  logic                                        buf_ing_free_valid;
-  logic     [BLK_W-1:0]                        buf_ing_free_blk;
-  logic                                        ing_buf_free_pop;
-  logic                                        ing_buf_wr_valid;
-  logic     [BEAT_ADDR_W-1:0]                  ing_buf_wr_addr;
-  logic     [BEAT_W-1:0]                       ing_buf_wr_data;
-  logic                                        buf_ing_wr_ready;
-  logic                                        ing_buf_link_valid;
-  logic     [BLK_W-1:0]                        ing_buf_link_from;
-  logic     [BLK_W-1:0]                        ing_buf_link_to;
-  logic                                        buf_ing_link_ready;
-  logic                                        ing_buf_desc_valid;
-  frag_desc_t                                  ing_buf_desc;
-  logic                                        buf_ing_desc_ready;
-  logic                                        ing_buf_drop_valid;
-  logic     [BLK_W-1:0]                        ing_buf_drop_handle;
-  logic                                        buf_ing_drop_ready;
-  logic                                        buf_ing_freed_valid;
-  logic     [CLASS_W-1:0]                      buf_ing_freed_cls;
-  logic     [FRAG_BLKS_W-1:0]                  buf_ing_freed_nblk;
+  logic buf_ing_free_valid;
+  logic [BLK_W-1:0] buf_ing_free_blk;
+  logic ing_buf_free_pop;
+  logic ing_buf_wr_valid;
+  logic [BEAT_ADDR_W-1:0] ing_buf_wr_addr;
+  logic [BEAT_W-1:0] ing_buf_wr_data;
+  logic buf_ing_wr_ready;
+  logic ing_buf_link_valid;
+  logic [BLK_W-1:0] ing_buf_link_from;
+  logic [BLK_W-1:0] ing_buf_link_to;
+  logic buf_ing_link_ready;
+  logic ing_buf_desc_valid;
+  frag_desc_t ing_buf_desc;
+  logic buf_ing_desc_ready;
+  logic ing_buf_drop_valid;
+  logic [BLK_W-1:0] ing_buf_drop_handle;
+  logic buf_ing_drop_ready;
+  logic buf_ing_freed_valid;
+  logic [CLASS_W-1:0] buf_ing_freed_cls;
+  logic [FRAG_BLKS_W-1:0] buf_ing_freed_nblk;
 
   // INGRESS TO PLANNER
-  logic     [NUM_CLASSES_MAX-1:0]              ing_bst_head_valid;
-  logic     [NUM_CLASSES_MAX-1:0][FRAG_BLKS_W-1:0] ing_bst_head_nblk;
-  logic     [NUM_CLASSES_MAX-1:0]              bst_ing_class_ok;
-  logic                                        ing_bst_new_valid;
-  new_frag_t                                   ing_bst_new;
-  logic                                        bst_ing_new_take;
-  logic                                        bst_ing_flush;
+  logic [NUM_CLASSES_MAX-1:0] ing_bst_head_valid;
+  logic [NUM_CLASSES_MAX-1:0][FRAG_BLKS_W-1:0] ing_bst_head_nblk;
+  logic [NUM_CLASSES_MAX-1:0] bst_ing_class_ok;
+  logic ing_bst_new_valid;
+  new_frag_t ing_bst_new;
+  logic bst_ing_new_take;
+  logic bst_ing_flush;
 
   // PLANNER TO TRANSMIT STORE
-  logic                                        bst_buf_bind_valid;
-  bind_t                                       bst_buf_bind;
-  logic                                        buf_bst_rtx_valid;
-  rtx_frag_t                                   buf_bst_rtx;
-  logic                                        bst_buf_rtx_take;
-  logic                                        bst_buf_burst_start;
-  logic                                        bst_buf_fetch_valid;
-  fetch_t                                      bst_buf_fetch;
-  logic                                        buf_bst_fetch_ready;
-  logic                                        buf_bst_data_valid;
-  logic     [BEAT_W-1:0]                       buf_bst_data;
-  logic                                        buf_bst_data_last;
-  logic                                        bst_buf_data_ready;
-  logic     [SEQ_W-1:0]                        buf_bst_oldest_seq;
-  logic     [SEQ_W-1:0]                        bst_buf_next_seq;
+  logic bst_buf_bind_valid;
+  bind_t bst_buf_bind;
+  logic buf_bst_rtx_valid;
+  logic buf_bst_rtx_idle;
+  rtx_frag_t buf_bst_rtx;
+  logic bst_buf_rtx_take;
+  logic bst_buf_burst_start;
+  logic bst_buf_fetch_valid;
+  fetch_t bst_buf_fetch;
+  logic buf_bst_fetch_ready;
+  logic buf_bst_data_valid;
+  logic [BEAT_W-1:0] buf_bst_data;
+  logic buf_bst_data_last;
+  logic bst_buf_data_ready;
+  logic [SEQ_W-1:0] buf_bst_oldest_seq;
+  logic [SEQ_W-1:0] bst_buf_next_seq;
 
   // PLANNER TO ENCODER
-  logic                                        bst_enc_valid;
-  logic                                        enc_bst_ready;
-  logic     [BEAT_W-1:0]                       bst_enc_data;
-  logic                                        bst_enc_first;
-  logic                                        bst_enc_last;
-  fec_mode_e                                   bst_enc_mode;
-  logic                                        enc_bst_tx_end;
+  logic bst_enc_valid;
+  logic enc_bst_ready;
+  logic [BEAT_W-1:0] bst_enc_data;
+  logic bst_enc_first;
+  logic bst_enc_last;
+  fec_mode_e bst_enc_mode;
+  logic enc_bst_tx_end;
 
   // RECEIVE FRONT END
-  logic                                        hrx_dec_valid;
-  logic     [BEAT_W-1:0]                       hrx_dec_data;
-  logic                                        hrx_dec_first;
-  logic                                        hrx_dec_last;
-  logic                                        hrx_dec_trunc;
-  fec_mode_e                                   hrx_dec_mode;
-  logic                                        hrx_hdr_valid;  // to bnh_burst, bnh_rxchk, bnh_ack
-  logic                                        hrx_hdr_ok;
-  burst_hdr_t                                  hrx_hdr;
-  logic                                        hrx_rx_active;
-  logic                                        hrx_rx_end;
-  logic                                        hrx_la_valid;
-  logic     [                      5:0]        hrx_la_bits_corrected;
+  logic hrx_dec_valid;
+  logic [BEAT_W-1:0] hrx_dec_data;
+  logic hrx_dec_first;
+  logic hrx_dec_last;
+  logic hrx_dec_trunc;
+  fec_mode_e hrx_dec_mode;
+  logic hrx_hdr_valid;  // to bnh_burst, bnh_rxchk, bnh_ack
+  logic hrx_hdr_ok;
+  burst_hdr_t hrx_hdr;
+  logic hrx_rx_active;
+  logic hrx_rx_end;
+  logic hrx_la_valid;
+  logic [5:0] hrx_la_bits_corrected;
 
   // DECODER OUTPUT (to bnh_rxchk and bnh_ack)
-  logic                                        dec_rxc_valid;
-  logic     [BEAT_W-1:0]                       dec_rxc_data;
-  logic     [BEAT_BYTES-1:0]                   dec_rxc_fail;
-  logic                                        dec_rxc_first;
-  logic                                        dec_rxc_last;
-  logic                                        dec_la_stat_valid;
-  dec_stat_t                                   dec_la_stat;
+  logic dec_rxc_valid;
+  logic [BEAT_W-1:0] dec_rxc_data;
+  logic [BEAT_BYTES-1:0] dec_rxc_fail;
+  logic dec_rxc_first;
+  logic dec_rxc_last;
+  logic dec_la_stat_valid;
+  dec_stat_t dec_la_stat;
 
   // RECEIVE CHECK TO REORDER
-  logic                                        rxc_ror_frag_valid;
-  rx_frag_t                                    rxc_ror_frag;
-  logic                                        rxc_ror_data_valid;
-  logic     [BEAT_W-1:0]                       rxc_ror_data;
-  logic                                        rxc_ror_data_last;
-  logic                                        rxc_ror_verdict_valid;
-  logic                                        rxc_ror_verdict_ok;
-  logic                                        rxc_ror_skip_valid;
-  rx_skip_t                                    rxc_ror_skip;
-  logic     [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ror_rxc_free_blks;
+  logic rxc_ror_frag_valid;
+  rx_frag_t rxc_ror_frag;
+  logic rxc_ror_data_valid;
+  logic [BEAT_W-1:0] rxc_ror_data;
+  logic rxc_ror_data_last;
+  logic rxc_ror_verdict_valid;
+  logic rxc_ror_verdict_ok;
+  logic rxc_ror_skip_valid;
+  rx_skip_t rxc_ror_skip;
+  logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ror_rxc_free_blks;
 
   // BITMAP AND ACK
-  logic                                        ack_rxc_bm_rd_en;
-  logic     [                      6:0]        ack_rxc_bm_rd_addr;
-  logic     [                     63:0]        rxc_ack_bm_rd_data;
-  logic     [SEQ_W-1:0]                        rxc_ack_base;
-  logic     [SEQ_W-1:0]                        rxc_ack_end;
-  logic                                        rxc_ack_done;
-  logic     [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] ror_ack_freed;
-  logic                                        rxc_la_valid;
-  logic     [                     15:0]        rxc_la_frags;
-  logic     [                     15:0]        rxc_la_frags_failed;
+  logic ack_rxc_bm_rd_en;
+  logic [6:0] ack_rxc_bm_rd_addr;
+  logic [63:0] rxc_ack_bm_rd_data;
+  logic [SEQ_W-1:0] rxc_ack_base;
+  logic [SEQ_W-1:0] rxc_ack_end;
+  logic rxc_ack_done;
+  logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] ror_ack_freed;
+  logic rxc_la_valid;
+  logic [15:0] rxc_la_frags;
+  logic [15:0] rxc_la_frags_failed;
 
-  logic                                        ack_bst_sec_valid;
-  logic     [                     15:0]        ack_bst_sec_len;
-  logic                                        bst_ack_sec_rd_en;
-  logic     [                      4:0]        bst_ack_sec_rd_addr;
-  logic     [BEAT_W-1:0]                       ack_bst_sec_rd_data;
-  logic                                        bst_ack_sec_taken;
-  logic                                        ack_bst_peer_done;
-  logic                                        ack_bst_peer_ok;
-  logic     [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] ack_bst_peer_freed;
-  logic     [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ack_bst_peer_caps;
-  logic                                        ack_buf_peer_valid;
-  peer_ack_t                                   ack_buf_peer;
-  logic                                        buf_ack_pbm_rd_en;
-  logic     [                      6:0]        buf_ack_pbm_rd_addr;
-  logic     [                     63:0]        ack_buf_pbm_rd_data;
-  logic                                        ack_la_fail;
+  logic ack_bst_sec_valid;
+  logic [15:0] ack_bst_sec_len;
+  logic bst_ack_sec_rd_en;
+  logic [4:0] bst_ack_sec_rd_addr;
+  logic [BEAT_W-1:0] ack_bst_sec_rd_data;
+  logic bst_ack_sec_taken;
+  logic ack_bst_peer_done;
+  logic ack_bst_peer_ok;
+  logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] ack_bst_peer_freed;
+  logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ack_bst_peer_caps;
+  logic ack_buf_peer_valid;
+  peer_ack_t ack_buf_peer;
+  logic buf_ack_pbm_rd_en;
+  logic [6:0] buf_ack_pbm_rd_addr;
+  logic [63:0] ack_buf_pbm_rd_data;
+  logic ack_la_fail;
 
   // UNITS
   bnh_csr #(
@@ -257,98 +258,99 @@ module bnh_top
       .BUF_BYTES  (BUF_BYTES),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_ingress (
-      .clk                  (clk),
-      .rst_n                (rst_core_n),
-      .cfg                  (cfg),
-      .now_us               (csr_all_now_us),
-      .frag_units_m1        (bst_ing_frag_units_m1),
-      .s_axis_tvalid        (s_axis_tvalid),
-      .s_axis_tready        (s_axis_tready),
-      .s_axis_tdata         (s_axis_tdata),
-      .s_axis_tkeep         (s_axis_tkeep),
-      .s_axis_tlast         (s_axis_tlast),
-      .s_axis_tuser         (s_axis_tuser),
-      .buf_ing_free_valid   (buf_ing_free_valid),
-      .buf_ing_free_blk     (buf_ing_free_blk),
-      .ing_buf_free_pop     (ing_buf_free_pop),
-      .ing_buf_wr_valid     (ing_buf_wr_valid),
-      .ing_buf_wr_addr      (ing_buf_wr_addr),
-      .ing_buf_wr_data      (ing_buf_wr_data),
-      .buf_ing_wr_ready     (buf_ing_wr_ready),
-      .ing_buf_link_valid   (ing_buf_link_valid),
-      .ing_buf_link_from    (ing_buf_link_from),
-      .ing_buf_link_to      (ing_buf_link_to),
-      .buf_ing_link_ready   (buf_ing_link_ready),
-      .ing_buf_desc_valid   (ing_buf_desc_valid),
-      .ing_buf_desc         (ing_buf_desc),
-      .buf_ing_desc_ready   (buf_ing_desc_ready),
-      .ing_buf_drop_valid   (ing_buf_drop_valid),
-      .ing_buf_drop_handle  (ing_buf_drop_handle),
-      .buf_ing_drop_ready   (buf_ing_drop_ready),
-      .buf_ing_freed_valid  (buf_ing_freed_valid),
-      .buf_ing_freed_cls    (buf_ing_freed_cls),
-      .buf_ing_freed_nblk   (buf_ing_freed_nblk),
-      .ing_bst_head_valid   (ing_bst_head_valid),
-      .ing_bst_head_nblk    (ing_bst_head_nblk),
-      .bst_ing_class_ok     (bst_ing_class_ok),
-      .ing_bst_new_valid    (ing_bst_new_valid),
-      .ing_bst_new          (ing_bst_new),
-      .bst_ing_new_take     (bst_ing_new_take),
-      .bst_ing_flush        (bst_ing_flush),
-      .bst_ing_linkup       (bst_all_linkup),
-      .ing_csr_cnt          (ing_csr_cnt)
+      .clk                (clk),
+      .rst_n              (rst_core_n),
+      .cfg                (cfg),
+      .now_us             (csr_all_now_us),
+      .frag_units_m1      (bst_ing_frag_units_m1),
+      .s_axis_tvalid      (s_axis_tvalid),
+      .s_axis_tready      (s_axis_tready),
+      .s_axis_tdata       (s_axis_tdata),
+      .s_axis_tkeep       (s_axis_tkeep),
+      .s_axis_tlast       (s_axis_tlast),
+      .s_axis_tuser       (s_axis_tuser),
+      .buf_ing_free_valid (buf_ing_free_valid),
+      .buf_ing_free_blk   (buf_ing_free_blk),
+      .ing_buf_free_pop   (ing_buf_free_pop),
+      .ing_buf_wr_valid   (ing_buf_wr_valid),
+      .ing_buf_wr_addr    (ing_buf_wr_addr),
+      .ing_buf_wr_data    (ing_buf_wr_data),
+      .buf_ing_wr_ready   (buf_ing_wr_ready),
+      .ing_buf_link_valid (ing_buf_link_valid),
+      .ing_buf_link_from  (ing_buf_link_from),
+      .ing_buf_link_to    (ing_buf_link_to),
+      .buf_ing_link_ready (buf_ing_link_ready),
+      .ing_buf_desc_valid (ing_buf_desc_valid),
+      .ing_buf_desc       (ing_buf_desc),
+      .buf_ing_desc_ready (buf_ing_desc_ready),
+      .ing_buf_drop_valid (ing_buf_drop_valid),
+      .ing_buf_drop_handle(ing_buf_drop_handle),
+      .buf_ing_drop_ready (buf_ing_drop_ready),
+      .buf_ing_freed_valid(buf_ing_freed_valid),
+      .buf_ing_freed_cls  (buf_ing_freed_cls),
+      .buf_ing_freed_nblk (buf_ing_freed_nblk),
+      .ing_bst_head_valid (ing_bst_head_valid),
+      .ing_bst_head_nblk  (ing_bst_head_nblk),
+      .bst_ing_class_ok   (bst_ing_class_ok),
+      .ing_bst_new_valid  (ing_bst_new_valid),
+      .ing_bst_new        (ing_bst_new),
+      .bst_ing_new_take   (bst_ing_new_take),
+      .bst_ing_flush      (bst_ing_flush),
+      .bst_ing_linkup     (bst_all_linkup),
+      .ing_csr_cnt        (ing_csr_cnt)
   );
 
   bnh_txbuf #(
       .BUF_BYTES  (BUF_BYTES),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_txbuf (
-      .clk                 (clk),
-      .rst_n               (rst_core_n),
-      .cfg                 (cfg),
-      .now_us              (csr_all_now_us),
-      .buf_ing_free_valid  (buf_ing_free_valid),
-      .buf_ing_free_blk    (buf_ing_free_blk),
-      .ing_buf_free_pop    (ing_buf_free_pop),
-      .ing_buf_wr_valid    (ing_buf_wr_valid),
-      .ing_buf_wr_addr     (ing_buf_wr_addr),
-      .ing_buf_wr_data     (ing_buf_wr_data),
-      .buf_ing_wr_ready    (buf_ing_wr_ready),
-      .ing_buf_link_valid  (ing_buf_link_valid),
-      .ing_buf_link_from   (ing_buf_link_from),
-      .ing_buf_link_to     (ing_buf_link_to),
-      .buf_ing_link_ready  (buf_ing_link_ready),
-      .ing_buf_desc_valid  (ing_buf_desc_valid),
-      .ing_buf_desc        (ing_buf_desc),
-      .buf_ing_desc_ready  (buf_ing_desc_ready),
-      .ing_buf_drop_valid  (ing_buf_drop_valid),
-      .ing_buf_drop_handle (ing_buf_drop_handle),
-      .buf_ing_drop_ready  (buf_ing_drop_ready),
-      .buf_ing_freed_valid (buf_ing_freed_valid),
-      .buf_ing_freed_cls   (buf_ing_freed_cls),
-      .buf_ing_freed_nblk  (buf_ing_freed_nblk),
-      .bst_buf_bind_valid  (bst_buf_bind_valid),
-      .bst_buf_bind        (bst_buf_bind),
-      .buf_bst_rtx_valid   (buf_bst_rtx_valid),
-      .buf_bst_rtx         (buf_bst_rtx),
-      .bst_buf_rtx_take    (bst_buf_rtx_take),
-      .bst_buf_burst_start (bst_buf_burst_start),
-      .bst_buf_fetch_valid (bst_buf_fetch_valid),
-      .bst_buf_fetch       (bst_buf_fetch),
-      .buf_bst_fetch_ready (buf_bst_fetch_ready),
-      .buf_bst_data_valid  (buf_bst_data_valid),
-      .buf_bst_data        (buf_bst_data),
-      .buf_bst_data_last   (buf_bst_data_last),
-      .bst_buf_data_ready  (bst_buf_data_ready),
-      .buf_bst_oldest_seq  (buf_bst_oldest_seq),
-      .bst_buf_next_seq    (bst_buf_next_seq),
-      .bst_buf_linkdown    (bst_all_linkdown),
-      .ack_buf_peer_valid  (ack_buf_peer_valid),
-      .ack_buf_peer        (ack_buf_peer),
-      .buf_ack_pbm_rd_en   (buf_ack_pbm_rd_en),
-      .buf_ack_pbm_rd_addr (buf_ack_pbm_rd_addr),
-      .ack_buf_pbm_rd_data (ack_buf_pbm_rd_data),
-      .buf_csr_cnt         (buf_csr_cnt)
+      .clk                (clk),
+      .rst_n              (rst_core_n),
+      .cfg                (cfg),
+      .now_us             (csr_all_now_us),
+      .buf_ing_free_valid (buf_ing_free_valid),
+      .buf_ing_free_blk   (buf_ing_free_blk),
+      .ing_buf_free_pop   (ing_buf_free_pop),
+      .ing_buf_wr_valid   (ing_buf_wr_valid),
+      .ing_buf_wr_addr    (ing_buf_wr_addr),
+      .ing_buf_wr_data    (ing_buf_wr_data),
+      .buf_ing_wr_ready   (buf_ing_wr_ready),
+      .ing_buf_link_valid (ing_buf_link_valid),
+      .ing_buf_link_from  (ing_buf_link_from),
+      .ing_buf_link_to    (ing_buf_link_to),
+      .buf_ing_link_ready (buf_ing_link_ready),
+      .ing_buf_desc_valid (ing_buf_desc_valid),
+      .ing_buf_desc       (ing_buf_desc),
+      .buf_ing_desc_ready (buf_ing_desc_ready),
+      .ing_buf_drop_valid (ing_buf_drop_valid),
+      .ing_buf_drop_handle(ing_buf_drop_handle),
+      .buf_ing_drop_ready (buf_ing_drop_ready),
+      .buf_ing_freed_valid(buf_ing_freed_valid),
+      .buf_ing_freed_cls  (buf_ing_freed_cls),
+      .buf_ing_freed_nblk (buf_ing_freed_nblk),
+      .bst_buf_bind_valid (bst_buf_bind_valid),
+      .bst_buf_bind       (bst_buf_bind),
+      .buf_bst_rtx_valid  (buf_bst_rtx_valid),
+      .buf_bst_rtx_idle   (buf_bst_rtx_idle),
+      .buf_bst_rtx        (buf_bst_rtx),
+      .bst_buf_rtx_take   (bst_buf_rtx_take),
+      .bst_buf_burst_start(bst_buf_burst_start),
+      .bst_buf_fetch_valid(bst_buf_fetch_valid),
+      .bst_buf_fetch      (bst_buf_fetch),
+      .buf_bst_fetch_ready(buf_bst_fetch_ready),
+      .buf_bst_data_valid (buf_bst_data_valid),
+      .buf_bst_data       (buf_bst_data),
+      .buf_bst_data_last  (buf_bst_data_last),
+      .bst_buf_data_ready (bst_buf_data_ready),
+      .buf_bst_oldest_seq (buf_bst_oldest_seq),
+      .bst_buf_next_seq   (bst_buf_next_seq),
+      .bst_buf_linkdown   (bst_all_linkdown),
+      .ack_buf_peer_valid (ack_buf_peer_valid),
+      .ack_buf_peer       (ack_buf_peer),
+      .buf_ack_pbm_rd_en  (buf_ack_pbm_rd_en),
+      .buf_ack_pbm_rd_addr(buf_ack_pbm_rd_addr),
+      .ack_buf_pbm_rd_data(ack_buf_pbm_rd_data),
+      .buf_csr_cnt        (buf_csr_cnt)
   );
 
   bnh_burst #(
@@ -376,6 +378,7 @@ module bnh_top
       .bst_buf_bind_valid   (bst_buf_bind_valid),
       .bst_buf_bind         (bst_buf_bind),
       .buf_bst_rtx_valid    (buf_bst_rtx_valid),
+      .buf_bst_rtx_idle     (buf_bst_rtx_idle),
       .buf_bst_rtx          (buf_bst_rtx),
       .bst_buf_rtx_take     (bst_buf_rtx_take),
       .bst_buf_burst_start  (bst_buf_burst_start),

@@ -38,6 +38,7 @@ module bnh_txbuf
     input  logic                   bst_buf_bind_valid,
     input  bind_t                  bst_buf_bind,
     output logic                   buf_bst_rtx_valid,
+    output logic                   buf_bst_rtx_idle,
     output rtx_frag_t              buf_bst_rtx,
     input  logic                   bst_buf_rtx_take,
     input  logic                   bst_buf_burst_start,
@@ -348,6 +349,7 @@ module bnh_txbuf
   logic [SEQ_W-1:0] limit_seq;
   logic             linkdown_busy;
   logic [WORD_AW:0] linkdown_words;
+  logic             rtx_walk_idle;
   logic             drain;
   logic [SEQ_W-1:0] walk_pos;
   logic             walk_drain_done;
@@ -474,17 +476,22 @@ module bnh_txbuf
       .expire_cls        (expire_cls),
       .expire_ready      (expire_ready),
       .rtx_valid         (buf_bst_rtx_valid),
+      .rtx_idle          (rtx_walk_idle),
       .rtx               (buf_bst_rtx),
       .rtx_take          (bst_buf_rtx_take)
   );
 
+  // No candidate can come before the next burst: a scan may still add some,
+  // while a link-down drop leaves none
+  assign buf_bst_rtx_idle = (rtx_walk_idle && !scan_busy) || drain || linkdown_busy;
+
   // CHAIN RETURN
   // Expiry first (the candidate path waits on it), then unsent drops, then
   // the walker.
-  assign expire_ready    = splice_ready;
-  assign drop_ready      = splice_ready && !expire_valid;
-  assign walk_free_ready = splice_ready && !expire_valid && !drop_hold;
-  assign splice_valid    = expire_valid || drop_hold || walk_free_valid;
+  assign expire_ready     = splice_ready;
+  assign drop_ready       = splice_ready && !expire_valid;
+  assign walk_free_ready  = splice_ready && !expire_valid && !drop_hold;
+  assign splice_valid     = expire_valid || drop_hold || walk_free_valid;
 
   always_comb begin
     if (expire_valid) begin

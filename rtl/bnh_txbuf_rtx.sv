@@ -54,7 +54,8 @@ module bnh_txbuf_rtx
     // Candidates to the planner
     output logic      rtx_valid,
     output rtx_frag_t rtx,
-    input  logic      rtx_take
+    input  logic      rtx_take,
+    output logic      rtx_idle
 );
 
   localparam logic [SEQ_W-1:0] BLOCK_STEP = SEQ_W'(64);
@@ -307,6 +308,13 @@ module bnh_txbuf_rtx
       .not_empty(rtx_valid),
       .count    (cand_count)
   );
+
+  // WALK FINISHED
+  // The walk has passed the limit and nothing is in the pipeline or the
+  // candidate queue
+  assign rtx_idle = !flush && !seq_lt(
+      pres_seq, limit_seq
+  ) && !word_valid && !peek_pend && !s1_valid && !s2_valid && !c1_valid && !c2_valid && !rtx_valid;
 
   // TAKE
   always_ff @(posedge clk or negedge rst_n) begin
