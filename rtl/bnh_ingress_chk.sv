@@ -36,10 +36,15 @@ module bnh_ingress_chk
     input logic       [    CLASS_W-1:0] buf_ing_freed_cls,
     input logic       [FRAG_BLKS_W-1:0] buf_ing_freed_nblk,
 
-    input logic      [NUM_CLASSES_MAX-1:0] ing_bst_head_valid,
-    input logic                            ing_bst_new_valid,
-    input new_frag_t                       ing_bst_new,
-    input logic                            bst_ing_new_take,
+    input logic       [NUM_CLASSES_MAX-1:0] ing_bst_head_valid,
+    input logic                             ing_bst_new_valid,
+    input new_frag_t                        ing_bst_new,
+    input logic       [NUM_CLASSES_MAX-1:0] sched_head_valid,
+    input frag_desc_t [NUM_CLASSES_MAX-1:0] sched_head,
+    input logic       [NUM_CLASSES_MAX-1:0] sched_head_expired,
+    input logic       [NUM_CLASSES_MAX-1:0] sched_head_busy,
+    input logic       [NUM_CLASSES_MAX-1:0] bst_ing_class_ok,
+    input logic                             bst_ing_new_take,
 
     input logic [NUM_CLASSES_MAX-1:0] blk_gnt,
     input logic                       app_valid,
@@ -63,9 +68,44 @@ module bnh_ingress_chk
 
   default disable iff (chk_off);
 
+  // NEW-FRAGMENT SCHEDULER
+  // Class 0 is never passed over, and only an allowed head is offered
+  logic [NUM_CLASSES_MAX-1:0] sched_allowed;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+      sched_allowed[c] = sched_head_valid[c] && bst_ing_class_ok[c] && !sched_head_expired[c] &&
+                         !sched_head_busy[c];
+    end
+  end
+
+  // Offer inputs one cycle back
+  logic       [NUM_CLASSES_MAX-1:0] sched_allowed_q;
+  frag_desc_t [NUM_CLASSES_MAX-1:0] sched_head_q;
+
+  always_ff @(posedge clk) begin
+    sched_allowed_q <= sched_allowed;
+    sched_head_q    <= sched_head;
+  end
+
+  ap_class0_first :
+  assert property (!ing_bst_new_valid && sched_allowed[0] |=>
+      ing_bst_new_valid && (ing_bst_new.cls == '0) &&
+      (ing_bst_new.handle == sched_head_q[0].first_blk));
+
+  ap_offer_allowed :
+  assert property ($rose(
+      ing_bst_new_valid
+  ) |-> sched_allowed_q[ing_bst_new.cls] && ((ing_bst_new.cls == '0) || !sched_allowed_q[0]) &&
+      (ing_bst_new.len_m1 == sched_head_q[ing_bst_new.cls].len_m1));
+
   // RESET
+  // From the second edge in reset: a simulation that starts with the reset
+  // already low sees no reset edge, and its flops clear at the first clock edge
   ap_tready_reset :
-  assert property (@(posedge clk) disable iff (1'b0) chk_off |-> (s_axis_tready == '0));
+  assert property (@(posedge clk) disable iff (1'b0) chk_off && $past(
+      chk_off
+  ) |-> (s_axis_tready == '0));
 
   // CLIENT HANDSHAKES
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_axis
@@ -293,6 +333,11 @@ bind bnh_ingress bnh_ingress_chk #(
     .ing_bst_head_valid (ing_bst_head_valid),
     .ing_bst_new_valid  (ing_bst_new_valid),
     .ing_bst_new        (ing_bst_new),
+    .sched_head_valid   (head_valid),
+    .sched_head         (head),
+    .sched_head_expired (head_expired),
+    .sched_head_busy    (head_busy),
+    .bst_ing_class_ok   (bst_ing_class_ok),
     .bst_ing_new_take   (bst_ing_new_take),
     .blk_gnt            (blk_gnt),
     .app_valid          (app_valid),
