@@ -112,6 +112,10 @@ bnh_burst and bnh_txbuf
      - The planner asks for a fragment's payload by handle and length. bnh_txbuf follows the chain
        and returns ``ceil(len/64)`` beats in order, with ``buf_bst_data_last`` on the last. Payload
        byte 0 is byte 0 of the first beat. Fetches are served in order.
+   * - ``buf_bst_rtx_idle``
+     - No further candidate can appear in this burst: the walk is past the last queued seq, nothing
+       is in flight, and no scan is running (or a link-down drop has left nothing). The planner takes
+       new fragments only while it is high, so retransmissions always come first.
    * - ``buf_bst_oldest_seq``, ``bst_buf_next_seq``
      - The oldest unresolved seq and the next seq to assign. The planner keeps
        ``next_seq - oldest < WINDOW``.
