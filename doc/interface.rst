@@ -148,7 +148,8 @@ resets are active low and asynchronous. Vectors marked ``[C]`` have one element 
      - out
      - 1
      - clk
-     - on the last beat: the frame is bad or was cut short
+     - on the last beat: the frame is bad or was cut short. A frame cut short after bytes that end
+       on a beat boundary closes with a null beat: tlast and tuser with tkeep all low
    * - ``bb_tx_valid``, ``bb_tx_ready``
      - out, in
      - 1 each

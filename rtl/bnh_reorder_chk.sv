@@ -158,7 +158,8 @@ module bnh_reorder_chk
 
     a_axis_keep_contiguous :
     assert property (@(posedge clk) disable iff (!rst_n)
-        m_axis_tvalid[c] |-> m_axis_tkeep[c][0] &&
+        m_axis_tvalid[c] |-> (m_axis_tkeep[c][0] ||
+        (m_axis_tlast[c] && m_axis_tuser[c] && (m_axis_tkeep[c] == '0))) &&
         ((m_axis_tkeep[c] & (m_axis_tkeep[c] + BEAT_BYTES'(1))) == '0));
 
     a_pass_in_order :

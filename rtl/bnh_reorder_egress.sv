@@ -357,10 +357,10 @@ module bnh_reorder_egress
     for (int j = 0; j < BEAT_BYTES; j++) begin
       dp_out.data[8*j+:8] = (7'(j) < seg_nbytes) ? raw_out[8*j+:8] : 8'd0;
     end
-    dp_out.nbytes = seg_nbytes;
+    dp_out.pad    = (seg_kind == SEG_RUNT) && (seg_accn == '0);
+    dp_out.nbytes = dp_out.pad ? '0 : seg_nbytes;
     dp_out.last   = seg_last;
     dp_out.user   = seg_user && seg_last;
-    dp_out.pad    = (seg_kind == SEG_RUNT) && (seg_accn == '0);
   end
 
   assign dp_push = seg_valid && seg_emit && !flush;
@@ -377,7 +377,8 @@ module bnh_reorder_egress
 
   // OUTPUT FIFO AND PORT
   // At a flush the beat on the port stays until taken, as AXI requires, and
-  // a frame left open there ends with a one-byte beat carrying tuser.
+  // a frame left open there ends with a null beat (tkeep all low) carrying
+  // tlast and tuser.
   assign out_head = outq[out_rd];
   assign out_pop  = m_axis_tvalid && m_axis_tready;
   assign out_push = dp_push || runt_pend;
@@ -385,7 +386,7 @@ module bnh_reorder_egress
   always_comb begin
     if (runt_pend) begin
       out_push_data        = '0;
-      out_push_data.nbytes = 7'd1;
+      out_push_data.nbytes = 7'd0;
       out_push_data.last   = 1'b1;
       out_push_data.user   = 1'b1;
       out_push_data.pad    = 1'b1;
