@@ -66,7 +66,10 @@ module bnh_ingress_sched
 
     // A head is busy for a few cycles after a pop; class 0 and the visited class are waited for
     wait_head = (head_busy[0] && class_ok[0]) || head_busy[ptr_q];
-    drr_step = !new_valid_q && !cand[0] && !wait_head;
+    // The planner drops every class for a cycle after each take, so the visit
+    // moves on only while some class is allowed; else DRR would turn into
+    // plain round robin
+    drr_step = !new_valid_q && !cand[0] && !wait_head && (cand != '0);
     pick = !new_valid_q && (cand[0] || (cand[ptr_q] && fits && !wait_head));
     pick_cls = cand[0] ? '0 : ptr_q;
   end
