@@ -123,6 +123,7 @@ module bnh_burst_plan
   logic [IDLE_W-1:0] idle_limit;
   logic [NUM_CLASSES_MAX-1:0] class_ok;
   logic [BYTE_CNT_W-1:0] room_start;
+  logic [BYTE_CNT_W-1:0] room_used;
   logic [SEQ_W-1:0] window_span;
 
   assign can_take = (state_q == P_TAKE) && !cool_q && !fetch_valid_q &&
@@ -152,8 +153,9 @@ module bnh_burst_plan
   assign idle_out   = (state_q == P_TAKE) && !take_rtx && !take_new &&
       ((can_take && buf_rtx_valid && !rtx_fits) || (idle_q >= idle_limit));
 
-  assign room_start = (BYTE_CNT_W'(ack_len) >= cfg.burst_max) ? '0 :
-      (cfg.burst_max - BYTE_CNT_W'(ack_len));
+  // The END header is reserved with the ACK section
+  assign room_used = BYTE_CNT_W'(ack_len) + BYTE_CNT_W'(CODE_BLOCK_BYTES);
+  assign room_start = (room_used >= cfg.burst_max) ? '0 : (cfg.burst_max - room_used);
   assign window_span = next_seq_q - buf_oldest_seq;
 
   // SLOT HEADERS
