@@ -614,8 +614,8 @@ ignore writes. Every access completes without error, except while clk is in rese
    * - 0x01C
      - CLASSES
      - RW
-     - 0xF
-     - 3:0 active classes
+     - built classes
+     - 3:0 active classes; the reset value has a bit for each class of the build (0xF with four)
    * - 0x020 + 4c
      - DRR_QUANTUM[c]
      - RW
@@ -624,12 +624,12 @@ ignore writes. Every access completes without error, except while clk is in rese
    * - 0x030 + 4c
      - TX_LIMIT[c]
      - RW
-     - BLOCKS/4
+     - BLOCKS/C
      - 13:0 transmit-store blocks class c may hold, unsent or awaiting ACK
    * - 0x040 + 4c
      - RX_CAP[c]
      - RW
-     - BLOCKS/4
+     - BLOCKS/C
      - 13:0 reorder-store blocks of class c, sent to the peer at SETUP
    * - 0x050
      - LIFETIME_US
@@ -742,7 +742,8 @@ ignore writes. Every access completes without error, except while clk is in rese
      - 0
      - bits 63:32 captured by the last CNT_LO[i] read
 
-Row m of the adaptation table belongs to mode m. Reset rows: OFF (enter 0, leave 0, hold 4, 4 KiB),
+In the reset column, ``C`` is ``NUM_CLASSES``, and the per-class registers of classes that the build
+does not have reset to zero. Row m of the adaptation table belongs to mode m. Reset rows: OFF (enter 0, leave 0, hold 4, 4 KiB),
 RS(255,249) (enter 0.25, leave 0.05, hold 4, 4 KiB), RS(255,239) (enter 1.0, leave 0.5, hold 4, 1 KiB),
 RS(255,223) (enter 3.0, leave 1.0, hold 4, 1 KiB).
 

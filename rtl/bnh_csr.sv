@@ -26,7 +26,7 @@ module bnh_csr
 );
 
   localparam int unsigned BLOCKS = BUF_BYTES / BLOCK_BYTES;
-  localparam logic [BLK_CNT_W-1:0] QUARTER_BLOCKS = BLK_CNT_W'(BLOCKS / 4);
+  localparam logic [BLK_CNT_W-1:0] CLASS_BLOCKS = BLK_CNT_W'(BLOCKS / NUM_CLASSES);
   localparam logic [31:0] ID_VALUE = 32'h424E_4831;
 
   // ADDRESS MAP
@@ -132,8 +132,8 @@ module bnh_csr
       cfg_q.la_shift      <= 4'd2;
       for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
         cfg_q.drr_quantum[c] <= 16'd4096;
-        cfg_q.tx_limit[c]    <= (c < NUM_CLASSES) ? QUARTER_BLOCKS : '0;
-        cfg_q.rx_cap[c]      <= (c < NUM_CLASSES) ? QUARTER_BLOCKS : '0;
+        cfg_q.tx_limit[c]    <= (c < NUM_CLASSES) ? CLASS_BLOCKS : '0;
+        cfg_q.rx_cap[c]      <= (c < NUM_CLASSES) ? CLASS_BLOCKS : '0;
       end
       cfg_q.la_row[MODE_OFF]   <= la_row_t'({16'h0000, 16'h0000, 8'd4, 4'd15});
       cfg_q.la_row[MODE_RS249] <= la_row_t'({16'h0040, 16'h000D, 8'd4, 4'd15});
