@@ -22,7 +22,7 @@ covers it. The status of each covering test is in the known-issues list when it 
      - high
      - Queued flag per descriptor, no descriptor twice in a burst, duplicate check against pending
        verdicts too.
-     - pipeline model (``make model``), bound assertions in the transmit store, test ``ack_loss``
+     - pipeline model (``make model``), bound assertions in the transmit store, tests ``ack_loss`` and ``ber``
    * - DR-02
      - An ACK walk at one seq per cycle takes thousands of cycles, so retransmissions slip an
        exchange.
@@ -73,7 +73,7 @@ covers it. The status of each covering test is in the known-issues list when it 
      - The corrected-symbol metric saturates in weak modes, so the adaptation table can never move up.
      - high
      - Failed codewords count as t+1, immediate moves up, moves down one row after a hold.
-     - test ``adapt_step`` (not built yet)
+     - test ``adapt_step``
    * - DR-11
      - The ACK-only direction drifts to FEC off and loses its ACK sections when errors rise.
      - medium
@@ -89,7 +89,7 @@ covers it. The status of each covering test is in the known-issues list when it 
        they are never resent and can hang the link.
      - high
      - Every sent seq from base up to next_seq that the ACK does not show resolved is missing.
-     - message model (fails without the rule), test ``frag_hdr_loss``
+     - message model (fails without the rule), test ``frag_lost``
    * - R-2
      - An unsent fragment expires while its delimiter beat is still held, and the held write lands in
        a block that another class reused.
@@ -100,12 +100,12 @@ covers it. The status of each covering test is in the known-issues list when it 
      - A burst cut off mid-way holds the response timer for ever.
      - high
      - The hold ends at ``RX_HOLD_MAX`` or a new ``bb_rx_first``; the burst is ended internally.
-     - test ``cutoff``
+     - test ``cut_burst``
    * - R-4
      - A SETUP whose section is destroyed is still answered, so the link comes up without capacities.
      - high
      - SETUP and SETUP_ACK are accepted only when their section passes its CRC.
-     - test ``setup_loss``, message model
+     - test ``setup_lost``, message model
    * - R-5
      - A class whose peer stalls fills the shared transmit store and holds class 0 off.
      - medium
