@@ -1,0 +1,96 @@
+#!/usr/bin/env bash
+# Runs one top-level test: SIM=sim|verilator TEST=name SEED=n BER=x PARAMS=min|default|max
+set -u
+cd "$(dirname "$0")/../.."
+
+SIM=${SIM:-verilator}
+TEST=${TEST:-smoke}
+SEED=${SEED:-1}
+BER=${BER:-}
+FEC=${FEC:-}
+FRAMES=${FRAMES:-}
+PARAMS=${PARAMS:-default}
+RTL_F=${RTL_F:-rtl/bnh_sim.f}
+PLUSARGS=${PLUSARGS:-}
+JOBS=${JOBS:-$(nproc)}
+
+case "$PARAMS" in
+  min) BUF=65536; DEPTH=8; CLASSES=1 ;;
+  default | max) BUF=2097152; DEPTH=16; CLASSES=4 ;;
+  *) echo "FAIL $TEST seed $SEED: unknown PARAMS=$PARAMS"; exit 2 ;;
+esac
+
+if [ ! -f "$RTL_F" ]; then
+  echo "FAIL $TEST seed $SEED: $RTL_F missing"
+  exit 2
+fi
+
+BUILD=build/dv/$SIM-$PARAMS
+mkdir -p "$BUILD"
+LOG=$BUILD/$TEST-$SEED.log
+ARGS="+TEST=$TEST +SEED=$SEED +CRC_VECTORS=$PWD/dv/tests/cases/crc32_vectors.txt $PLUSARGS"
+[ -n "$BER" ] && ARGS="$ARGS +BER=$BER"
+[ -n "$FEC" ] && ARGS="$ARGS +FEC=$FEC"
+[ -n "$FRAMES" ] && ARGS="$ARGS +FRAMES=$FRAMES"
+PARAM_ARGS="-GBUF_BYTES=$BUF -GIRS_DEPTH=$DEPTH -GNUM_CLASSES=$CLASSES"
+
+# Every file named by a list, nested lists included
+sources() {
+  local f line
+  for f in "$@"; do
+    echo "$f"
+    while read -r line; do
+      case "$line" in
+        -f\ * | -F\ *) sources "${line#* }" ;;
+        "" | //* | \#* | +* | -*) ;;
+        *) echo "$line" ;;
+      esac
+    done < "$f"
+  done
+}
+
+case "$SIM" in
+  verilator)
+    STAMP=$BUILD/Vtb_top
+    exec 9> "$BUILD/.lock"
+    flock 9
+    if [ ! -x "$STAMP" ] || [ "$(cat "$BUILD/rtl_list" 2>/dev/null)" != "$RTL_F" ] ||
+      [ -n "$(find $(sources "$RTL_F" dv/tb.f) dv/tb dv/tests -newer "$STAMP" 2>/dev/null | head -1)" ]; then
+      rm -f "$STAMP"
+      echo "$RTL_F" > "$BUILD/rtl_list"
+      verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
+        $PARAM_ARGS --top-module tb_top dv/tb/bnh_tb.vlt -f "$RTL_F" -f dv/tb.f -Mdir "$BUILD" -j "$JOBS" \
+        -CFLAGS -O1 > "$BUILD/build.log" 2>&1
+      if [ $? -ne 0 ] || [ ! -x "$STAMP" ]; then
+        grep -E '%Error' "$BUILD/build.log" | head -20
+        echo "FAIL $TEST seed $SEED params $PARAMS: build failed, see $BUILD/build.log"
+        exit 1
+      fi
+    fi
+    flock -u 9
+    "$STAMP" +verilator+seed+$SEED +verilator+rand+reset+2 +verilator+error+limit+1000 $ARGS > "$LOG" 2>&1
+    RC=$?
+    ;;
+  sim)
+    # The team's simulator, through the wrapper in tools/, from a random start state
+    tools/simulate -f "$RTL_F" -f dv/tb.f --top tb_top $PARAM_ARGS --seed "$SEED" \
+      --random-init bnh_top $ARGS > "$LOG" 2>&1
+    RC=$?
+    ;;
+  *)
+    echo "FAIL $TEST seed $SEED: unknown SIM=$SIM"
+    exit 2
+    ;;
+esac
+
+grep -E '^(GOODPUT|DRR|ACK latency|strict priority|ADAPT|ERRORS)' "$LOG"
+SUMMARY=$(grep -E '^(PASS|FAIL) ' "$LOG" | tail -1)
+ASSERTS=$(grep -E 'Assertion failed|ProcAssertFail' "$LOG" | grep -vc 'tb_top')
+if [ $RC -eq 0 ] && [ "$ASSERTS" -eq 0 ] && echo "$SUMMARY" | grep -q '^PASS '; then
+  echo "$SUMMARY ($SIM, log $LOG)"
+  exit 0
+fi
+grep -E '^ERROR|Assertion failed|ProcAssertFail' "$LOG" | head -10
+[ -z "$SUMMARY" ] && SUMMARY="FAIL $TEST seed $SEED: no result line"
+echo "$SUMMARY ($SIM, exit $RC, $ASSERTS design assertion failures, log $LOG)" | sed 's/^PASS/FAIL/'
+exit 1

@@ -1,0 +1,6 @@
+--timescale 1ps/1ps
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/bnh_tb_if.sv
+dv/tb/bnh_tb_pkg.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,352 @@
+// ONE BURST ON AIR
+class bnh_burst_rec;
+  int side;  // transmitter
+  int index;  // bursts of this side so far
+  longint t_start;  // bb_tx_valid with bb_tx_first
+  longint t_end;  // last beat delivered
+  bit [511:0] beats[$];  // as sent
+  bit [511:0] hdr_seen;  // header beat as delivered
+  int err_pos[$];  // beat * 64 + byte of every byte delivered in error
+  bit dropped;  // preamble lost, nothing delivered
+  bit cut;  // transmitter reset before bb_tx_last
+  bit rx_reset;  // receiver in reset during the burst
+  bit hdr_corrupted;
+  int killed_block;  // -1 none
+  int mode;  // FEC mode named in the header
+endclass
+
+typedef struct {
+  longint due;
+  bit [511:0] data;
+  bit first;
+  bit last;
+} bnh_rx_beat_t;
+
+// BASEBAND CHANNEL
+class bnh_channel;
+  virtual bnh_bb_if bb[2];
+  int irs_depth;
+
+  // Knobs
+  int raw_mbps = 128000;
+  longint preamble_cycles = 726;
+  int latency = 2;  // cycles from bb_tx handshake to bb_rx beat
+  real ber = 0.0;
+  int drop_pct = 0;  // lost preambles, percent of bursts
+  int hdr_corrupt_pct = 0;
+  int byte_burst_pct = 0;  // bursts carrying one byte error burst
+  int byte_burst_max = 64;
+  int drop_next[2];  // directed: lose the next n bursts of a side
+  int target_btype[2];  // directed actions hit only bursts of this type, -1 any
+  longint turnaround_cycles = 384;
+  longint timeout_cycles[2];  // response timeout of each side, 0 unchecked
+  longint last_tx_end[2];
+  bit heard_since_tx[2];  // a peer beat reached this side since its own last burst
+  bit [511:0] prev_data[2];
+  bit prev_wait[2];  // beat offered last cycle and not taken
+  int reset_cycles[2];
+  int hdr_corrupt_next[2];
+  int kill_block_next[2];  // directed: destroy this IRS block of the next burst, -1 none
+  int kill_block_min_blocks = 4;  // only bursts of at least this many blocks
+  int quiet_bursts[2];  // directed: the next n bursts of a side carry no errors
+  int cw_errors = 0;  // symbol errors put in every lane codeword of coded bursts
+  bit cw_hit[2][16][256];
+
+  // State per transmitting side
+  int state[2];  // 0 idle, 1 preamble, 2 on air
+  longint pre_left[2];
+  longint rate_acc[2];
+  bit ready_q[2];
+  bnh_burst_rec cur[2];
+  int bursts[2];
+  bnh_rx_beat_t pipe[2][$];
+  longint bits_to_error[2];
+  bit airborne[2];  // preamble or beats of this side's burst still on air
+  longint last_rx_end[2];  // cycle bb_rx_last reached this side
+  int burst_err_beat[2];
+  int burst_err_len[2];
+
+  bnh_burst_rec done_q[$];
+  longint beats_moved;
+  longint overlaps;
+  longint underflows;
+
+  function new(virtual bnh_bb_if a, virtual bnh_bb_if b, int irs_depth);
+    bb[0] = a;
+    bb[1] = b;
+    this.irs_depth = irs_depth;
+    for (int s = 0; s < 2; s++) begin
+      kill_block_next[s] = -1;
+      target_btype[s] = -1;
+      last_rx_end[s] = -1;
+      last_tx_end[s] = -1;
+      bits_to_error[s] = 0;
+    end
+  endfunction
+
+  function int block_beats();
+    return 4 * irs_depth;
+  endfunction
+
+  function longint geometric();
+    real u;
+    if (ber <= 0.0) return 64'h7FFF_FFFF_FFFF;
+    u = (real'($urandom()) + 1.0) / 4294967297.0;
+    return longint'($floor($ln(u) / $ln(1.0 - ber)));
+  endfunction
+
+  function void set_ber(real value);
+    ber = value;
+    for (int s = 0; s < 2; s++) bits_to_error[s] = geometric();
+  endfunction
+
+  task drive_idle(int s);
+    bb[s].tx_ready <= 1'b0;
+    bb[1-s].rx_valid <= 1'b0;
+    bb[1-s].rx_first <= 1'b0;
+    bb[1-s].rx_last <= 1'b0;
+    bb[1-s].rx_data <= '0;
+  endtask
+
+  // Errors on one beat of a burst; beat 0 is the header
+  function bit [511:0] corrupt(int s, bnh_burst_rec r, int beat_no, bit [511:0] d);
+    bit [511:0] e;
+    bit quiet;
+    e = d;
+    quiet = quiet_bursts[s] > 0;
+
+    if (beat_no == 0 && r.hdr_corrupted) begin
+      // Four flips in each of three words of each copy: every Golay word so hit is rejected
+      for (int copy = 0; copy < 2; copy++) begin
+        int first_word;
+        first_word = $urandom_range(7);
+        for (int w = first_word; w < first_word + 3; w++)
+          for (int j = 0; j < 4; j++) e[256*copy+10*(6*j+$urandom_range(5))+w] ^= 1'b1;
+      end
+    end
+
+    if (r.killed_block >= 0 && beat_no >= 1 + r.killed_block * block_beats() &&
+        beat_no < 1 + (r.killed_block + 1) * block_beats())
+      for (int i = 0; i < 64; i++) e[8*i+:8] = e[8*i+:8] ^ 8'($urandom_range(255, 1));
+
+    // Exactly cw_errors symbols of every lane codeword, none in the pad slot
+    if (!quiet && cw_errors > 0 && beat_no >= 1 && r.mode != 0) begin
+      int sym;
+      int b;
+      sym = 64 / irs_depth;
+      b = (beat_no - 1) % block_beats();
+      if (b == 0)
+        for (int lane = 0; lane < irs_depth; lane++) begin
+          int placed;
+          for (int slot = 0; slot < 256; slot++) cw_hit[s][lane][slot] = 0;
+          placed = 0;
+          while (placed < cw_errors) begin
+            int slot;
+            slot = $urandom_range(255, 1);
+            if (!cw_hit[s][lane][slot]) begin
+              cw_hit[s][lane][slot] = 1;
+              placed++;
+            end
+          end
+        end
+      for (int i = 0; i < 64; i++)
+        if (cw_hit[s][i/sym][b*sym+i%sym]) e[8*i+:8] = e[8*i+:8] ^ 8'($urandom_range(255, 1));
+    end
+
+    if (!quiet && burst_err_len[s] > 0 && beat_no >= burst_err_beat[s]) begin
+      for (int i = 0; i < 64 && burst_err_len[s] > 0; i++) begin
+        e[8*i+:8] = e[8*i+:8] ^ 8'($urandom_range(255, 1));
+        burst_err_len[s]--;
+      end
+    end
+
+    if (!quiet && ber > 0.0) begin
+      while (bits_to_error[s] < 512) begin
+        e[bits_to_error[s]] ^= 1'b1;
+        bits_to_error[s] += 1 + geometric();
+      end
+      bits_to_error[s] -= 512;
+    end
+
+    for (int i = 0; i < 64; i++) if (e[8*i+:8] != d[8*i+:8]) r.err_pos.push_back(64 * beat_no + i);
+    return e;
+  endfunction
+
+  function void start_burst(int s);
+    bnh_burst_rec r;
+    bit [103:0] f;
+    burst_hdr_t h;
+    bit targeted;
+    r = new();
+    r.side = s;
+    r.index = bursts[s]++;
+    r.t_start = bnh_log::cycle;
+    r.killed_block = -1;
+    // A burst whose preamble was lost cannot be heard, so only audible bursts count
+    if (airborne[1-s] && !(cur[1-s] != null && cur[1-s].dropped)) begin
+      overlaps++;
+      bnh_log::error($sformatf("half duplex side %0d", s), "peer burst off the air",
+                     "burst started while the peer burst is on air");
+    end
+    if (last_rx_end[s] >= 0 && bnh_log::cycle - last_rx_end[s] < turnaround_cycles - 2)
+      bnh_log::error($sformatf("turnaround side %0d", s),
+                     $sformatf("burst start %0d cycles after bb_rx_last", turnaround_cycles),
+                     $sformatf("%0d cycles", bnh_log::cycle - last_rx_end[s]));
+
+    // Directed actions may wait for a burst type, read from the clean header
+    h = burst_hdr_t'(0);
+    if (bnh_codec::hdr_decode_clean(bb[s].tx_data[255:0], f)) h = burst_hdr_t'(f);
+    r.mode = int'(h.mode);
+
+    // A burst that answers nothing waits for the response timeout
+    if (timeout_cycles[s] > 0 && last_tx_end[s] >= 0 && !heard_since_tx[s] && h.btype != BURST_SETUP &&
+        bnh_log::cycle - last_tx_end[s] < timeout_cycles[s] - 4)
+      bnh_log::error($sformatf("timeout side %0d", s),
+                     $sformatf("unanswered burst at least %0d cycles after the last", timeout_cycles[s]),
+                     $sformatf("%0d cycles", bnh_log::cycle - last_tx_end[s]));
+    targeted = target_btype[s] < 0 || int'(h.btype) == target_btype[s];
+
+    if (targeted && drop_next[s] > 0) begin
+      r.dropped = 1;
+      drop_next[s]--;
+    end else if (quiet_bursts[s] == 0 && $urandom_range(99) < drop_pct) r.dropped = 1;
+    if (targeted && hdr_corrupt_next[s] > 0) begin
+      r.hdr_corrupted = 1;
+      hdr_corrupt_next[s]--;
+    end else if (quiet_bursts[s] == 0 && $urandom_range(99) < hdr_corrupt_pct) r.hdr_corrupted = 1;
+    if (targeted && kill_block_next[s] >= 0) r.killed_block = kill_block_next[s];
+    burst_err_len[s] = 0;
+    if (quiet_bursts[s] == 0 && $urandom_range(99) < byte_burst_pct) begin
+      burst_err_beat[s] = $urandom_range(200);
+      burst_err_len[s]  = $urandom_range(byte_burst_max, 1);
+    end
+    cur[s] = r;
+    airborne[s] = 1;
+    state[s] = 1;
+    pre_left[s] = preamble_cycles;
+    rate_acc[s] = 0;
+  endfunction
+
+  function void end_burst(int s);
+    bnh_burst_rec r;
+    r = cur[s];
+    if (quiet_bursts[s] > 0) quiet_bursts[s]--;
+    // A directed kill counts only where the burst reached the block
+    if (r.killed_block >= 0) begin
+      if (r.beats.size() > 1 + r.killed_block * block_beats()) kill_block_next[s] = -1;
+      else r.killed_block = -1;
+    end
+    done_q.push_back(r);
+    last_tx_end[s] = bnh_log::cycle;
+    heard_since_tx[s] = 0;
+    cur[s] = null;
+    state[s] = 0;
+  endfunction
+
+  task tick();
+    for (int s = 0; s < 2; s++) begin
+      bit v;
+      bit ready_now;
+      v = bb[s].tx_valid;
+      ready_now = ready_q[s];
+
+      // Receiver side of this direction
+      if (!bb[1-s].rst_n && cur[s] != null) cur[s].rx_reset = 1;
+      if (pipe[s].size() != 0 && pipe[s][0].due <= bnh_log::cycle) begin
+        bnh_rx_beat_t b;
+        b = pipe[s].pop_front();
+        heard_since_tx[1-s] = 1;
+        bb[1-s].rx_valid <= 1'b1;
+        bb[1-s].rx_data  <= b.data;
+        bb[1-s].rx_first <= b.first;
+        bb[1-s].rx_last  <= b.last;
+        if (b.last) last_rx_end[1-s] = bnh_log::cycle + 1;
+      end else begin
+        bb[1-s].rx_valid <= 1'b0;
+        bb[1-s].rx_first <= 1'b0;
+        bb[1-s].rx_last  <= 1'b0;
+      end
+      if (state[s] == 0 && pipe[s].size() == 0) airborne[s] = 0;
+
+      // Transmitter in reset: idle, and a burst under way is cut off
+      reset_cycles[s] = bb[s].rst_n ? 0 : reset_cycles[s] + 1;
+      if (!bb[s].rst_n) begin
+        if (v && reset_cycles[s] > 2) bnh_log::error($sformatf("side %0d reset", s), "bb_tx_valid low", "high");
+        if (cur[s] != null) begin
+          cur[s].cut = 1;
+          end_burst(s);
+        end
+        ready_q[s] = 0;
+        bb[s].tx_ready <= 1'b0;
+        continue;
+      end
+
+      case (state[s])
+        0: begin
+          if (v) begin
+            if (!bb[s].tx_first)
+              bnh_log::error($sformatf("side %0d tx", s), "bb_tx_first on a burst's first beat",
+                             "bb_tx_valid without bb_tx_first");
+            start_burst(s);
+          end
+        end
+        1: begin
+          if (!v)
+            bnh_log::error($sformatf("side %0d tx", s), "bb_tx_valid held through the preamble",
+                           "valid fell");
+          else if (bb[s].tx_data != prev_data[s])
+            bnh_log::error($sformatf("side %0d tx", s), "header beat unchanged until taken", "changed");
+          if (pre_left[s] > 0) pre_left[s]--;
+          if (pre_left[s] == 0) state[s] = 2;
+        end
+        default: begin
+          if (!v) begin
+            underflows++;
+            bnh_log::error($sformatf("side %0d tx", s), "bb_tx_valid high from first to last",
+                           $sformatf("valid low at beat %0d%s", cur[s].beats.size(),
+                                     ready_now ? ", underflow" : ""));
+          end else if (prev_wait[s] && bb[s].tx_data != prev_data[s])
+            bnh_log::error($sformatf("side %0d tx", s), "beat unchanged until taken", "changed");
+          if (ready_now && v) begin
+            bit [511:0] d;
+            int n;
+            bnh_rx_beat_t b;
+            n = cur[s].beats.size();
+            d = bb[s].tx_data;
+            if (bb[s].tx_first != (n == 0))
+              bnh_log::error($sformatf("side %0d tx", s), "bb_tx_first on the header beat only",
+                             $sformatf("bb_tx_first %0d at beat %0d", bb[s].tx_first, n));
+            cur[s].beats.push_back(d);
+            beats_moved++;
+            if (!cur[s].dropped) begin
+              b.data = corrupt(s, cur[s], n, d);
+              if (n == 0) cur[s].hdr_seen = b.data;
+              b.first = (n == 0);
+              b.last = bb[s].tx_last;
+              b.due = bnh_log::cycle + latency;
+              pipe[s].push_back(b);
+            end
+            if (bb[s].tx_last) begin
+              cur[s].t_end = bnh_log::cycle + latency;
+              end_burst(s);
+            end
+          end
+        end
+      endcase
+
+      prev_wait[s] = v && !(ready_now && state[s] == 2);
+      prev_data[s] = bb[s].tx_data;
+
+      // Ready for the next cycle at the raw-rate duty
+      ready_q[s] = 0;
+      if (state[s] == 2) begin
+        rate_acc[s] += raw_mbps;
+        if (rate_acc[s] >= BEAT_RATE_MBPS) begin
+          rate_acc[s] -= BEAT_RATE_MBPS;
+          ready_q[s] = 1;
+        end
+      end
+      bb[s].tx_ready <= ready_q[s];
+    end
+  endtask
+endclass

@@ -1,0 +1,836 @@
+// FRAGMENT SLOT OF A BURST
+class bnh_frag;
+  frag_hdr_t h;
+  int off;  // region offset of the header
+  int slot_end;  // region offset after the slot
+  bit [31:0] crc;  // payload CRC as sent
+endclass
+
+// BURST AS SENT, WITH ITS RECEPTION OUTLOOK
+class bnh_parsed;
+  bnh_burst_rec rec;
+  bit ok;  // header and region parsed
+  burst_hdr_t hdr;
+  int mode;
+  byte unsigned region[$];
+  int block_bytes;  // region bytes per IRS block (4096 with FEC off)
+  bit ack_ok;
+  int ack_base;
+  int ack_end;
+  int ack_form;
+  bit [19:0] freed[4];
+  int cap[4];
+  bit ack_bits[$];  // seq ack_base + i resolved
+  bnh_frag frags[$];
+  int used;  // ACK section and fragment slots
+  bit hdr_sure;  // the receiver surely decodes the header
+  bit hdr_lost;  // the receiver surely loses the header
+  int clean_blocks;  // leading blocks whose codewords all carry at most t errors
+  longint metric_x256;
+  int first_err_off;  // region offset of the first byte in error, FEC off  // symbol errors per codeword, failed ones as t+1, times 256
+  bit ack_possible;  // the ACK section may have arrived
+
+  function bit has_frags();
+    return frags.size() != 0;
+  endfunction
+
+  // Region bytes [0, upto) surely arrive intact
+  function bit sure_upto(int upto);
+    if (!hdr_sure) return 0;
+    if (mode == 0) return upto <= first_err_off;
+    return (upto - 1) / block_bytes < clean_blocks;
+  endfunction
+
+  function bit possible();
+    return !rec.dropped && !hdr_lost && !rec.rx_reset;
+  endfunction
+
+  function bit is_resolved(int seq);
+    int i;
+    if (!ack_ok) return 0;
+    if (seq_before(seq, ack_base)) return 1;
+    i = seq_diff(seq, ack_base);
+    return i < ack_bits.size() && ack_bits[i];
+  endfunction
+endclass
+
+// BURST PARSER AND FORMAT CHECKS
+class bnh_parser;
+  int irs_depth;
+  int num_classes;
+  bit check_parity = 1;
+  int burst_max = 'h100000;
+  longint parity_blocks;
+
+  function new(int irs_depth, int num_classes);
+    this.irs_depth = irs_depth;
+    this.num_classes = num_classes;
+  endfunction
+
+  function string who(bnh_parsed p);
+    return $sformatf("burst %0d of side %0d", p.rec.index, p.rec.side);
+  endfunction
+
+  function int le16(bnh_parsed p, int o);
+    return int'(p.region[o]) | (int'(p.region[o+1]) << 8);
+  endfunction
+
+  function bit [31:0] le32(bnh_parsed p, int o);
+    return {p.region[o+3], p.region[o+2], p.region[o+1], p.region[o]};
+  endfunction
+
+  function bit [31:0] crc_range(bnh_parsed p, int o, int n);
+    bit [31:0] s;
+    s = 32'hFFFFFFFF;
+    for (int i = o; i < o + n; i++) s = bnh_codec::crc32_step(s, p.region[i]);
+    return ~s;
+  endfunction
+
+  function bit zero_range(bnh_parsed p, int o, int n, string what);
+    for (int i = o; i < o + n; i++)
+      if (p.region[i] != 0) begin
+        bnh_log::error({who(p), " ", what}, "zero fill", $sformatf("byte %0d = %02h", i, p.region[i]));
+        return 0;
+      end
+    return 1;
+  endfunction
+
+  // Coded beats to region bytes, checking pads and parity
+  function bit unframe(bnh_parsed p);
+    int nb;
+    int bpb;
+    int sym;
+    int k;
+    nb = p.rec.beats.size() - 1;
+    if (p.mode == 0) begin
+      p.block_bytes = 4096;
+      for (int b = 1; b <= nb; b++)
+        for (int i = 0; i < 64; i++) p.region.push_back(p.rec.beats[b][8*i+:8]);
+      return 1;
+    end
+    bpb = 4 * irs_depth;
+    sym = 64 / irs_depth;
+    k = bnh_codec::mode_k_int(p.mode);
+    p.block_bytes = irs_depth * k;
+    if (p.rec.cut) nb = nb - nb % bpb;
+    else if (nb == 0 || nb % bpb != 0) begin
+      bnh_log::error({who(p), " blocks"}, $sformatf("a multiple of %0d coded beats", bpb),
+                     $sformatf("%0d beats", nb));
+      return 0;
+    end
+    for (int blk = 0; blk < nb / bpb; blk++) begin
+      byte unsigned cw[16][256];
+      for (int b = 0; b < bpb; b++) begin
+        bit [511:0] d;
+        d = p.rec.beats[1+blk*bpb+b];
+        for (int i = 0; i < 64; i++) begin
+          int lane;
+          int slot;
+          lane = i / sym;
+          slot = b * sym + i % sym;
+          cw[lane][slot] = d[8*i+:8];
+          if (slot >= 1 && slot <= k) p.region.push_back(d[8*i+:8]);
+        end
+      end
+      for (int lane = 0; lane < irs_depth; lane++) begin
+        if (cw[lane][0] != 0)
+          bnh_log::error({who(p), " pad"}, "slot 0 zero", $sformatf("block %0d lane %0d: %02h",
+                                                                   blk, lane, cw[lane][0]));
+        if (check_parity) begin
+          byte unsigned data[];
+          byte unsigned par[];
+          data = new[k];
+          for (int s = 0; s < k; s++) data[s] = cw[lane][1+s];
+          bnh_codec::rs_parity(p.mode, data, par);
+          parity_blocks++;
+          for (int s = 0; s < 255 - k; s++)
+            if (par[s] != cw[lane][k+1+s]) begin
+              bnh_log::error({who(p), " parity"}, $sformatf("%02h", par[s]), $sformatf(
+                             "%02h at block %0d lane %0d slot %0d", cw[lane][k+1+s], blk, lane, k + 1 + s));
+              break;
+            end
+        end
+      end
+    end
+    return 1;
+  endfunction
+
+  function void parse_ack(bnh_parsed p);
+    int len;
+    int body;
+    int span;
+    int runs;
+    int bitmap_body;
+    bit [31:0] crc;
+    len = int'(p.hdr.ack_len);
+    p.ack_ok = 0;
+    if (p.rec.cut && len > p.region.size()) return;
+    if (len < 44 || len % 4 != 0 || len > p.region.size()) begin
+      bnh_log::error({who(p), " ack_len"}, "multiple of four, at least 44, inside the region",
+                     $sformatf("%0d", len));
+      return;
+    end
+    p.ack_base = le16(p, 0);
+    p.ack_end = le16(p, 2);
+    p.ack_form = p.region[4];
+    body = le16(p, 6);
+    if (p.region[5] != 0) bnh_log::error({who(p), " ack"}, "byte 5 zero", $sformatf("%02h", p.region[5]));
+    if (40 + body + 4 != len) begin
+      bnh_log::error({who(p), " ack"}, $sformatf("body length %0d", len - 44), $sformatf("%0d", body));
+      return;
+    end
+    crc = crc_range(p, 0, 40 + body);
+    if (crc != le32(p, 40 + body)) begin
+      bnh_log::error({who(p), " ack crc"}, $sformatf("%08h", crc), $sformatf("%08h", le32(p, 40 + body)));
+      return;
+    end
+    for (int c = 0; c < 4; c++) begin
+      bit [31:0] w;
+      w = le32(p, 8 + 4 * c);
+      if (w[31:20] != 0) bnh_log::error({who(p), " ack freed"}, "bits 31:20 zero", $sformatf("%08h", w));
+      p.freed[c] = w[19:0];
+      p.cap[c] = int'(le32(p, 24 + 4 * c));
+    end
+
+    span = seq_diff(p.ack_end, p.ack_base);
+    if (span >= 'h8000) begin
+      bnh_log::error({who(p), " ack"}, "end after base", $sformatf("base %0d end %0d", p.ack_base, p.ack_end));
+      return;
+    end
+    p.ack_bits.delete();
+    for (int i = 0; i < span; i++) p.ack_bits.push_back(1'b1);
+    bitmap_body = 4 * ((span + 31) / 32);
+
+    case (p.ack_form)
+      0: begin
+        if (span != 0 || body != 0)
+          bnh_log::error({who(p), " ack ALL"}, "base equal to end, no body",
+                         $sformatf("span %0d body %0d", span, body));
+      end
+      1: begin
+        if (body != bitmap_body)
+          bnh_log::error({who(p), " ack BITMAP"}, $sformatf("body %0d", bitmap_body), $sformatf("%0d", body));
+        for (int i = 0; i < 8 * body; i++) begin
+          bit v;
+          v = p.region[40+i/8][i%8];
+          if (i < span) p.ack_bits[i] = v;
+          else if (v) begin
+            bnh_log::error({who(p), " ack BITMAP"}, "zero bits past end", $sformatf("bit %0d", i));
+            break;
+          end
+        end
+      end
+      2: begin
+        int prev_end;
+        prev_end = -1;
+        for (int r = 0; r < body / 4; r++) begin
+          int o;
+          int n;
+          o = le16(p, 40 + 4 * r);
+          n = le16(p, 42 + 4 * r);
+          if (n == 0 || o <= prev_end || o + n > span) begin
+            bnh_log::error({who(p), " ack RANGES"}, "ascending, separate runs inside [base, end)",
+                           $sformatf("range %0d offset %0d length %0d", r, o, n));
+            break;
+          end
+          for (int i = o; i < o + n; i++) p.ack_bits[i] = 0;
+          prev_end = o + n;
+        end
+        if (body >= bitmap_body)
+          bnh_log::error({who(p), " ack form"}, $sformatf("BITMAP (%0d bytes)", bitmap_body),
+                         $sformatf("RANGES of %0d bytes", body));
+      end
+      default: begin
+        bnh_log::error({who(p), " ack form"}, "0, 1 or 2", $sformatf("%0d", p.ack_form));
+        return;
+      end
+    endcase
+
+    // Base is unresolved and end - 1 resolved
+    if (span != 0 && (p.ack_bits[0] || !p.ack_bits[span-1]))
+      bnh_log::error({who(p), " ack edges"}, "seq base missing and seq end-1 resolved",
+                     $sformatf("bit0 %0d bit%0d %0d", p.ack_bits[0], span - 1, p.ack_bits[span-1]));
+    if (p.ack_form == 1) begin
+      runs = 0;
+      for (int i = 0; i < span; i++) if (!p.ack_bits[i] && (i == 0 || p.ack_bits[i-1])) runs++;
+      if (4 * runs < bitmap_body)
+        bnh_log::error({who(p), " ack form"}, $sformatf("RANGES (%0d bytes)", 4 * runs),
+                       $sformatf("BITMAP of %0d bytes", bitmap_body));
+    end
+    p.ack_ok = 1;
+  endfunction
+
+  function void parse_frags(bnh_parsed p);
+    int off;
+    off = int'(p.hdr.ack_len);
+    forever begin
+      bit [255:0] blk;
+      bit [103:0] f;
+      bnh_frag fr;
+      if (off + 32 > p.region.size()) begin
+        if (!p.rec.cut)
+          bnh_log::error({who(p), " END"}, "END header inside the region", $sformatf("offset %0d", off));
+        return;
+      end
+      for (int i = 0; i < 32; i++) blk[8*i+:8] = p.region[off+i];
+      if (!bnh_codec::hdr_decode_clean(blk, f)) begin
+        bnh_log::error({who(p), " fragment header"}, "a header code block",
+                       $sformatf("garbage at offset %0d", off));
+        return;
+      end
+      fr = new();
+      fr.h = frag_hdr_t'(f);
+      fr.off = off;
+      if (fr.h.spare != 0)
+        bnh_log::error({who(p), " fragment header"}, "spare zero", $sformatf("%h", fr.h.spare));
+      case (fr.h.ftype)
+        FRAG_END: begin
+          if (f[103:2] != 0)
+            bnh_log::error({who(p), " END"}, "zero fields", $sformatf("%h", f));
+          p.used = off;
+          off += 32;
+          void'(zero_range(p, off, p.region.size() - off, "fill after END"));
+          if (p.region.size() - off >= p.block_bytes)
+            bnh_log::error({who(p), " fill"}, "fill within the last block",
+                           $sformatf("%0d bytes after END", p.region.size() - off));
+          return;
+        end
+        FRAG_DATA: begin
+          int len;
+          int padded;
+          len = int'(fr.h.len_m1) + 1;
+          padded = (len + 3) & ~3;
+          if (off + 32 + padded + 4 > p.region.size()) begin
+            if (!p.rec.cut)
+              bnh_log::error({who(p), " fragment"}, "slot inside the region", $sformatf("offset %0d", off));
+            return;
+          end
+          if (int'(fr.h.cls) >= num_classes)
+            bnh_log::error({who(p), " fragment class"}, $sformatf("below %0d", num_classes),
+                           $sformatf("%0d", fr.h.cls));
+          if (fr.h.ffo_valid && int'(fr.h.ffo) >= len)
+            bnh_log::error({who(p), " fragment ffo"}, "delimiter start inside the payload",
+                           $sformatf("ffo %0d len %0d", fr.h.ffo, len));
+          fr.crc = crc_range(p, off + 32, len);
+          if (fr.crc != le32(p, off + 32 + padded))
+            bnh_log::error({who(p), " fragment crc"}, $sformatf("%08h", fr.crc),
+                           $sformatf("%08h seq %0d", le32(p, off + 32 + padded), fr.h.seq));
+          void'(zero_range(p, off + 32 + len, padded - len, "payload pad"));
+          fr.slot_end = off + int'(slot_bytes(fr.h.len_m1));
+          if (fr.slot_end > p.region.size()) begin
+            if (!p.rec.cut)
+              bnh_log::error({who(p), " fragment"}, "slot inside the region", $sformatf("offset %0d", off));
+            else p.frags.push_back(fr);
+            return;
+          end
+          void'(zero_range(p, off + 36 + padded, fr.slot_end - off - 36 - padded, "slot fill"));
+        end
+        FRAG_SKIP: begin
+          fr.slot_end = off + 288;
+          if (fr.slot_end > p.region.size()) begin
+            if (!p.rec.cut)
+              bnh_log::error({who(p), " SKIP"}, "slot inside the region", $sformatf("offset %0d", off));
+            else p.frags.push_back(fr);
+            return;
+          end
+          void'(zero_range(p, off + 32, 256, "SKIP fill"));
+        end
+        default: begin
+          bnh_log::error({who(p), " fragment type"}, "DATA, SKIP or END", "3");
+          return;
+        end
+      endcase
+      p.frags.push_back(fr);
+      off = fr.slot_end;
+    end
+  endfunction
+
+  // What the receiver surely gets, from the errors the channel put in
+  function void outlook(bnh_parsed p);
+    int worst[2];
+    int bad_block;
+    int lane_err[int];
+    bnh_burst_rec r;
+    r = p.rec;
+    for (int c = 0; c < 2; c++)
+      worst[c] = bnh_codec::hdr_worst_word_errors(r.beats[0][256*c+:256], r.hdr_seen[256*c+:256]);
+    p.hdr_sure = !r.dropped && !r.cut && !r.rx_reset && (worst[0] <= 3 || worst[1] <= 3);
+    p.hdr_lost = r.dropped || r.hdr_corrupted;
+
+    bad_block = 1 << 30;
+    p.first_err_off = 1 << 30;
+    foreach (r.err_pos[n]) begin
+      int beat;
+      int byte_no;
+      int blk;
+      beat = r.err_pos[n] / 64;
+      byte_no = r.err_pos[n] % 64;
+      if (beat == 0) continue;
+      blk = (beat - 1) / (4 * irs_depth);
+      if (p.mode == 0) begin
+        blk = (beat - 1) / 64;
+        if (blk < bad_block) bad_block = blk;
+        if ((beat - 1) * 64 + byte_no < p.first_err_off) p.first_err_off = (beat - 1) * 64 + byte_no;
+      end else begin
+        int sym;
+        int slot;
+        int key;
+        sym = 64 / irs_depth;
+        slot = ((beat - 1) % (4 * irs_depth)) * sym + byte_no % sym;
+        if (slot == 0) continue;
+        key = blk * 16 + byte_no / sym;
+        if (!lane_err.exists(key)) lane_err[key] = 0;
+        lane_err[key]++;
+        if (lane_err[key] > bnh_codec::mode_t_int(p.mode) && blk < bad_block) bad_block = blk;
+      end
+    end
+    p.clean_blocks = bad_block;
+    if (p.mode != 0 && p.region.size() != 0) begin
+      longint sum;
+      longint cws;
+      int t;
+      t = bnh_codec::mode_t_int(p.mode);
+      sum = 0;
+      foreach (lane_err[key]) sum += (lane_err[key] > t) ? t + 1 : lane_err[key];
+      cws = longint'(p.region.size() / p.block_bytes) * irs_depth;
+      p.metric_x256 = sum * 256 / cws;
+    end
+    p.ack_possible = p.possible() && r.killed_block != 0;
+  endfunction
+
+  function bnh_parsed parse(bnh_burst_rec r);
+    bnh_parsed p;
+    bit [103:0] f;
+    p = new();
+    p.rec = r;
+    p.ok = 0;
+    if (r.beats.size() == 0) return p;
+    if (!bnh_codec::hdr_decode_clean(r.beats[0][255:0], f)) begin
+      bnh_log::error({who(p), " header"}, "header code block", $sformatf("%h", r.beats[0][255:0]));
+      return p;
+    end
+    if (r.beats[0][511:256] != r.beats[0][255:0])
+      bnh_log::error({who(p), " header"}, "two equal copies", "copies differ");
+    p.hdr = burst_hdr_t'(f);
+    p.mode = int'(p.hdr.mode);
+    if (p.hdr.spare != 0) bnh_log::error({who(p), " header"}, "spare zero", $sformatf("%h", p.hdr.spare));
+    if (!unframe(p)) return p;
+    parse_ack(p);
+    if (!p.ack_ok) begin
+      // A burst cut off before its ACK section ended carries nothing usable
+      if (r.cut) begin
+        p.ok = 1;
+        outlook(p);
+      end
+      return p;
+    end
+    parse_frags(p);
+    if (r.cut) begin
+      outlook(p);
+      p.ok = 1;
+      return p;
+    end
+    if (!p.has_frags() && p.mode != int'(MODE_RS223))
+      bnh_log::error({who(p), " mode"}, "RS(255,223) without fragments", $sformatf("mode %0d", p.mode));
+    if (p.has_frags() && p.used + 32 > burst_max)
+      bnh_log::error({who(p), " burst_max"}, $sformatf("ACK section, slots and END within %0d bytes", burst_max),
+                     $sformatf("%0d bytes", p.used + 32));
+    if (!p.has_frags() && p.region.size() > p.block_bytes)
+      bnh_log::error({who(p), " blocks"}, "one IRS block without fragments",
+                     $sformatf("%0d region bytes", p.region.size()));
+    outlook(p);
+    p.ok = 1;
+    return p;
+  endfunction
+endclass
+
+// ARQ STATE OF ONE DIRECTION
+class bnh_sent_frag;
+  frag_hdr_t h;
+  bit [31:0] crc;
+  bit skipped;
+endclass
+
+class bnh_arq_dir;
+  int dir;  // sending side
+  string name;
+  int window;
+  int num_classes;
+  int fixed_mode = -1;  // -1 adaptive
+  int frag_max = 4096;
+
+  // Link
+  bit active;
+  int epoch;
+  bit peer_joined;  // the receiver has answered in this epoch
+
+  // Sender
+  int next_seq;
+  int class_seq_next[4];
+  longint reserved[4];
+  bit brk_due[4];
+  bnh_sent_frag sent[int];
+  int burst_num;
+  bit burst_num_valid;
+
+  // Receiver as seen in its ACK sections
+  bit possibly[int];
+  bit sure[int];
+  bit resolved[int];  // seqs at or after base
+  int base;
+  longint freed_abs[4];
+  bit [19:0] freed_last[4];
+  int cap[4];
+  int cap_epoch;
+  bit cap_possible;
+
+  // Mode the receiver last requested, when the sender surely heard it; -1 unknown
+  int req_mode_heard;
+  int modes_checked;
+
+  // Adaptation rows (enter_above, 8.8) and the lowest mode the receiver may request next
+  int enter_above[4] = '{0, 64, 256, 768};
+  int la_floor;
+  int la_prev_req;
+  int la_checked;
+
+  // What the sender surely took from the last ACK it heard
+  bit proc_valid;
+  bnh_parsed proc;
+  bit missing[int];
+
+  // Class byte streams as the ingress ports took them, checked against new fragments
+  bit stream_check = 1;
+  int max_frame = 9216;
+  byte unsigned exp_stream[4][$];
+  longint stream_pos[4];  // stream offset of exp_stream[c][0]
+  longint delim_at[4][$];  // stream offsets of delimiters not yet passed
+  longint stream_checked;
+  bit trace;
+
+  longint new_frags;
+  longint new_bytes[4];
+  longint resent;
+  longint skips;
+  longint acks_checked;
+  longint sure_checked;
+  longint obligations_checked;
+
+  function new(int dir, int window, int num_classes);
+    this.dir = dir;
+    this.window = window;
+    this.num_classes = num_classes;
+    name = dir == 0 ? "A->B" : "B->A";
+    cap_epoch = -1;
+  endfunction
+
+  function void reset(int new_epoch);
+    active = 1;
+    epoch = new_epoch;
+    peer_joined = 0;
+    next_seq = 0;
+    for (int c = 0; c < 4; c++) begin
+      class_seq_next[c] = 0;
+      reserved[c] = 0;
+      brk_due[c] = 1;
+      freed_abs[c] = 0;
+      freed_last[c] = 0;
+    end
+    sent.delete();
+    possibly.delete();
+    sure.delete();
+    resolved.delete();
+    missing.delete();
+    base = 0;
+    burst_num_valid = 0;
+    proc_valid = 0;
+    req_mode_heard = -1;
+    la_floor = -1;
+    la_prev_req = -1;
+  endfunction
+
+  function void stream_add(bnh_frame f);
+    int n;
+    bit err;
+    n = (f.data.size() > max_frame) ? max_frame : f.data.size();
+    err = f.bad || f.data.size() > max_frame;
+    delim_at[f.cls].push_back(stream_pos[f.cls] + exp_stream[f.cls].size());
+    exp_stream[f.cls].push_back(8'(n));
+    exp_stream[f.cls].push_back(8'(n >> 8));
+    exp_stream[f.cls].push_back({7'b0, err});
+    exp_stream[f.cls].push_back(8'h00);
+    for (int i = 0; i < n; i++) exp_stream[f.cls].push_back(f.data[i]);
+  endfunction
+
+  // A new fragment's payload is the next piece of its class stream
+  function void stream_take(bnh_parsed p, bnh_frag fr, string tag);
+    int c;
+    int len;
+    longint first_delim;
+    c = int'(fr.h.cls);
+    len = int'(fr.h.len_m1) + 1;
+    if (!stream_check) return;
+    if (exp_stream[c].size() < len) begin
+      bnh_log::error({tag, " stream"}, $sformatf("%0d bytes of class %0d taken at ingress", len, c),
+                     $sformatf("only %0d, seq %0d", exp_stream[c].size(), fr.h.seq));
+      stream_check = 0;
+      return;
+    end
+    for (int i = 0; i < len; i++)
+      if (p.region[fr.off+32+i] != exp_stream[c][i]) begin
+        bnh_log::error({tag, " stream"}, $sformatf("class %0d stream byte %0d = %02h", c, stream_pos[c] + i,
+                       exp_stream[c][i]), $sformatf("%02h at payload byte %0d of seq %0d",
+                       p.region[fr.off+32+i], i, fr.h.seq));
+        stream_check = 0;
+        return;
+      end
+    first_delim = -1;
+    while (delim_at[c].size() != 0 && delim_at[c][0] < stream_pos[c] + len) begin
+      if (first_delim < 0) first_delim = delim_at[c][0] - stream_pos[c];
+      void'(delim_at[c].pop_front());
+    end
+    if (fr.h.ffo_valid != (first_delim >= 0) || (first_delim >= 0 && int'(fr.h.ffo) != first_delim))
+      bnh_log::error({tag, " ffo"}, first_delim >= 0 ? $sformatf("ffo %0d", first_delim) : "no frame start",
+                     $sformatf("ffo_valid %0d ffo %0d, seq %0d", fr.h.ffo_valid, fr.h.ffo, fr.h.seq));
+    for (int i = 0; i < len; i++) void'(exp_stream[c].pop_front());
+    stream_pos[c] += len;
+    stream_checked++;
+  endfunction
+
+  function void set_cap(bnh_parsed p);
+    if (!p.ack_ok) return;
+    for (int c = 0; c < 4; c++) cap[c] = p.cap[c];
+    cap_epoch = int'(p.hdr.epoch);
+    cap_possible = p.ack_possible;
+  endfunction
+
+  function bit is_resolved(int seq);
+    return seq_before(seq, base) || resolved.exists(seq);
+  endfunction
+
+  // The sender's burst
+  function void on_send(bnh_parsed p);
+    bit seen[int];
+    bit new_seen;
+    string tag;
+    tag = $sformatf("%s burst %0d", name, p.rec.index);
+    if (!active || !p.ok || int'(p.hdr.epoch) != epoch) return;
+    if (p.hdr.btype == BURST_DATA || p.hdr.btype == BURST_ACK_REQ) begin
+      if (burst_num_valid && int'(p.hdr.burst_num) != ((burst_num + 1) & 'hFFFF))
+        bnh_log::error({tag, " burst_num"}, $sformatf("%0d", (burst_num + 1) & 'hFFFF),
+                       $sformatf("%0d", p.hdr.burst_num));
+      burst_num = int'(p.hdr.burst_num);
+      burst_num_valid = 1;
+    end
+    if (p.hdr.btype == BURST_ACK_REQ && p.has_frags())
+      bnh_log::error({tag, " ACK_REQ"}, "no fragments", $sformatf("%0d", p.frags.size()));
+    if (fixed_mode >= 0 && p.has_frags() && p.mode != fixed_mode)
+      bnh_log::error({tag, " mode"}, $sformatf("fixed mode %0d", fixed_mode), $sformatf("%0d", p.mode));
+    if (fixed_mode < 0 && p.has_frags() && req_mode_heard >= 0) begin
+      modes_checked++;
+      if (p.mode != req_mode_heard)
+        bnh_log::error({tag, " mode"}, $sformatf("requested mode %0d", req_mode_heard), $sformatf("%0d", p.mode));
+    end
+
+    new_seen = 0;
+    foreach (p.frags[i]) begin
+      bnh_frag fr;
+      int seq;
+      int c;
+      fr = p.frags[i];
+      seq = int'(fr.h.seq);
+      c = int'(fr.h.cls);
+      if (seen.exists(seq)) begin
+        bnh_log::error({tag, " duplicate"}, "each seq once per burst", $sformatf("seq %0d twice", seq));
+        continue;
+      end
+      seen[seq] = 1;
+
+      if (fr.h.ftype == FRAG_DATA && seq == next_seq) begin
+        bnh_sent_frag s;
+        int nblk;
+        new_seen = 1;
+        new_frags++;
+        new_bytes[c] += int'(fr.h.len_m1) + 1;
+        nblk = int'(len_blocks(fr.h.len_m1));
+        if (int'(fr.h.class_seq) != class_seq_next[c])
+          bnh_log::error({tag, " class_seq"}, $sformatf("%0d on class %0d", class_seq_next[c], c),
+                         $sformatf("%0d seq %0d", fr.h.class_seq, seq));
+        if (brk_due[c] && !fr.h.brk)
+          bnh_log::error({tag, " brk"}, $sformatf("break flag on class %0d's first fragment", c),
+                         $sformatf("clear, seq %0d", seq));
+        if (int'(fr.h.len_m1) + 1 > frag_max)
+          bnh_log::error({tag, " length"}, $sformatf("at most %0d", frag_max),
+                         $sformatf("%0d seq %0d", int'(fr.h.len_m1) + 1, seq));
+        if (seq_diff(seq, base) >= window)
+          bnh_log::error({tag, " window"}, $sformatf("seq - base below %0d", window),
+                         $sformatf("seq %0d base %0d", seq, base));
+        if (cap_epoch != epoch || !cap_possible)
+          bnh_log::error({tag, " capacity"}, "peer capacities heard before new fragments",
+                         $sformatf("seq %0d sent without them", seq));
+        else if (reserved[c] + nblk - freed_abs[c] > cap[c])
+          bnh_log::error({tag, " credit"}, $sformatf("class %0d within %0d blocks", c, cap[c]),
+                         $sformatf("reserved %0d + %0d - freed %0d", reserved[c], nblk, freed_abs[c]));
+        reserved[c] += nblk;
+        stream_take(p, fr, tag);
+        class_seq_next[c] = (class_seq_next[c] + 1) & 'hFFFF;
+        brk_due[c] = 0;
+        s = new();
+        s.h = fr.h;
+        s.crc = fr.crc;
+        sent[seq] = s;
+        next_seq = (next_seq + 1) & 'hFFFF;
+      end else if (sent.exists(seq)) begin
+        bnh_sent_frag s;
+        s = sent[seq];
+        if (new_seen)
+          bnh_log::error({tag, " order"}, "retransmissions before new fragments",
+                         $sformatf("seq %0d after a new one", seq));
+        if (fr.h.cls != s.h.cls || fr.h.class_seq != s.h.class_seq || fr.h.len_m1 != s.h.len_m1)
+          bnh_log::error({tag, " resend"}, $sformatf("seq %0d as first sent", seq), "fields differ");
+        if (proc_valid && proc.is_resolved(seq))
+          bnh_log::error({tag, " resend"}, "no resend of an acknowledged seq", $sformatf("seq %0d", seq));
+        if (fr.h.ftype == FRAG_DATA) begin
+          resent++;
+          if (s.skipped)
+            bnh_log::error({tag, " resend"}, "no data after a SKIP", $sformatf("seq %0d", seq));
+          if (fr.crc != s.crc || fr.h.ffo != s.h.ffo || fr.h.ffo_valid != s.h.ffo_valid || fr.h.brk != s.h.brk)
+            bnh_log::error({tag, " resend"}, $sformatf("seq %0d unchanged", seq), "payload or header changed");
+        end else begin
+          skips++;
+          s.skipped = 1;
+        end
+      end else begin
+        bnh_log::error({tag, " seq"}, $sformatf("new seq %0d or a sent one", next_seq),
+                       $sformatf("%s seq %0d", fr.h.ftype == FRAG_SKIP ? "SKIP" : "DATA", seq));
+      end
+    end
+
+    if (trace && p.has_frags()) begin
+      string list;
+      list = "";
+      foreach (p.frags[i])
+        if (i < 24 || i == p.frags.size() - 1)
+          list = {list, $sformatf(" %s%0d/c%0d", p.frags[i].h.ftype == FRAG_SKIP ? "S" : "", p.frags[i].h.seq,
+                                  p.frags[i].h.cls)};
+      $display("[%0d] %s: seqs%s; owed %0d, next %0d", bnh_log::cycle, tag, list, missing.size(), next_seq);
+    end
+
+    // Every seq missing in the last ACK heard goes before new fragments
+    if (new_seen) begin
+      foreach (missing[seq]) begin
+        obligations_checked++;
+        if (!seen.exists(seq))
+          bnh_log::error({tag, " retransmission"}, $sformatf("seq %0d resent before new fragments", seq),
+                         "left out");
+      end
+      missing.delete();
+    end else begin
+      foreach (seen[seq]) if (missing.exists(seq)) missing.delete(seq);
+    end
+
+    // A move up is immediate: the receiver's next request is at least the strongest row exceeded
+    la_floor = -1;
+    if (fixed_mode < 0 && p.mode != 0 && p.hdr_sure && peer_joined)
+      for (int m = 3; m > 0; m--)
+        if (p.metric_x256 > enter_above[m] + 2) begin
+          la_floor = m;
+          break;
+        end
+
+    // Receiver outlook
+    if (p.possible())
+      foreach (p.frags[i]) possibly[int'(p.frags[i].h.seq)] = 1;
+    if (peer_joined)
+      foreach (p.frags[i])
+        if (p.sure_upto(p.frags[i].slot_end)) sure[int'(p.frags[i].h.seq)] = 1;
+  endfunction
+
+  // The receiver's burst, carrying its ACK section for this direction
+  function void on_ack(bnh_parsed p, bit sender_hears);
+    string tag;
+    int span;
+    int old_base;
+    tag = $sformatf("%s ack in burst %0d", name, p.rec.index);
+    if (active && p.ok && int'(p.hdr.epoch) == epoch && fixed_mode < 0 && p.hdr.btype != BURST_SETUP) begin
+      if (la_floor >= 0) begin
+        la_checked++;
+        if (int'(p.hdr.req_mode) < la_floor)
+          bnh_log::error({tag, " adaptation"}, $sformatf("requested mode at least %0d", la_floor),
+                         $sformatf("%0d", p.hdr.req_mode));
+      end
+      if (la_prev_req >= 0 && int'(p.hdr.req_mode) + 1 < la_prev_req)
+        bnh_log::error({tag, " adaptation"}, $sformatf("one row down at most from %0d", la_prev_req),
+                       $sformatf("%0d", p.hdr.req_mode));
+      la_prev_req = int'(p.hdr.req_mode);
+      la_floor = -1;
+    end
+    if (active && p.ok && int'(p.hdr.epoch) == epoch)
+      req_mode_heard = (p.hdr_sure && p.hdr.btype != BURST_SETUP) ? int'(p.hdr.req_mode) : -1;
+    if (!active || !p.ok || !p.ack_ok || int'(p.hdr.epoch) != epoch) return;
+    if (p.hdr.btype == BURST_SETUP) return;
+    peer_joined = 1;
+    acks_checked++;
+
+    span = seq_diff(p.ack_end, p.ack_base);
+    if (seq_before(p.ack_base, base))
+      bnh_log::error({tag, " base"}, $sformatf("at or after %0d", base), $sformatf("%0d", p.ack_base));
+    if (seq_diff(p.ack_end, base) > seq_diff(next_seq, base))
+      bnh_log::error({tag, " end"}, $sformatf("at most next seq %0d", next_seq), $sformatf("%0d", p.ack_end));
+
+    // Newly resolved seqs must have been on air to the receiver
+    old_base = base;
+    for (int x = old_base; seq_before(x & 'hFFFF, p.ack_base); x++)
+      if (!resolved.exists(x & 'hFFFF) && !possibly.exists(x & 'hFFFF))
+        bnh_log::error({tag, " base"}, $sformatf("seq %0d received before passing it", x & 'hFFFF),
+                       "never reached the receiver");
+    for (int i = 0; i < span; i++) begin
+      int x;
+      x = (p.ack_base + i) & 'hFFFF;
+      if (p.ack_bits[i] && !resolved.exists(x) && !possibly.exists(x))
+        bnh_log::error({tag, " bitmap"}, $sformatf("seq %0d unresolved", x), "resolved");
+    end
+
+    // Update the resolved set
+    for (int x = old_base; seq_before(x & 'hFFFF, p.ack_base); x++) begin
+      resolved.delete(x & 'hFFFF);
+      possibly.delete(x & 'hFFFF);
+    end
+    base = p.ack_base;
+    for (int i = 0; i < span; i++) if (p.ack_bits[i]) resolved[(p.ack_base+i)&'hFFFF] = 1;
+
+    // Surely received fragments are acknowledged
+    foreach (sure[x]) begin
+      sure_checked++;
+      if (!is_resolved(x))
+        bnh_log::error({tag, " completeness"}, $sformatf("seq %0d resolved", x), "missing");
+    end
+    sure.delete();
+
+    // Freed counts
+    for (int c = 0; c < 4; c++) begin
+      int delta;
+      delta = int'(p.freed[c] - freed_last[c]);
+      if (delta >= 'h80000)
+        bnh_log::error({tag, " freed"}, $sformatf("class %0d non-decreasing from %0d", c, freed_last[c]),
+                       $sformatf("%0d", p.freed[c]));
+      else begin
+        freed_abs[c] += delta;
+        freed_last[c] = p.freed[c];
+      end
+      if (freed_abs[c] > reserved[c])
+        bnh_log::error({tag, " freed"}, $sformatf("class %0d at most reserved %0d", c, reserved[c]),
+                       $sformatf("%0d", freed_abs[c]));
+    end
+
+    // The sender accepted this section: it owes every missing seq
+    if (sender_hears && p.sure_upto(int'(p.hdr.ack_len)) &&
+        (p.hdr.btype == BURST_DATA || p.hdr.btype == BURST_ACK_REQ)) begin
+      proc = p;
+      proc_valid = 1;
+      missing.delete();
+      for (int x = base; seq_before(x & 'hFFFF, next_seq); x++)
+        if (!is_resolved(x & 'hFFFF)) missing[x&'hFFFF] = 1;
+    end
+  endfunction
+endclass
