@@ -65,10 +65,10 @@ run_entry() {
       timeout "$limit" dv/irs/run.sh) > "$log" 2>&1
     rc=$?
   else
-    (cd "$root" && SIM=poppy TEST="$name" SEED="$seed" BER="$ber" PARAMS="$params" RTL_F=rtl/bnh_sim.f \
+    (cd "$root" && SIM=sim TEST="$name" SEED="$seed" BER="$ber" PARAMS="$params" RTL_F=rtl/bnh_sim.f \
       timeout "$limit" dv/scripts/run_test.sh) > "$log" 2>&1
     rc=$?
-    cat "$root/build/dv/poppy-$params/$name-$seed.log" >> "$log" 2> /dev/null
+    cat "$root/build/dv/sim-$params/$name-$seed.log" >> "$log" 2> /dev/null
   fi
   if [ "$rc" -eq 124 ]; then
     echo timeout

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Runs one test, or the regression list, and fails on any failure not listed as a known issue.
-# Usage: dv/scripts/regress.sh TEST SEED BER PARAMS
+# Runs one test, or the regression list side by side, and fails on any failure not listed as a known issue.
+# Usage: dv/scripts/regress.sh TEST SEED BER PARAMS    (JOBS=n sets the runs at a time)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -10,27 +10,36 @@ ber="${3:-0}"
 params="${4:-default}"
 list=dv/tests/regress.list
 known=doc/known_issues.rst
-mkdir -p build/regress
+jobs="${JOBS:-$(( $(nproc) * 3 / 4 > 2 ? $(nproc) * 3 / 4 : 2 ))}"
+out=build/regress
+mkdir -p "$out"
 
+# One run; writes its log and a result file holding the exit code
 run_one() {
   local name="$1" s="$2" b="$3" p="$4" sim="$5"
-  local log="build/regress/${name}_${p}_${s}_${sim}.log"
+  local tag="${name}_${p}_${s}_${sim}"
+  local log="$out/$tag.log"
+  local start rc
+  start=$(date +%s)
+  [ "$b" = "-" ] && b=""
   if [[ "$name" == irs_d* ]]; then
     # The decoder's own testbench: irs_d8 or irs_d16
     if [ "$sim" = verilator ]; then
-      SIM=verilator IRS_DEPTH="${name#irs_d}" SEED="$s" BUILD=build/regress dv/irs/run.sh > "$log" 2>&1
+      SIM=verilator IRS_DEPTH="${name#irs_d}" SEED="$s" BUILD="$out" dv/irs/run.sh > "$log" 2>&1
     else
       SIM=tools SIM_CMD=tools/simulate IRS_DEPTH="${name#irs_d}" SEED="$s" dv/irs/run.sh > "$log" 2>&1
     fi
   else
-    SIM="$sim" dv/scripts/run_test.sh "$name" "$s" "$b" "$p" > "$log" 2>&1
+    SIM="$sim" TEST="$name" SEED="$s" BER="$b" PARAMS="$p" dv/scripts/run_test.sh > "$log" 2>&1
   fi
-  local rc=$?
+  rc=$?
   if [ $rc -eq 0 ] && ! tail -n 5 "$log" | grep -q "PASS"; then
     rc=3
   fi
-  echo "$rc"
+  echo "$rc $(( $(date +%s) - start ))" > "$out/$tag.result"
 }
+export -f run_one
+export out
 
 # Known failing tests: lines "- ``name`` ..." of the known-issues list
 is_known() {
@@ -38,29 +47,35 @@ is_known() {
 }
 
 if [ -n "$test_name" ]; then
-  rc=$(run_one "$test_name" "$seed" "$ber" "$params" "${SIM:-sim}")
-  tail -n 5 "build/regress/${test_name}_${params}_${seed}_${SIM:-sim}.log"
+  run_one "$test_name" "$seed" "$ber" "$params" "${SIM:-sim}"
+  tag="${test_name}_${params}_${seed}_${SIM:-sim}"
+  tail -n 5 "$out/$tag.log"
+  read -r rc took < "$out/$tag.result"
   exit "$rc"
 fi
+
+entries=$(grep -vE '^\s*(#|$)' "$list")
+rm -f "$out"/*.result
+echo "$entries" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 fail=0
 total=0
 while read -r name s b p sim; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
   total=$((total + 1))
-  start=$(date +%s)
-  rc=$(run_one "$name" "$s" "$b" "$p" "$sim")
-  took=$(( $(date +%s) - start ))
+  tag="${name}_${p}_${s}_${sim}"
+  rc=9
+  took=0
+  [ -f "$out/$tag.result" ] && read -r rc took < "$out/$tag.result"
   if [ "$rc" -eq 0 ]; then
-    printf 'PASS  %-20s seed=%-4s ber=%-6s params=%-8s %-9s %ss\n' "$name" "$s" "$b" "$p" "$sim" "$took"
+    printf 'PASS  %-14s seed=%-3s ber=%-6s params=%-8s %-9s %4ss\n' "$name" "$s" "$b" "$p" "$sim" "$took"
   elif is_known "$name"; then
-    printf 'KNOWN %-20s seed=%-4s ber=%-6s params=%-8s %-9s %ss (listed known issue)\n' "$name" "$s" "$b" "$p" "$sim" "$took"
+    printf 'KNOWN %-14s seed=%-3s ber=%-6s params=%-8s %-9s %4ss (listed known issue)\n' "$name" "$s" "$b" "$p" "$sim" "$took"
   else
-    printf 'FAIL  %-20s seed=%-4s ber=%-6s params=%-8s %-9s %ss rc=%s\n' "$name" "$s" "$b" "$p" "$sim" "$took" "$rc"
-    tail -n 20 "build/regress/${name}_${p}_${s}_${sim}.log"
+    printf 'FAIL  %-14s seed=%-3s ber=%-6s params=%-8s %-9s %4ss rc=%s\n' "$name" "$s" "$b" "$p" "$sim" "$took" "$rc"
+    tail -n 20 "$out/$tag.log"
     fail=$((fail + 1))
   fi
-done < "$list"
+done <<< "$entries"
 
 echo "regression: $total run, $fail unexpected failures"
 [ "$fail" -eq 0 ]
