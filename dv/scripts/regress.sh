@@ -22,7 +22,10 @@ run_one() {
   local start rc
   start=$(date +%s)
   [ "$b" = "-" ] && b=""
-  if [[ "$name" == irs_d* ]]; then
+  if [ "$name" = reg_offsets ]; then
+    # The testbench's register offsets against the C register header
+    python3 dv/scripts/check_reg_offsets.py > "$log" 2>&1 && echo "PASS reg_offsets" >> "$log"
+  elif [[ "$name" == irs_d* ]]; then
     # The decoder's own testbench: irs_d8 or irs_d16
     if [ "$sim" = verilator ]; then
       SIM=verilator IRS_DEPTH="${name#irs_d}" SEED="$s" BUILD="$out" dv/irs/run.sh > "$log" 2>&1
