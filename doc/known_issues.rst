@@ -3,5 +3,52 @@ Known issues
 
 Each entry is a test that fails, a missed target or a feature not yet built, with its reason. The
 regression runner reads the test names at the start of the entries: a failing test listed here does
-not fail ``make test``, and any other failure does.
+not fail ``make test``, and any other failure does. No test in ``dv/tests/regress.list`` fails at
+present.
 
+Targets and checks not yet met or not yet run
+---------------------------------------------
+
+- Adaptation goodput against the best fixed mode at BER 1e-6, 1e-5, 1e-4 and 1e-3 (at least 95 %) has
+  not been measured. ``adapt_step`` checks only the settling after a step from 1e-6 to 1e-3.
+- ``make coverage`` is not built, so line and branch coverage of the RTL is unmeasured and the 90 %
+  target is not checked.
+- ``make pnr`` (layout at 64 KiB and depth 8, routed-netlist equivalence, gate-level test) is not
+  built. Only synthesis and its timing estimate have been run (``make synth``).
+- The SymbiYosys proof of the header code (tasks ``header`` and ``word`` of ``formal/hdr/hdr.sby``)
+  did not finish within 20 minutes on any engine tried, so it is undecided, which counts as failed.
+  The Golay word decoder is instead checked by an exhaustive simulation of all 2^24 received words
+  (``formal/hdr/tb_golay_word.sv``), run by hand and not in CI.
+- The ACK latency target is measured only with short bursts (``ack_latency``), not with a full
+  8,192-seq span at the top level.
+- Only the top-level tests run in the regression with the simulator. The same testbench builds in
+  Verilator but is not run there in CI.
+- The mutants of units other than the IRS codec run outside CI until their results are recorded.
+
+Weaknesses found in the design
+------------------------------
+
+- The receive check refuses up to 63 seqs just below ``base + WINDOW`` when base is not on a 64-seq
+  boundary, so that each bitmap word belongs to one lap. This is stricter than the specification.
+  The refused fragments are resent once base moves, at the cost of wasted retransmissions.
+- The receive check holds 8 pending verdicts, 8 queued fragments and a 32-beat window. About 20
+  back-to-back short fragments of 64m+1 to 64m+4 bytes (which only flushes produce) would overflow
+  them. A bound assertion reports it, but the design does not guard it, so it could corrupt data.
+- If a new region starts within 96 cycles after one that ended in the middle of a fragment, the
+  receive check does not parse its fragments (its ACK section is still parsed).
+- A good burst header with no region makes the receive check wait 4,095 cycles before it reports the
+  burst done.
+- The peer ACK expansion of a RANGES body can take about 420 cycles, slower than the 160-cycle scan
+  figure of the plan, though still inside the time before our next burst's first fragment.
+- A flush of a class waits for a gap in that class's input, so a class streaming without gaps closes
+  fragments only at full length.
+- The ingress DRR scheduler visits one class per cycle, so with a quantum much smaller than a
+  fragment a pick takes about three cycles per quantum.
+- The burst assembler sustains about 0.9 beats per cycle with 65-byte fragments. At the specified
+  82 % baseband duty it never underflows, but at 90 % duty bursts of 65- and 300-byte fragments do.
+- The deep one-read one-write tables (transmit store links, descriptors and seq table, reorder slot
+  maps) tile the 128 x 64 register-file macro, the only 1R1W macro of the kit: 848 of them in the
+  2 MiB build, much of it unused width.
+- The reorder unit has the least timing margin: at a 9 % faster clock it missed by 48 ps.
+- With FEC off, adaptation moves up at most one row per burst, because one corrected header bit
+  would otherwise jump straight to RS(255,223), which the reset table never leaves at 1e-3.
