@@ -24,6 +24,11 @@ Targets and checks not yet met or not yet run
 - Only the top-level tests run in the regression with the simulator. The same testbench builds in
   Verilator but is not run there in CI.
 - The mutants of units other than the IRS codec run outside CI until their results are recorded.
+- Four corner cases of the requirements have no directed test yet, and the model does not count
+  them as cover points: a hole that straddles sequence wrap, a corrupted header that announces a mode
+  change, an error burst that kills every codeword under a fragment spanning two IRS blocks, and the
+  reorder store filling behind a hole whose fragment expires. The model also does not count whether
+  the RANGES form of the ACK was seen.
 
 Weaknesses found in the design
 ------------------------------
