@@ -123,22 +123,23 @@ run_mutant() {
   echo "$id $verdict $detail"
 }
 
-# BASELINES
+# BASELINES, side by side; a baseline that passes leaves its seconds
 declare -A tests=()
 for id in "${ids[@]}"; do
   tests[$(field "$id" test)]=1
 done
+export -f make_copy entries run_entry baseline run_mutant field
+export out top
+printf '%s\n' "${!tests[@]}" | xargs -r -P "$jobs" -n 1 bash -c 'baseline "$0"'
 declare -A base_ok=()
 for name in "${!tests[@]}"; do
-  if baseline "$name"; then
+  if [ -f "$out/base-$name/seconds" ]; then
     base_ok[$name]=1
     echo "baseline $name: pass in $(cat "$out/base-$name/seconds") s"
   fi
 done
 
 # MUTANTS
-export -f make_copy entries run_entry run_mutant field
-export out top
 results=$out/results.tsv
 : > "$results"
 for id in "${ids[@]}"; do
