@@ -23,7 +23,15 @@ Targets and checks not yet met or not yet run
   8,192-seq span at the top level.
 - Only the top-level tests run in the regression with the simulator. The same testbench builds in
   Verilator but is not run there in CI.
-- The mutants of units other than the IRS codec run outside CI until their results are recorded.
+- Mutants: the IRS codec's five are killed and run in ``make mutants``. Of the other 25, one is
+  killed (m10) and four survive, each showing a test that does not look far enough: m01 (the ACK
+  latency counter stuck at one passes ``ack_latency``, which checks only the range 1 to 384), m02 (a
+  spurious link-up and link-down right after reset passes ``ack_loss``, which reads no link-down
+  count that early), m08 (PSLVERR only when the core and the bridge are both down passes ``regs``,
+  which makes no access while only one is down) and m09 (the receive check's in-flight block count
+  held at zero passes ``ber``, which never fills the reorder store). The other 20 rows are not run
+  yet. None of these units' rows is in ``make mutants``, and ``make mutants``, ``make formal`` and
+  ``make coverage`` are not in CI.
 - Four corner cases of the requirements have no directed test yet, and the model does not count
   them as cover points: a hole that straddles sequence wrap, a corrupted header that announces a mode
   change, an error burst that kills every codeword under a fragment spanning two IRS blocks, and the
