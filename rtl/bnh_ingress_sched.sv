@@ -101,9 +101,11 @@ module bnh_ingress_sched
           def_q[ptr_q] <= rest[DEF_W-1:0];
           added_q      <= 1'b1;
         end else begin
+          // A class left unserved (no head, or not allowed) keeps no deficit, so
+          // a class blocked after each pick cannot save up rounds
           if (cand[ptr_q]) begin
             def_q[ptr_q] <= eff;
-          end else if (!head_valid[ptr_q]) begin
+          end else begin
             def_q[ptr_q] <= '0;
           end
           ptr_q   <= ptr_next;
