@@ -71,16 +71,19 @@ mutants:
 synth:
 	@$(call synth)
 
-# Proofs: every task of every formal/*/*.sby; a failed, undecided or timed-out task fails
-FORMAL_SBY := $(sort $(wildcard formal/*/*.sby))
+# Proofs: every task of every formal/*/*.sby, each file within FORMAL_TIMEOUT seconds;
+# a failed, undecided or timed-out task fails
+FORMAL_SBY     := $(sort $(wildcard formal/*/*.sby))
+FORMAL_TIMEOUT ?= 1800
 
 formal:
 	@mkdir -p $(BUILD)/formal
 	@rc=0; for f in $(FORMAL_SBY); do \
 	  n=$$(basename $$f .sby); \
 	  log=$(CURDIR)/$(BUILD)/formal/$$n.log; \
-	  ( cd $$(dirname $$f) && sby -f $$n.sby --prefix $(CURDIR)/$(BUILD)/formal/$$n ) > $$log 2>&1 || rc=1; \
-	  grep -q "DONE (" $$log || { echo "formal: $$n ERROR (no result, see $$log)"; rc=1; }; \
+	  r=0; ( cd $$(dirname $$f) && timeout $(FORMAL_TIMEOUT) sby -f $$n.sby --prefix $(CURDIR)/$(BUILD)/formal/$$n ) > $$log 2>&1 || r=$$?; \
+	  if [ $$r -eq 124 ]; then echo "formal: $$n TIMEOUT after $(FORMAL_TIMEOUT)s, see $$log"; rc=1; \
+	  elif [ $$r -ne 0 ]; then echo "formal: $$n FAILED (exit $$r), see $$log"; rc=1; fi; \
 	  sed -n 's|.*\[.*/formal/\([^]]*\)\] DONE (\([A-Z]*\).*|\1 \2|p' $$log | while read task result; do \
 	    secs=$$(sed -n "s|.*\[.*/formal/$$task\] summary: Elapsed clock time.*(\([0-9]*\)).*|\1|p" $$log); \
 	    echo "formal: $$task $$result $${secs}s"; \

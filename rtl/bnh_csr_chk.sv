@@ -6,12 +6,20 @@ module bnh_csr_chk
     input logic               presetn,
     input logic               psel,
     input logic               penable,
+    input logic               pwrite,
+    input logic [       11:2] paddr,
+    input logic [       31:0] pwdata,
+    input logic [       31:0] prdata,
     input logic               pready,
     input logic               pslverr,
     input logic               clk,
     input logic               rst_n,
     input logic               apb_reg_req,
+    input logic               apb_reg_write,
+    input logic [       11:2] apb_reg_addr,
+    input logic [       31:0] apb_reg_wdata,
     input logic               reg_apb_done,
+    input logic [       31:0] reg_apb_rdata,
     input logic [NUM_IRQ-1:0] irq_status_q,
     input logic [NUM_IRQ-1:0] irq_event
 );
@@ -33,6 +41,96 @@ module bnh_csr_chk
   ap_no_req_while_done :
   assert property (@(posedge clk) disable iff (!rst_n) apb_reg_req |=> !apb_reg_req);
 
+  // APB ACCESS ORDER
+  // Every core access is the APB access in flight, started with clk out of
+  // reset, and performed once; refusals come only around a clk reset.
+  localparam int unsigned ERR_AGE = 2;  // pclk edges from clk reset release to a refusal
+  localparam int unsigned WAIT_MAX = 25;  // for clocks within a factor of three of each other
+
+  logic [ 7:0] access_id;
+  logic        core_up_p_q;
+  logic        access_clean;
+  logic [ 2:0] core_rst_age;
+  logic        both_up_n;
+  logic [ 4:0] wait_age;
+  logic [ 7:0] done_id;
+  logic        done_valid;
+  logic [31:0] done_rdata;
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      access_id <= '0;
+    end else if (psel && !penable) begin
+      access_id <= access_id + 8'd1;
+    end
+  end
+
+  always_ff @(posedge pclk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_up_p_q  <= 1'b0;
+      access_clean <= 1'b0;
+      core_rst_age <= '0;
+    end else begin
+      core_up_p_q <= 1'b1;
+      if (psel && !penable) begin
+        access_clean <= core_up_p_q;
+      end
+      if (core_rst_age != '1) begin
+        core_rst_age <= core_rst_age + 3'd1;
+      end
+    end
+  end
+
+  assign both_up_n = presetn && rst_n;
+
+  always_ff @(posedge pclk or negedge both_up_n) begin
+    if (!both_up_n) begin
+      wait_age <= '0;
+    end else if (psel && penable && !pready) begin
+      if (wait_age != '1) begin
+        wait_age <= wait_age + 5'd1;
+      end
+    end else begin
+      wait_age <= '0;
+    end
+  end
+
+  // Last access the core performed, kept across clk resets
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
+      done_id    <= '0;
+      done_valid <= 1'b0;
+    end else if (apb_reg_req) begin
+      done_id    <= access_id;
+      done_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reg_apb_done) begin
+      done_rdata <= reg_apb_rdata;
+    end
+  end
+
+  ap_req_is_access_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || !presetn) apb_reg_req |->
+      psel && penable && access_clean && (apb_reg_write == pwrite) &&
+      (apb_reg_addr == paddr) && (apb_reg_wdata == pwdata));
+
+  ap_req_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !presetn) apb_reg_req |->
+      !(done_valid && (done_id == access_id)));
+
+  ap_ok_was_performed :
+  assert property (@(posedge pclk) disable iff (!presetn) psel && penable && pready && !pslverr |->
+      done_valid && (done_id == access_id) && (pwrite || (prdata == done_rdata)));
+
+  ap_err_near_core_reset :
+  assert property (@(posedge pclk) disable iff (!presetn) pslverr |-> core_rst_age <= 3'(ERR_AGE));
+
+  ap_ready_bound :
+  assert property (@(posedge pclk) disable iff (!both_up_n) wait_age <= 5'(WAIT_MAX));
+
   // Interrupt events are never lost
   ap_irq_event_sets :
   assert property (@(posedge clk) disable iff (!rst_n) (irq_event != '0) |=> ((irq_status_q & $past(
@@ -45,17 +143,25 @@ endmodule
 
 `ifndef SYNTHESIS
 bind bnh_csr bnh_csr_chk u_csr_chk (
-    .pclk        (pclk),
-    .presetn     (presetn),
-    .psel        (psel),
-    .penable     (penable),
-    .pready      (pready),
-    .pslverr     (pslverr),
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .apb_reg_req (apb_reg_req),
-    .reg_apb_done(reg_apb_done),
-    .irq_status_q(irq_status_q),
-    .irq_event   (irq_event)
+    .pclk         (pclk),
+    .presetn      (presetn),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .paddr        (paddr[11:2]),
+    .pwdata       (pwdata),
+    .prdata       (prdata),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .apb_reg_req  (apb_reg_req),
+    .apb_reg_write(apb_reg_write),
+    .apb_reg_addr (apb_reg_addr),
+    .apb_reg_wdata(apb_reg_wdata),
+    .reg_apb_done (reg_apb_done),
+    .reg_apb_rdata(reg_apb_rdata),
+    .irq_status_q (irq_status_q),
+    .irq_event    (irq_event)
 );
 `endif

@@ -46,7 +46,9 @@ module bnh_txbuf_chk
     // Internals
     input logic                   store_rd_valid,
     input logic                   store_rd_ready,
+    input logic                   splice_valid,
     input logic                   splice_go,
+    input logic                   fetch_link_rd_en,
     input logic [     BLK_AW-1:0] splice_first,
     input logic [     BLK_AW-1:0] splice_last,
     input logic [FRAG_BLKS_W-1:0] splice_nblk,
@@ -140,11 +142,13 @@ module bnh_txbuf_chk
 
   // SHADOW BLOCK OWNERSHIP
   // Blocks held outside the free list, followed through the chain links
-  logic [   BLOCKS-1:0] owned;
-  logic [   BLK_AW-1:0] shadow_link [BLOCKS];
+  logic [BLOCKS-1:0] owned;
+  logic [BLK_AW-1:0] shadow_link[BLOCKS];
   logic [BLK_CNT_W-1:0] outstanding;
-  logic                 pop_ok;
-  logic                 splice_ok;
+  logic [31:0] pop_total;  // blocks handed out since reset
+  logic [31:0] freed_at[BLOCKS];  // pop_total when the block went back
+  logic pop_ok;
+  logic splice_ok;
 
   // Strict compares, so an unknown shadow entry fails instead of passing
   assign pop_ok = (owned[BLK_AW'(buf_ing_free_blk)] === 1'b0);
@@ -170,16 +174,22 @@ module bnh_txbuf_chk
     if (!rst_n) begin
       owned       <= '0;
       outstanding <= '0;
+      pop_total   <= '0;
+      for (int b = 0; b < BLOCKS; b++) begin
+        freed_at[b] <= '0;
+      end
     end else begin
       logic [BLK_AW-1:0] blk;
       if (ing_buf_free_pop) begin
         owned[BLK_AW'(buf_ing_free_blk)] <= 1'b1;
+        pop_total <= pop_total + 32'd1;
       end
       if (splice_go) begin
         blk = splice_first;
         for (int i = 0; i < FRAG_BLKS_MAX; i++) begin
           if (i < int'(splice_nblk)) begin
-            owned[blk] <= 1'b0;
+            owned[blk]    <= 1'b0;
+            freed_at[blk] <= pop_total + 32'(ing_buf_free_pop);
             blk = shadow_link[blk];
           end
         end
@@ -200,6 +210,28 @@ module bnh_txbuf_chk
 
   assert_no_double_free :
   assert property (@(posedge clk) disable iff (in_reset) splice_go |-> splice_ok);
+
+  // The free list is first in, first out, so a freed block is handed out
+  // again before BLOCKS other blocks are
+  assert_free_order :
+  assert property (@(posedge clk) disable iff (in_reset) ing_buf_free_pop |->
+      (pop_total - freed_at[BLK_AW'(buf_ing_free_blk)]) < 32'(BLOCKS));
+
+  // Quiet cycles with a block counted free but none at the head
+  logic [2:0] free_quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_quiet <= '0;
+    end else if (buf_ing_free_valid || (free_blocks == '0)) begin
+      free_quiet <= '0;
+    end else if (!fetch_link_rd_en && !splice_valid && (free_quiet != '1)) begin
+      free_quiet <= free_quiet + 3'd1;
+    end
+  end
+
+  assert_free_head_progress :
+  assert property (@(posedge clk) disable iff (in_reset) free_quiet <= 3'd3);
 
   assert_free_count :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -361,7 +393,9 @@ bind bnh_txbuf bnh_txbuf_chk #(
     .ack_buf_pbm_rd_data(ack_buf_pbm_rd_data),
     .store_rd_valid     (store_rd_valid),
     .store_rd_ready     (store_rd_ready),
+    .splice_valid       (splice_valid),
     .splice_go          (splice_go),
+    .fetch_link_rd_en   (fetch_link_rd_en),
     .splice_first       (splice_first),
     .splice_last        (splice_last),
     .splice_nblk        (splice_nblk),
