@@ -16,7 +16,8 @@ Targets and checks not yet met or not yet run
 - ``make pnr`` (layout at 64 KiB and depth 8, routed-netlist equivalence, gate-level test) is not
   built. Only synthesis and its timing estimate have been run (``make synth``).
 - The SymbiYosys proof of the header code (tasks ``header`` and ``word`` of ``formal/hdr/hdr.sby``)
-  did not finish within 20 minutes on any engine tried, so it is undecided, which counts as failed.
+  did not finish within 28 minutes on any engine tried, so it is undecided, which counts as failed,
+  and ``make formal`` fails on it. The four other proofs pass in ``make formal``.
   The Golay word decoder is instead checked by an exhaustive simulation of all 2^24 received words
   (``formal/hdr/tb_golay_word.sv``), run by hand and not in CI.
 - The ACK latency target is measured only with short bursts (``ack_latency``), not with a full
