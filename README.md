@@ -28,6 +28,8 @@ code rate to the measured errors and delivers each class in order through a 2 Mi
 - `doc/microarchitecture.rst`: units and the rules of their connections
 - `doc/design_review.rst`: review findings and what covers them
 - `doc/protocol_models.rst`: the rumur models and what they found
+- `doc/verification.rst`: the proofs and the mutants
+- `dv/tests/testplan.rst`: the test plan and its cover points
 - `doc/known_issues.rst`: failing tests, missed targets and missing features
 - `sw/bnh_regs.h`: register map for software
 - `tools/README.rst`: which tool runs each step
@@ -40,6 +42,9 @@ make test                      # regression list
 make test TEST=smoke SEED=7 BER=1e-4 PARAMS=min
 make elab                      # elaboration rules: no latch, loop, undriven or multiply driven net
 make model                     # protocol models (rumur), outside CI
+make formal                    # SymbiYosys proofs, outside CI
+make mutants                   # planted faults of the units whose rows are enabled, outside CI
+make synth                     # full-size chip synthesis and timing, outside CI
 ```
 
 CI runs `.ci/run`, which calls `make lint test elab`.
