@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/../.."
 
-TESTS=${TESTS:-"crc parser regs smoke goodput ber reset_clk cut_burst reset_pclk ack_loss hdr_corrupt sched flush maxframe badframe egress_stall ack_latency expiry frag_lost expiry_held setup_lost byte_bursts lost_preamble adapt_step"}
+TESTS=${TESTS:-"crc parser regs smoke goodput ber reset_clk cut_burst reset_pclk ack_loss hdr_corrupt sched flush maxframe badframe egress_stall ack_latency expiry frag_lost expiry_held setup_lost byte_bursts lost_preamble adapt_step skip"}
 SEEDS=${SEEDS:-1}
 JOBS=${JOBS:-$(nproc)}
 SIM=${SIM:-verilator}

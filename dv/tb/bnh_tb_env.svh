@@ -30,6 +30,7 @@ class bnh_env;
   bnh_parsed last_parsed[2];
   bit trace;
   int reset_cycles[2];  // clk edges since rst_n fell
+  longint setups_sent[2];  // SETUP bursts seen on air
 
   function new(int buf_bytes, int irs_depth, int num_classes, virtual bnh_bb_if bb_a,
                virtual bnh_bb_if bb_b, virtual bnh_apb_if apb_a, virtual bnh_apb_if apb_b,
@@ -93,6 +94,8 @@ class bnh_env;
     if (p.has_frags()) bursts_with_frags[s]++;
     else ack_only_bursts[s]++;
     if (r.index < start_data[s].size()) start_data[s][r.index] = p.has_frags();
+
+    if (p.hdr.btype == BURST_SETUP) setups_sent[s]++;
 
     // Link events
     if (p.hdr.btype == BURST_SETUP || p.hdr.btype == BURST_SETUP_ACK) begin

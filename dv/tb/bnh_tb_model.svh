@@ -726,7 +726,11 @@ class bnh_arq_dir;
       end
       missing.delete();
     end else begin
-      foreach (seen[seq]) if (missing.exists(seq)) missing.delete(seq);
+      foreach (seen[seq])
+        if (missing.exists(seq)) begin
+          obligations_checked++;
+          missing.delete(seq);
+        end
     end
 
     // A move up is immediate: the receiver's next request is at least the strongest row exceeded

@@ -11,6 +11,9 @@ class bnh_tests;
   int num_classes;
   bit counters_valid[2];
   longint hdr_corrupted_heard[2];  // corrupted headers delivered to a side
+  bit hdr_fail_exact;  // no other header can fail in this test
+  bit link_stable = 1;  // no link-down, restart or extra SETUP expected
+  int exp_timeouts[2] = '{0, 0};  // -1 unchecked
 
   // Standard timing of the dissertation's link
   longint preamble_ns = 1891;
@@ -103,7 +106,10 @@ class bnh_tests;
     wait_link(2, SIDE_B, limit, ok_b);
     if (!ok_a || !ok_b)
       bnh_log::error("link-up", "both ends up", $sformatf("A up %0d, B up %0d", ok_a, ok_b));
-    else bnh_log::info("link up");
+    else begin
+      bnh_log::info("link up");
+      for (int s = 0; s < 2; s++) env.apb[s].read_expect(REG_IRQ_STATUS, 32'h1, 32'h1);
+    end
   endtask
 
   task bring_up(int fec_mode);
@@ -126,7 +132,8 @@ class bnh_tests;
 
   function void stop_traffic();
     for (int s = 0; s < 2; s++)
-      for (int c = 0; c < 4; c++) env.src[s][c].frames_to_send = env.src[s][c].frames_sent;
+      for (int c = 0; c < 4; c++)
+        env.src[s][c].frames_to_send = env.src[s][c].frames_sent + (env.src[s][c].cur != null);
   endfunction
 
   function void egress_ready(int pct);
@@ -200,10 +207,38 @@ class bnh_tests;
       if (env.apb[s].cnt[CNT_FRAME_BAD] != frames_bad)
         bnh_log::error($sformatf("side %0d counter frames delivered bad", s), $sformatf("%0d", frames_bad),
                        $sformatf("%0d", env.apb[s].cnt[CNT_FRAME_BAD]));
-      if (env.apb[s].cnt[CNT_HDR_FAIL] < hdr_corrupted_heard[s])
+      if (env.apb[s].cnt[CNT_HDR_FAIL] < hdr_corrupted_heard[s] ||
+          (hdr_fail_exact && env.apb[s].cnt[CNT_HDR_FAIL] != hdr_corrupted_heard[s]))
         bnh_log::error($sformatf("side %0d counter burst headers failed", s),
-                       $sformatf("at least %0d", hdr_corrupted_heard[s]),
+                       $sformatf("%s%0d", hdr_fail_exact ? "" : "at least ", hdr_corrupted_heard[s]),
                        $sformatf("%0d", env.apb[s].cnt[CNT_HDR_FAIL]));
+      if (exp_timeouts[s] >= 0 && env.apb[s].cnt[CNT_TIMEOUT] != exp_timeouts[s])
+        bnh_log::error($sformatf("side %0d counter timeouts", s), $sformatf("%0d", exp_timeouts[s]),
+                       $sformatf("%0d", env.apb[s].cnt[CNT_TIMEOUT]));
+      if (link_stable) begin
+        if (env.apb[s].cnt[CNT_LINK_DOWN] != 0 || env.apb[s].cnt[CNT_RESTART] != 0 ||
+            env.apb[s].cnt[CNT_EPOCH_DROP] != 0)
+          bnh_log::error($sformatf("side %0d counters link-down, restart, other epoch", s), "0 0 0",
+                         $sformatf("%0d %0d %0d", env.apb[s].cnt[CNT_LINK_DOWN], env.apb[s].cnt[CNT_RESTART],
+                                   env.apb[s].cnt[CNT_EPOCH_DROP]));
+        if (env.apb[s].cnt[CNT_SETUP_TX] != env.setups_sent[s])
+          bnh_log::error($sformatf("side %0d counter SETUPs sent", s), $sformatf("%0d", env.setups_sent[s]),
+                         $sformatf("%0d", env.apb[s].cnt[CNT_SETUP_TX]));
+        env.apb[s].read_expect(REG_IRQ_STATUS, 32'h1, 32'h3);
+        env.apb[s].read_expect(REG_STATUS, 32'h2, 32'h3);
+      end
+    end
+
+    // Bursts sent, against the channel's count, read alone so that at most one burst passes
+    for (int s = 0; s < 2; s++) begin
+      longint n;
+      longint seen;
+      if (!counters_valid[s]) continue;
+      seen = env.ch.bursts[s];
+      env.apb[s].read_counter(CNT_BURST_TX, n);
+      if (n < seen - 1 || n > env.ch.bursts[s])
+        bnh_log::error($sformatf("side %0d counter bursts sent", s),
+                       $sformatf("%0d to %0d", seen - 1, env.ch.bursts[s]), $sformatf("%0d", n));
     end
   endtask
 
@@ -376,6 +411,7 @@ class bnh_tests;
     longint b1;
     longint b5;
     real gbps;
+    exp_timeouts = '{-1, -1};
     burst_max = (env.buf_bytes >= 2 * 1024 * 1024) ? 1024 * 1024 : env.buf_bytes / 4;
     frag = 1024;
     lifetime_us = 60000;
@@ -405,6 +441,7 @@ class bnh_tests;
   endtask
 
   task t_ber();
+    exp_timeouts = '{-1, -1};
     lifetime_us = 60000;
     bring_up(fec_given ? fec : 0);
     env.ch.set_ber(ber_given ? ber : 1e-4);
@@ -416,6 +453,8 @@ class bnh_tests;
   endtask
 
   task t_reset_clk(bit mid_burst);
+    link_stable = 0;
+    exp_timeouts = '{-1, -1};
     bring_up(fec_given ? fec : 2);
     egress_ready(90);
     traffic(SIDE_A, frames_given ? frames : 20);
@@ -500,6 +539,7 @@ class bnh_tests;
       drops++;
       if (!sources_busy()) break;
     end
+    exp_timeouts = '{drops, 0};
     drain();
     check_counters();
     expect_true(env.apb[SIDE_A].cnt[CNT_TIMEOUT] >= drops, "A timeouts", $sformatf("at least %0d after as many lost ACK bursts", drops),
@@ -507,6 +547,7 @@ class bnh_tests;
   endtask
 
   task t_hdr_corrupt();
+    hdr_fail_exact = 1;
     bring_up(fec_given ? fec : 2);
     traffic(SIDE_A, frames_given ? frames : 30);
     traffic(SIDE_B, frames_given ? frames : 30);
@@ -650,8 +691,11 @@ class bnh_tests;
       env.apb[s].read(REG_ACK_LAT_LAST, last);
       env.apb[s].read(REG_ACK_LAT_WORST, worst);
       $display("ACK latency side %0d: last %0d worst %0d cycles (limit 384)", s, last[15:0], worst[15:0]);
-      expect_true(worst[15:0] != 0 && worst[15:0] <= 384, $sformatf("side %0d ACK_LAT_WORST", s),
-                  "1 to 384 cycles", $sformatf("%0d", worst[15:0]));
+      // The last block's decode alone needs 2t = 32 Berlekamp-Massey steps after its last beat
+      expect_true(worst[15:0] >= 32 && worst[15:0] <= 384, $sformatf("side %0d ACK_LAT_WORST", s),
+                  "32 to 384 cycles", $sformatf("%0d", worst[15:0]));
+      expect_true(last[15:0] >= 32, $sformatf("side %0d ACK_LAT_LAST", s), "at least 32 cycles",
+                  $sformatf("%0d", last[15:0]));
       expect_true(last[15:0] <= worst[15:0], $sformatf("side %0d ACK_LAT_LAST", s), "at most worst",
                   $sformatf("%0d", last[15:0]));
     end
@@ -663,6 +707,8 @@ class bnh_tests;
 
   task t_expiry();
     bit ok;
+    link_stable = 0;
+    exp_timeouts = '{-1, -1};
     lifetime_us = 100;
     burst_max = 64 * 1024;
     bring_up(2);
@@ -693,6 +739,7 @@ class bnh_tests;
   endtask
 
   task t_frag_lost();
+    exp_timeouts = '{-1, -1};
     bring_up(fec_given ? fec : 2);
     traffic(SIDE_A, frames_given ? frames : 60, 64, 9000, 0, 0);
     for (int i = 0; i < 5; i++) begin
@@ -732,6 +779,7 @@ class bnh_tests;
   endtask
 
   task t_setup_lost();
+    exp_timeouts = '{-1, -1};
     reset_all();
     configure_both(2);
     env.ch.target_btype[SIDE_A] = int'(BURST_SETUP);
@@ -749,6 +797,7 @@ class bnh_tests;
   endtask
 
   task t_byte_bursts();
+    exp_timeouts = '{-1, -1};
     bring_up(fec_given ? fec : 2);
     env.ch.byte_burst_pct = 50;
     env.ch.byte_burst_max = 200;
@@ -759,6 +808,7 @@ class bnh_tests;
   endtask
 
   task t_lost_preamble();
+    exp_timeouts = '{-1, -1};
     lifetime_us = 60000;
     bring_up(fec_given ? fec : 2);
     env.ch.drop_pct = 5;
@@ -1029,6 +1079,7 @@ class bnh_tests;
     int modes[$];
     int first;
     int settled;
+    exp_timeouts = '{-1, -1};
     burst_max = 256 * 1024;
     bring_up(FEC_ADAPTIVE);
     env.ch.set_ber(1e-6);
@@ -1062,8 +1113,48 @@ class bnh_tests;
     check_counters();
   endtask
 
+  // Sent fragments expire while their blocks keep being destroyed: SKIPs on a live link
+  task t_skip();
+    longint t0;
+    link_stable = 1;
+    exp_timeouts = '{-1, -1};
+    lifetime_us = 100;
+    burst_max = 64 * 1024;
+    bring_up(2);
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    barrier(SIDE_A);
+    t0 = bnh_log::cycle;
+    // Every block after the first of A's bursts is destroyed for three lifetimes
+    while (bnh_log::cycle - t0 < 3 * 100 * 384 && !env.stop_requested) begin
+      bnh_frame in_flight[$];
+      env.ch.kill_block_next[SIDE_A] = 1;
+      cycles(200);
+      for (int c = 0; c < 4; c++) if (env.src[SIDE_A][c].cur != null) in_flight.push_back(env.src[SIDE_A][c].cur);
+      env.sb.barrier(SIDE_A, in_flight);
+    end
+    env.ch.kill_block_next[SIDE_A] = -1;
+    stop_traffic();
+    barrier(SIDE_A);
+    cycles(20000);
+    traffic(SIDE_A, 10);
+    drain();
+    check_counters();
+    expect_true(env.arq[0].skips > 0, "SKIPs", "expired sent fragments skipped", "none on air");
+    expect_true(env.apb[SIDE_A].cnt[CNT_SKIP_SENT] > 0 && env.apb[SIDE_B].cnt[CNT_SKIP_RCVD] > 0,
+                "SKIP counters", "sent at A and received at B",
+                $sformatf("%0d and %0d", env.apb[SIDE_A].cnt[CNT_SKIP_SENT], env.apb[SIDE_B].cnt[CNT_SKIP_RCVD]));
+  endtask
+
+  // DIRECTED CASES AND MEASUREMENTS
+`include "bnh_tests_corner.svh"
+`include "bnh_tests_perf.svh"
+
   task run();
+    bit found;
     bnh_log::info({"test ", name});
+    run_corner(found);
+    if (!found) run_perf(found);
+    if (!found)
     case (name)
       "regs": t_regs();
       "crc": t_crc();
@@ -1089,6 +1180,7 @@ class bnh_tests;
       "byte_bursts": t_byte_bursts();
       "lost_preamble": t_lost_preamble();
       "adapt_step": t_adapt_step();
+      "skip": t_skip();
       default: bnh_log::error("test", "a known test name", name);
     endcase
     model_summary();
