@@ -1148,12 +1148,16 @@ class bnh_tests;
   // DIRECTED CASES AND MEASUREMENTS
 `include "bnh_tests_corner.svh"
 `include "bnh_tests_perf.svh"
+`include "bnh_tests_rx.svh"
+`include "bnh_tests_closure.svh"
 
   task run();
     bit found;
     bnh_log::info({"test ", name});
     run_corner(found);
     if (!found) run_perf(found);
+    if (!found) run_rx(found);
+    if (!found) run_closure(found);
     if (!found)
     case (name)
       "regs": t_regs();
