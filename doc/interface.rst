@@ -217,6 +217,37 @@ The decoder corrects up to three bit errors in each word and rejects a word with
 good when every word decodes, the CRC matches and the spare bits are zero. This corrects any burst of
 up to 30 bits and any three errors per word.
 
+Three blocks worked through the code follow, as printed by ``dv/scripts/hdr_ref.py``, which
+implements the code independently of the RTL. The fields and CRC are hexadecimal values of
+``F[103:0]`` and the CRC, and the bytes are the block's bytes 0 to 31 in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header
+     - ``F[103:0]``
+     - CRC-16
+     - Bytes 0 to 15
+     - Bytes 16 to 31
+   * - Burst: DATA, epoch 0x5A, burst_num 0x1234, mode RS(255,239), req_mode RS(255,249),
+       req_frag 3, ack_len 48
+     - ``c0d848d168``
+     - ``59e9``
+     - ``0a 1f 10 a0 80 0a 16 e0 30 41 09 2b 8c a0 c0 02``
+     - ``00 a8 e0 83 04 06 50 80 81 01 03 20 20 40 00 00``
+   * - Fragment: DATA, class 1, seq 0x0102, class_seq 0x0080, 1,024 bytes, ffo 0x010
+     - ``427fe010002048``
+     - ``10e6``
+     - ``1d 5f 7c c1 80 03 7b d0 30 84 0e 33 00 81 c2 00``
+     - ``68 88 60 82 0c 20 90 01 02 08 22 84 10 00 00 00``
+   * - Fragment: END
+     - ``02``
+     - ``a2ca``
+     - ``00 07 10 50 40 01 05 00 00 80 01 01 0c 40 00 00``
+     - ``04 00 20 80 00 00 08 00 00 00 00 0c 00 c0 00 00``
+
+The CRC-16 of the ASCII string ``123456789`` under these settings is 0x29B1.
+
 Burst header
 ~~~~~~~~~~~~
 
