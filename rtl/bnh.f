@@ -5,6 +5,8 @@ rtl/bnh_sync_pulse.sv
 rtl/bnh_ram_sp.sv
 rtl/bnh_ram_1r1w.sv
 rtl/bnh_ram_banked.sv
+rtl/bnh_fifo.sv
+rtl/bnh_fifo_chk.sv
 rtl/bnh_csr_apb.sv
 rtl/bnh_csr.sv
 rtl/bnh_csr_chk.sv

@@ -57,106 +57,106 @@ module bnh_reorder_alloc
   localparam int unsigned RXQ_DEPTH = 4;
   localparam int unsigned RXQ_W = $clog2(RXQ_DEPTH);
 
+  typedef struct packed {
+    logic [CLASS_W-1:0]     cls;
+    logic [BI_W-1:0]        first;
+    logic [BI_W-1:0]        last;
+    logic [FRAG_BLKS_W-1:0] nblk;
+    logic [FRAG_BLKS_W-1:0] rel;
+  } rxq_entry_t;
+
   // RECEIVE FREE QUEUE
-  logic [  RXQ_DEPTH-1:0][    CLASS_W-1:0] rxq_cls;
-  logic [  RXQ_DEPTH-1:0][       BI_W-1:0] rxq_first;
-  logic [  RXQ_DEPTH-1:0][       BI_W-1:0] rxq_last;
-  logic [  RXQ_DEPTH-1:0][FRAG_BLKS_W-1:0] rxq_nblk;
-  logic [  RXQ_DEPTH-1:0][FRAG_BLKS_W-1:0] rxq_rel;
-  logic [      RXQ_W-1:0]                  rxq_wr_ptr;
-  logic [      RXQ_W-1:0]                  rxq_rd_ptr;
-  logic [        RXQ_W:0]                  rxq_cnt;
-  logic                                    rxq_pop;
+  rxq_entry_t                             rxq_push;
+  rxq_entry_t                             rxq_head;
+  logic                                   rxq_valid;
+  logic                                   rxq_room;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [        RXQ_W:0]           rxq_cnt;  // overflow is read from the room flag
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   rxq_pop;
 
   // FREE LIST AND FRESH BLOCKS
-  logic [       BI_W-1:0]                  head;
-  logic [       BI_W-1:0]                  tail;
-  logic [       BC_W-1:0]                  list_cnt;
-  logic [       BI_W-1:0]                  head_next;
-  logic                                    head_next_valid;
-  logic                                    head_rd_pend;
-  logic                                    head_rd_en;
-  logic [       BI_W-1:0]                  head_rd_addr;
-  logic [       BI_W-1:0]                  head_rd_data;
-  logic [       BC_W-1:0]                  fresh;
-  logic                                    fresh_left;
+  logic       [       BI_W-1:0]           head;
+  logic       [       BI_W-1:0]           tail;
+  logic       [       BC_W-1:0]           list_cnt;
+  logic       [       BI_W-1:0]           head_next;
+  logic                                   head_next_valid;
+  logic                                   head_rd_pend;
+  logic                                   head_rd_en;
+  logic       [       BI_W-1:0]           head_rd_addr;
+  logic       [       BI_W-1:0]           head_rd_data;
+  logic       [       BC_W-1:0]           fresh;
+  logic                                   fresh_left;
 
   // READY BUFFER
-  logic [            1:0][       BI_W-1:0] rdy_blk;
-  logic [            1:0]                  rdy_cnt;
-  logic [            1:0]                  rdy_cnt_after_pop;
-  logic                                    rdy_push;
-  logic [       BI_W-1:0]                  rdy_push_blk;
-  logic                                    list_pop;
+  logic       [            1:0][BI_W-1:0] rdy_blk;
+  logic       [            1:0]           rdy_cnt;
+  logic       [            1:0]           rdy_cnt_after_pop;
+  logic                                   rdy_push;
+  logic       [       BI_W-1:0]           rdy_push_blk;
+  logic                                   list_pop;
 
   // PUSH SELECTION
-  logic                                    cand_valid;
-  logic [    CLASS_W-1:0]                  cand_cls;
-  logic [       BI_W-1:0]                  cand_first;
-  logic [       BI_W-1:0]                  cand_last;
-  logic [FRAG_BLKS_W-1:0]                  cand_nblk;
-  logic [FRAG_BLKS_W-1:0]                  cand_rel;
-  logic                                    cand_need_write;
-  logic                                    take;
-  logic                                    take_push;
+  logic                                   cand_valid;
+  logic       [    CLASS_W-1:0]           cand_cls;
+  logic       [       BI_W-1:0]           cand_first;
+  logic       [       BI_W-1:0]           cand_last;
+  logic       [FRAG_BLKS_W-1:0]           cand_nblk;
+  logic       [FRAG_BLKS_W-1:0]           cand_rel;
+  logic                                   cand_need_write;
+  logic                                   take;
+  logic                                   take_push;
 
   // LINK RAM WRITE
-  logic                                    link_hold_valid;
-  logic [       BI_W-1:0]                  link_hold_from;
-  logic [       BI_W-1:0]                  link_hold_to;
-  logic                                    link_wr_en;
-  logic [       BI_W-1:0]                  link_wr_addr;
-  logic [       BI_W-1:0]                  link_wr_data;
+  logic                                   link_hold_valid;
+  logic       [       BI_W-1:0]           link_hold_from;
+  logic       [       BI_W-1:0]           link_hold_to;
+  logic                                   link_wr_en;
+  logic       [       BI_W-1:0]           link_wr_addr;
+  logic       [       BI_W-1:0]           link_wr_data;
 
   assign fresh_left = (fresh != BC_W'(BLOCKS));
 
   // RECEIVE FREE QUEUE
-  assign rxq_pop = take && (rxq_cnt != '0);
+  assign rxq_pop = take && rxq_valid;
+  assign rxq_push = '{
+          cls: rx_alc_free_cls,
+          first: rx_alc_free_first,
+          last: rx_alc_free_last,
+          nblk: rx_alc_free_nblk,
+          rel: rx_alc_free_rel
+      };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rxq_wr_ptr <= '0;
-      rxq_rd_ptr <= '0;
-      rxq_cnt    <= '0;
-    end else if (flush) begin
-      rxq_wr_ptr <= '0;
-      rxq_rd_ptr <= '0;
-      rxq_cnt    <= '0;
-    end else begin
-      if (rx_alc_free_valid) begin
-        rxq_wr_ptr <= rxq_wr_ptr + RXQ_W'(1);
-      end
-      if (rxq_pop) begin
-        rxq_rd_ptr <= rxq_rd_ptr + RXQ_W'(1);
-      end
-      rxq_cnt <= rxq_cnt + (RXQ_W + 1)'(rx_alc_free_valid) - (RXQ_W + 1)'(rxq_pop);
-    end
-  end
+  bnh_fifo #(
+      .WIDTH($bits(rxq_entry_t)),
+      .DEPTH(RXQ_DEPTH)
+  ) u_rxq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (flush),
+      .push      (rx_alc_free_valid),
+      .push_data (rxq_push),
+      .push_ready(rxq_room),
+      .pop       (rxq_pop),
+      .pop_data  (rxq_head),
+      .pop_valid (rxq_valid),
+      .count     (rxq_cnt)
+  );
 
-  always_ff @(posedge clk) begin
-    if (rx_alc_free_valid) begin
-      rxq_cls[rxq_wr_ptr]   <= rx_alc_free_cls;
-      rxq_first[rxq_wr_ptr] <= rx_alc_free_first;
-      rxq_last[rxq_wr_ptr]  <= rx_alc_free_last;
-      rxq_nblk[rxq_wr_ptr]  <= rx_alc_free_nblk;
-      rxq_rel[rxq_wr_ptr]   <= rx_alc_free_rel;
-    end
-  end
-
-  assign alc_chk_rxq_ovf = rx_alc_free_valid && !rxq_pop && (rxq_cnt == (RXQ_W + 1)'(RXQ_DEPTH));
+  assign alc_chk_rxq_ovf = rx_alc_free_valid && !rxq_pop && !rxq_room;
 
   // PUSH SELECTION
   // The receive queue goes first because its source cannot wait. A push onto
   // a non-empty list writes the old tail's link, so it yields the link write
   // port to a held chain link, and it yields to a list pop.
   always_comb begin
-    if (rxq_cnt != '0) begin
+    if (rxq_valid) begin
       cand_valid = 1'b1;
-      cand_cls   = rxq_cls[rxq_rd_ptr];
-      cand_first = rxq_first[rxq_rd_ptr];
-      cand_last  = rxq_last[rxq_rd_ptr];
-      cand_nblk  = rxq_nblk[rxq_rd_ptr];
-      cand_rel   = rxq_rel[rxq_rd_ptr];
+      cand_cls   = rxq_head.cls;
+      cand_first = rxq_head.first;
+      cand_last  = rxq_head.last;
+      cand_nblk  = rxq_head.nblk;
+      cand_rel   = rxq_head.rel;
     end else begin
       cand_valid = dlv_alc_free_valid;
       cand_cls   = dlv_alc_free_cls;
@@ -170,7 +170,7 @@ module bnh_reorder_alloc
   assign cand_need_write = (cand_nblk != '0) && (list_cnt != '0);
   assign take = cand_valid && !flush && !list_pop && !(cand_need_write && link_hold_valid);
   assign take_push = take && (cand_nblk != '0);
-  assign alc_dlv_free_ready = (rxq_cnt == '0) && !flush && !list_pop &&
+  assign alc_dlv_free_ready = !rxq_valid && !flush && !list_pop &&
       !((list_cnt != '0) && link_hold_valid);
 
   // Released blocks reach the class counts a cycle late, which only hides

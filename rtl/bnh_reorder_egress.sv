@@ -67,10 +67,11 @@ module bnh_reorder_egress
   } out_t;
 
   // RAW FIFO
-  raw_t  [RAW_DEPTH-1:0] raw;
-  logic  [    RAW_W-1:0] raw_wr;
-  logic  [    RAW_W-1:0] raw_rd;
-  logic  [      RAW_W:0] raw_cnt;
+  raw_t                  raw_push;
+  logic                  raw_room;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [      RAW_W:0] raw_cnt;  // room is held by the delivery credit
+  /* verilator lint_on UNUSEDSIGNAL */
   raw_t                  head;
   logic                  head_valid;
   logic                  raw_pop;
@@ -118,40 +119,32 @@ module bnh_reorder_egress
   logic                  port_mid;
 
   // RAW FIFO
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      raw_wr  <= '0;
-      raw_rd  <= '0;
-      raw_cnt <= '0;
-    end else if (flush) begin
-      raw_wr  <= '0;
-      raw_rd  <= '0;
-      raw_cnt <= '0;
-    end else begin
-      if (dlv_eg_valid) begin
-        raw_wr <= raw_wr + RAW_W'(1);
-      end
-      if (raw_pop) begin
-        raw_rd <= raw_rd + RAW_W'(1);
-      end
-      raw_cnt <= raw_cnt + (RAW_W + 1)'(dlv_eg_valid) - (RAW_W + 1)'(raw_pop);
-    end
-  end
+  assign raw_push = '{
+          data: dlv_eg_data,
+          marker: dlv_eg_marker,
+          nbytes: dlv_eg_nbytes,
+          sv: dlv_eg_start_valid,
+          slane: dlv_eg_start_lane
+      };
 
-  always_ff @(posedge clk) begin
-    if (dlv_eg_valid) begin
-      raw[raw_wr].data   <= dlv_eg_data;
-      raw[raw_wr].marker <= dlv_eg_marker;
-      raw[raw_wr].nbytes <= dlv_eg_nbytes;
-      raw[raw_wr].sv     <= dlv_eg_start_valid;
-      raw[raw_wr].slane  <= dlv_eg_start_lane;
-    end
-  end
+  bnh_fifo #(
+      .WIDTH($bits(raw_t)),
+      .DEPTH(RAW_DEPTH)
+  ) u_raw (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (flush),
+      .push      (dlv_eg_valid),
+      .push_data (raw_push),
+      .push_ready(raw_room),
+      .pop       (raw_pop),
+      .pop_data  (head),
+      .pop_valid (head_valid),
+      .count     (raw_cnt)
+  );
 
-  assign head = raw[raw_rd];
-  assign head_valid = (raw_cnt != '0);
   assign eg_dlv_pop = raw_pop;
-  assign eg_chk_raw_overflow = dlv_eg_valid && !raw_pop && (raw_cnt == (RAW_W + 1)'(RAW_DEPTH));
+  assign eg_chk_raw_overflow = dlv_eg_valid && !raw_pop && !raw_room;
 
   // CONTROL
   // One segment a cycle: a delimiter piece, or the bytes of one frame in the

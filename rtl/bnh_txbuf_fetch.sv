@@ -100,19 +100,22 @@ module bnh_txbuf_fetch
   // OUTPUT QUEUE
   logic [BEAT_W:0] out_head;
 
-  bnh_txbuf_fifo #(
+  logic            out_ready;
+
+  bnh_fifo #(
       .WIDTH(BEAT_W + 1),
       .DEPTH(OUT_DEPTH)
   ) u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (1'b0),
-      .push     (store_rd_data_valid),
-      .push_data({issue_last_q, store_rd_data}),
-      .pop      (data_ready),
-      .head     (out_head),
-      .not_empty(data_valid),
-      .count    (out_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (store_rd_data_valid),
+      .push_data ({issue_last_q, store_rd_data}),
+      .push_ready(out_ready),
+      .pop       (data_valid && data_ready),
+      .pop_data  (out_head),
+      .pop_valid (data_valid),
+      .count     (out_count)
   );
 
   assign data      = out_head[BEAT_W-1:0];
@@ -121,6 +124,6 @@ module bnh_txbuf_fetch
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fetch;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_fetch = ^{fetch.len_m1[5:0], fetch.handle};
+  assign unused_fetch = ^{fetch.len_m1[5:0], fetch.handle, out_ready};
 
 endmodule

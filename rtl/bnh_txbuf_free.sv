@@ -62,7 +62,6 @@ module bnh_txbuf_free
   logic [  BLK_AW-1:0] link_rd_data;
 
   assign fresh_left = (fresh_next != (BLK_AW + 1)'(BLOCKS));
-  assign pf_room = (pf_count < PF_CNT_W'(PF_DEPTH));
 
   // REFILL
   // Recycled blocks come off the list at one every two cycles, so the
@@ -84,19 +83,20 @@ module bnh_txbuf_free
     end
   end
 
-  bnh_txbuf_fifo #(
+  bnh_fifo #(
       .WIDTH(BLK_AW),
       .DEPTH(PF_DEPTH)
   ) u_prefetch (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (1'b0),
-      .push     (pf_push),
-      .push_data(pf_push_blk),
-      .pop      (free_pop),
-      .head     (free_blk),
-      .not_empty(free_valid),
-      .count    (pf_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (pf_push),
+      .push_data (pf_push_blk),
+      .push_ready(pf_room),
+      .pop       (free_pop),
+      .pop_data  (free_blk),
+      .pop_valid (free_valid),
+      .count     (pf_count)
   );
 
   // SPLICE

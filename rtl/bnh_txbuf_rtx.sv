@@ -294,19 +294,22 @@ module bnh_txbuf_rtx
 
   assign cand_push = c2_valid && claim_ret && claim_ok && (c2_gen == gen);
 
-  bnh_txbuf_fifo #(
+  logic cand_room;
+
+  bnh_fifo #(
       .WIDTH($bits(rtx_frag_t)),
       .DEPTH(CAND_DEPTH)
   ) u_cand (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (flush),
-      .push     (cand_push),
-      .push_data(cand_new),
-      .pop      (rtx_take),
-      .head     (rtx),
-      .not_empty(rtx_valid),
-      .count    (cand_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (flush),
+      .push      (cand_push),
+      .push_data (cand_new),
+      .push_ready(cand_room),
+      .pop       (rtx_take),
+      .pop_data  (rtx),
+      .pop_valid (rtx_valid),
+      .count     (cand_count)
   );
 
   // WALK FINISHED
@@ -334,6 +337,6 @@ module bnh_txbuf_rtx
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_rtx;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_rtx = ^{c2.desc.created_us, c2.expired, s2.desc.first_blk, pres_seq[SEQ_W-1:SLOT_W]};
+  assign unused_rtx = ^{cand_room, c2.desc.created_us, c2.expired, s2.desc.first_blk, pres_seq[SEQ_W-1:SLOT_W]};
 
 endmodule

@@ -83,20 +83,25 @@ module bnh_txbuf_state
   logic                  bind_pending;
   logic                  bind_force;
   logic                  bind_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The queue cannot fill: binds win the port past half full
+  logic                  bind_room;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  bnh_txbuf_fifo #(
+  bnh_fifo #(
       .WIDTH(SEQ_W),
       .DEPTH(BIND_DEPTH)
   ) u_bind (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (1'b0),
-      .push     (bind_push),
-      .push_data(bind_seq),
-      .pop      (bind_pop),
-      .head     (bind_head_seq),
-      .not_empty(bind_pending),
-      .count    (bind_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (bind_push),
+      .push_data (bind_seq),
+      .push_ready(bind_room),
+      .pop       (bind_pop),
+      .pop_data  (bind_head_seq),
+      .pop_valid (bind_pending),
+      .count     (bind_count)
   );
 
   assign bind_empty = !bind_pending;

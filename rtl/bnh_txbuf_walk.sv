@@ -168,7 +168,9 @@ module bnh_txbuf_walk
   logic [FREE_W-1:0] free_head;
   logic              free_any;
 
-  bnh_txbuf_fifo #(
+  logic              free_room;
+
+  bnh_fifo #(
       .WIDTH(FREE_W),
       .DEPTH(FREE_DEPTH)
   ) u_free (
@@ -179,9 +181,10 @@ module bnh_txbuf_walk
       .push_data({
         table_rd_desc.first_blk, table_rd_desc.last_blk, table_rd_desc.nblk, table_rd_desc.cls
       }),
-      .pop(free_ready),
-      .head(free_head),
-      .not_empty(free_any),
+      .push_ready(free_room),
+      .pop(free_any && free_ready),
+      .pop_data(free_head),
+      .pop_valid(free_any),
       .count(free_count)
   );
 
@@ -192,6 +195,7 @@ module bnh_txbuf_walk
   logic unused_walk;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_walk = ^{
+    free_room,
     table_rd_desc.len_m1, table_rd_desc.ffo_valid, table_rd_desc.ffo, table_rd_desc.created_us
   };
 

@@ -1,4 +1,3 @@
-rtl/bnh_txbuf_fifo.sv
 rtl/bnh_txbuf_free.sv
 rtl/bnh_txbuf_fetch.sv
 rtl/bnh_txbuf_state.sv

@@ -1,18 +1,24 @@
-// Small flop FIFO with occupancy count and synchronous clear.
-module bnh_txbuf_fifo #(
+// Flop FIFO with occupancy count, synchronous clear and push and pop handshakes.
+module bnh_fifo #(
     parameter  int unsigned WIDTH = 8,
     parameter  int unsigned DEPTH = 4,
     localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             clr,
+    input logic clk,
+    input logic rst_n,
+    input logic clr,
+
+    // Push side: a push is taken with room, or at full with a pop in the same cycle
     input  logic             push,
     input  logic [WIDTH-1:0] push_data,
+    output logic             push_ready,
+
+    // Pop side
     input  logic             pop,
-    output logic [WIDTH-1:0] head,
-    output logic             not_empty,
+    output logic [WIDTH-1:0] pop_data,
+    output logic             pop_valid,
+
     output logic [CNT_W-1:0] count
 );
 
@@ -26,10 +32,10 @@ module bnh_txbuf_fifo #(
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + PTR_W'(1);
   endfunction
 
-  assign push_go   = push && !clr;
-  assign pop_go    = pop && not_empty && !clr;
-  assign not_empty = (count != '0);
-  assign head      = mem[rd_ptr];
+  assign pop_valid  = (count != '0);
+  assign push_ready = (count != CNT_W'(DEPTH));
+  assign pop_go     = pop && pop_valid && !clr;
+  assign push_go    = push && (push_ready || pop_go) && !clr;
 
   // POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -55,9 +61,22 @@ module bnh_txbuf_fifo #(
   end
 
   // STORAGE
+  // Entries are selected by compare, so a depth that is not a power of two
+  // never indexes past the array.
   always_ff @(posedge clk) begin
-    if (push_go) begin
-      mem[wr_ptr] <= push_data;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (push_go && (wr_ptr == PTR_W'(i))) begin
+        mem[i] <= push_data;
+      end
+    end
+  end
+
+  always_comb begin
+    pop_data = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (rd_ptr == PTR_W'(i)) begin
+        pop_data = mem[i];
+      end
     end
   end
 
