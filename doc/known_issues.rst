@@ -42,14 +42,6 @@ Targets and checks not yet met or not yet run
 Weaknesses found in the design
 ------------------------------
 
-- Some bursts carry a whole empty IRS block of fill after the IRS block that holds END (3,832 to
-  3,852 bytes seen), where the specification allows fill only to the end of the block holding END.
-  No data is lost, but the block costs airtime. A stricter fill check in the testbench shows it on
-  ``smoke`` seed 3 and ``hdr_corrupt`` seed 1 with the simulator, and on ``reset_pclk`` and
-  ``expiry_held`` seed 3 in Verilator. That check, with exact counter checks in ``ack_loss`` and a
-  lower latency bound in ``ack_latency`` that kill mutants m01 and m02, is not yet in the committed
-  testbench.
-
 - The receive check refuses up to 63 seqs just below ``base + WINDOW`` when base is not on a 64-seq
   boundary, so that each bitmap word belongs to one lap. This is stricter than the specification.
   The refused fragments are resent once base moves, at the cost of wasted retransmissions.

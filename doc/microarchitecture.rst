@@ -125,10 +125,12 @@ bnh_burst and bnh_irs_enc
 
 A burst enters the encoder as the burst header beat (``bst_enc_first``, with ``bst_enc_mode``)
 followed by the coded region as a dense byte stream of full beats, ``bst_enc_last`` on the last.
-The encoder passes the header beat unchanged, fills the data slots of each IRS block, adds pad and
-parity, completes the last block with zero fill and drives the baseband port. ``enc_bst_tx_end`` is
-the handshake of ``bb_tx_last``. The planner's prefetch FIFO is large enough that the encoder input
-never runs dry between the header beat and the last region beat.
+``bst_enc_last_bytes`` gives the bytes of that beat up to the end of END (4 to 64). The rest of the
+beat is zero pad, which the encoder drops when it would open a new IRS block, so the burst ends with
+the block that holds END. The encoder passes the header beat unchanged, fills the data slots of
+each IRS block, adds pad and parity, completes the last block with zero fill and drives the
+baseband port. ``enc_bst_tx_end`` is the handshake of ``bb_tx_last``. The planner's prefetch FIFO is
+large enough that the encoder input never runs dry between the header beat and the last region beat.
 
 Receive side
 ------------

@@ -34,12 +34,13 @@ module bnh_burst_asm
     output logic              data_ready,
 
     // Encoder
-    output logic                   enc_valid,
-    input  logic                   enc_ready,
-    output logic      [BEAT_W-1:0] enc_data,
-    output logic                   enc_first,
-    output logic                   enc_last,
-    output fec_mode_e              enc_mode,
+    output logic                             enc_valid,
+    input  logic                             enc_ready,
+    output logic      [          BEAT_W-1:0] enc_data,
+    output logic                             enc_first,
+    output logic                             enc_last,
+    output logic      [$clog2(BEAT_BYTES):0] enc_last_bytes,
+    output fec_mode_e                        enc_mode,
 
     output logic hdr_go
 );
@@ -121,6 +122,8 @@ module bnh_burst_asm
   logic                           first_beat_q;
   logic        [             4:0] last_words_q;
   logic        [             6:0] last_bytes_q;
+  logic        [             3:0] end_words;
+  logic        [             6:0] end_bytes_q;  // region bytes in the beat holding END
 
   // STAGES
   logic                           space_ok;
@@ -328,6 +331,16 @@ module bnh_burst_asm
           seq_next = Q_PAY;
         end
       endcase
+    end
+  end
+
+  assign end_words = word_offset_q + a_chunk.words[3:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_bytes_q <= 7'(BEAT_BYTES);
+    end else if (header_now && (slot_hdr.ftype == FRAG_END)) begin
+      end_bytes_q <= (end_words == '0) ? 7'(BEAT_BYTES) : {1'b0, end_words, 2'b00};
     end
   end
 
@@ -590,6 +603,7 @@ module bnh_burst_asm
   assign enc_data  = (tx_state_q == T_HDR) ? {burst_block_q, burst_block_q} : fifo_out_data;
   assign enc_first = (tx_state_q == T_HDR);
   assign enc_last  = (tx_state_q == T_BODY) && fifo_out_last;
+  assign enc_last_bytes = end_bytes_q;
   assign enc_mode  = mode_q;
 
   assign hdr_go    = go;

@@ -9,12 +9,13 @@ module bnh_burst_chk
     input logic rst_n,
 
     // Encoder stream
-    input logic                   bst_enc_valid,
-    input logic                   enc_bst_ready,
-    input logic      [BEAT_W-1:0] bst_enc_data,
-    input logic                   bst_enc_first,
-    input logic                   bst_enc_last,
-    input fec_mode_e              bst_enc_mode,
+    input logic                             bst_enc_valid,
+    input logic                             enc_bst_ready,
+    input logic      [          BEAT_W-1:0] bst_enc_data,
+    input logic                             bst_enc_first,
+    input logic                             bst_enc_last,
+    input logic      [$clog2(BEAT_BYTES):0] bst_enc_last_bytes,
+    input fec_mode_e                        bst_enc_mode,
 
     // Planner handshakes
     input logic                         bst_buf_fetch_valid,
@@ -101,6 +102,11 @@ module bnh_burst_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       bst_enc_valid && bst_enc_first |-> !in_burst_q && !bst_enc_last);
 
+  ap_enc_last_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_enc_valid && bst_enc_last |-> (bst_enc_last_bytes[1:0] == '0) &&
+      (bst_enc_last_bytes != '0) && (bst_enc_last_bytes <= 7'(BEAT_BYTES)));
+
   ap_enc_mode_fixed :
   assert property (@(posedge clk) disable iff (!rst_n) in_burst_q |-> $stable(bst_enc_mode));
 
@@ -181,6 +187,7 @@ bind bnh_burst bnh_burst_chk #(
     .bst_enc_data       (bst_enc_data),
     .bst_enc_first      (bst_enc_first),
     .bst_enc_last       (bst_enc_last),
+    .bst_enc_last_bytes (bst_enc_last_bytes),
     .bst_enc_mode       (bst_enc_mode),
     .bst_buf_fetch_valid(bst_buf_fetch_valid),
     .bst_buf_fetch      (bst_buf_fetch),

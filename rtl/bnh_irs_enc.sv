@@ -5,19 +5,20 @@ module bnh_irs_enc
 #(
     parameter int unsigned IRS_DEPTH = 16
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   bst_enc_valid,
-    output logic                   enc_bst_ready,
-    input  logic      [BEAT_W-1:0] bst_enc_data,
-    input  logic                   bst_enc_first,
-    input  logic                   bst_enc_last,
-    input  fec_mode_e              bst_enc_mode,
-    output logic                   bb_tx_valid,
-    input  logic                   bb_tx_ready,
-    output logic      [BEAT_W-1:0] bb_tx_data,
-    output logic                   bb_tx_first,
-    output logic                   bb_tx_last
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             bst_enc_valid,
+    output logic                             enc_bst_ready,
+    input  logic      [          BEAT_W-1:0] bst_enc_data,
+    input  logic                             bst_enc_first,
+    input  logic                             bst_enc_last,
+    input  logic      [$clog2(BEAT_BYTES):0] bst_enc_last_bytes,
+    input  fec_mode_e                        bst_enc_mode,
+    output logic                             bb_tx_valid,
+    input  logic                             bb_tx_ready,
+    output logic      [          BEAT_W-1:0] bb_tx_data,
+    output logic                             bb_tx_first,
+    output logic                             bb_tx_last
 );
 
   localparam int unsigned P = BEAT_BYTES / IRS_DEPTH;  // symbols per lane per beat
@@ -53,6 +54,7 @@ module bnh_irs_enc
   beat_t                   prev_q;
   logic       [ CNT_W-1:0] avail_q;  // unread bytes at the top of prev_q
   logic                    ended_q;  // last region beat taken
+  logic       [ CNT_W-1:0] pad_q;  // bytes past the region end in the last beat
 
   // Stage 1 register: compact data bytes and beat type
   logic                    s1_valid_q;
@@ -102,7 +104,9 @@ module bnh_irs_enc
   beat_t   compact;
   logic [CNT_W-1:0] avail_next;
   logic    ended_next;
+  logic [CNT_W-1:0] pad_next;
   logic    block_end;
+  logic    region_end;
 
   assign need_input = avail_q < need_bytes;
   assign window = {(ended_q ? '0 : bst_enc_data), prev_q};
@@ -140,7 +144,11 @@ module bnh_irs_enc
     end
   end
   assign ended_next = ended_q || (in_take && bst_enc_last);
+  assign pad_next   = (in_take && bst_enc_last) ? CNT_W'(BEAT_BYTES) - bst_enc_last_bytes : pad_q;
   assign block_end  = bidx_q == BIDX_W'(BLOCK_BEATS - 1);
+
+  // The pad that closes the last beat is not region data, so it never opens another block
+  assign region_end = block_end && ended_next && (avail_next <= pad_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,6 +157,7 @@ module bnh_irs_enc
       bidx_q  <= '0;
       avail_q <= '0;
       ended_q <= 1'b0;
+      pad_q   <= '0;
     end else if (produce) begin
       case (state_q)
         ST_IDLE: begin
@@ -156,6 +165,7 @@ module bnh_irs_enc
           bidx_q  <= '0;
           avail_q <= '0;
           ended_q <= 1'b0;
+          pad_q   <= '0;
           if (!bst_enc_last) begin
             state_q <= (bst_enc_mode == MODE_OFF) ? ST_PLAIN : ST_CODED;
           end
@@ -168,8 +178,9 @@ module bnh_irs_enc
         ST_CODED: begin
           avail_q <= avail_next;
           ended_q <= ended_next;
+          pad_q   <= pad_next;
           bidx_q  <= block_end ? '0 : bidx_q + BIDX_W'(1);
-          if (block_end && ended_next && (avail_next == '0)) begin
+          if (region_end) begin
             state_q <= ST_IDLE;
           end
         end
@@ -210,7 +221,7 @@ module bnh_irs_enc
           default: begin
             s1_type_q  <= coded_type;
             s1_first_q <= 1'b0;
-            s1_last_q  <= block_end && ended_next && (avail_next == '0);
+            s1_last_q  <= region_end;
           end
         endcase
       end

@@ -161,6 +161,7 @@ module bnh_top
   logic [BEAT_W-1:0] bst_enc_data;
   logic bst_enc_first;
   logic bst_enc_last;
+  logic [$clog2(BEAT_BYTES):0] bst_enc_last_bytes;
   fec_mode_e bst_enc_mode;
   logic enc_bst_tx_end;
 
@@ -413,6 +414,7 @@ module bnh_top
       .bst_enc_data         (bst_enc_data),
       .bst_enc_first        (bst_enc_first),
       .bst_enc_last         (bst_enc_last),
+      .bst_enc_last_bytes   (bst_enc_last_bytes),
       .bst_enc_mode         (bst_enc_mode),
       .enc_bst_tx_end       (enc_bst_tx_end),
       .bst_csr_cnt          (bst_csr_cnt)
@@ -421,19 +423,20 @@ module bnh_top
   bnh_irs_enc #(
       .IRS_DEPTH(IRS_DEPTH)
   ) u_irs_enc (
-      .clk          (clk),
-      .rst_n        (rst_core_n),
-      .bst_enc_valid(bst_enc_valid),
-      .enc_bst_ready(enc_bst_ready),
-      .bst_enc_data (bst_enc_data),
-      .bst_enc_first(bst_enc_first),
-      .bst_enc_last (bst_enc_last),
-      .bst_enc_mode (bst_enc_mode),
-      .bb_tx_valid  (bb_tx_valid),
-      .bb_tx_ready  (bb_tx_ready),
-      .bb_tx_data   (bb_tx_data),
-      .bb_tx_first  (bb_tx_first),
-      .bb_tx_last   (bb_tx_last)
+      .clk               (clk),
+      .rst_n             (rst_core_n),
+      .bst_enc_valid     (bst_enc_valid),
+      .enc_bst_ready     (enc_bst_ready),
+      .bst_enc_data      (bst_enc_data),
+      .bst_enc_first     (bst_enc_first),
+      .bst_enc_last      (bst_enc_last),
+      .bst_enc_last_bytes(bst_enc_last_bytes),
+      .bst_enc_mode      (bst_enc_mode),
+      .bb_tx_valid       (bb_tx_valid),
+      .bb_tx_ready       (bb_tx_ready),
+      .bb_tx_data        (bb_tx_data),
+      .bb_tx_first       (bb_tx_first),
+      .bb_tx_last        (bb_tx_last)
   );
 
   assign enc_bst_tx_end = bb_tx_valid & bb_tx_ready & bb_tx_last;

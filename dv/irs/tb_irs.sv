@@ -57,19 +57,20 @@ module tb_irs;
   bnh_irs_enc #(
       .IRS_DEPTH(IRS_DEPTH)
   ) u_enc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .bst_enc_valid(bst_enc_valid),
-      .enc_bst_ready(enc_bst_ready),
-      .bst_enc_data (bst_enc_data),
-      .bst_enc_first(bst_enc_first),
-      .bst_enc_last (bst_enc_last),
-      .bst_enc_mode (bst_enc_mode),
-      .bb_tx_valid  (bb_tx_valid),
-      .bb_tx_ready  (bb_tx_ready),
-      .bb_tx_data   (bb_tx_data),
-      .bb_tx_first  (bb_tx_first),
-      .bb_tx_last   (bb_tx_last)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .bst_enc_valid     (bst_enc_valid),
+      .enc_bst_ready     (enc_bst_ready),
+      .bst_enc_data      (bst_enc_data),
+      .bst_enc_first     (bst_enc_first),
+      .bst_enc_last      (bst_enc_last),
+      .bst_enc_last_bytes(7'(BEAT_BYTES)),
+      .bst_enc_mode      (bst_enc_mode),
+      .bb_tx_valid       (bb_tx_valid),
+      .bb_tx_ready       (bb_tx_ready),
+      .bb_tx_data        (bb_tx_data),
+      .bb_tx_first       (bb_tx_first),
+      .bb_tx_last        (bb_tx_last)
   );
 
   bnh_irs_dec #(
