@@ -254,11 +254,40 @@ output packer removes pad and parity and emits the dense byte stream with a fail
 bnh_rxchk and bnh_ack
 ~~~~~~~~~~~~~~~~~~~~~
 
-The receive check walks the fragment headers through a 32-beat window of the decoded stream, decodes
-each header with a header decoder, realigns the payload to byte 0, computes its CRC-32 and gathers
-the per-byte failure flags into a verdict. The receive bitmap is 64-bit words in a 1R1W RAM, each
+The receive check walks the fragment headers through a two-beat window of the decoded stream,
+decodes each header with a header decoder, and checks its seq against the bitmap and the pending
+verdicts. The payload walk then realigns each accepted payload to byte 0 from a 128-beat window,
+computes its CRC-32 and gathers the per-byte failure flags into a verdict. The receive bitmap is 64-bit words in a 1R1W RAM, each
 with a live flag, so link-up, link-down and the words that base leaves are cleared without a RAM
 loop. base moves past set bits one word per cycle.
+
+The receive path never stalls, so the buffers between the header check and the verdict are sized
+for the worst stream the specification allows. A fragment of L bytes needs ``ceil(L/64)`` walk
+steps of one cycle, one beat to the reorder store each, and occupies a slot of S bytes, at least 288
+and at least ``36 + 4*ceil(L/4)``. So ``64*ceil(L/64) <= S + 24``, and at one decoded beat per cycle
+the walk falls behind by at most 24/64 of a cycle per fragment. The worst shape is
+``L = 64m + 1`` (m at least 4), with m + 1 steps against a slot of m + 0.625 beats, and no walk can
+keep pace with a long run of it at one beat per cycle, because the reorder store takes one beat per
+cycle. The lag is bounded by the rate of the stream instead:
+
+- With FEC on, the decoder emits at most one block's data at one beat per cycle (62.25 beats at
+  depth 16 and RS(255,249), 31.1 at depth 8), and blocks arrive at most once per 78.6 cycles (39.3
+  at depth 8) at the 160 Gbps raw ceiling. A block brings at most 13.5 fragments, so the walk lags
+  by at most 5.1 cycles (2.5 at depth 8) and catches up in the 16-cycle (8-cycle) gap before the
+  next block.
+- With FEC off, beats arrive on at most 82 % of cycles, and a fragment's slot then lasts at least
+  ``(m + 0.625) / 0.814`` cycles, more than its m + 1 steps for every m, so the walk never lags.
+
+A fragment stays pending from its header check to its verdict, about 12 cycles plus its steps plus
+the lag. At one fragment per 4.5 cycles that is at most 5 pending at zero lag. We hold 16 pending
+verdicts, 16 queued fragments and 16 queued verdicts (a fragment is queued only while it is pending,
+so the two queues can never hold more than the table), and a 128-beat window, which is the depth of
+the register-file macro and costs nothing over 32. The table then covers a lag of about 50 cycles and
+the window one of about 115, ten times the worst lag of a legal stream. Beyond that nothing is
+corrupted: a
+fragment that meets a full table is refused and counted as dropped without room, and a beat that
+the stream may already have overwritten reads as failed, so its fragment fails. Bound assertions
+report either event.
 
 The ACK builder scans the bitmap from base to end one word per cycle and builds the BITMAP body and
 the RANGES body at once, several range edges per cycle, and keeps the shorter. The parser checks the

@@ -60,6 +60,8 @@ module bnh_rxchk
   localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
   localparam int unsigned ABS_W = 16;
   localparam int unsigned PAY_W = ABS_W + 6;
+  localparam int unsigned PEND_DEPTH = 16;  // fragments between header check and verdict
+  localparam int unsigned WIN_DEPTH = 128;  // decoded beats held for the payload walk
   localparam int unsigned END_DEPTH = 4;
   localparam int unsigned END_AW = $clog2(END_DEPTH);
   localparam int unsigned REGION_WAIT_W = 12;  // cycles a good header waits for its region
@@ -141,7 +143,8 @@ module bnh_rxchk
   logic             bitmap_busy;
 
   bnh_rxchk_bitmap #(
-      .WINDOW(WINDOW)
+      .WINDOW    (WINDOW),
+      .PEND_DEPTH(PEND_DEPTH)
   ) u_bitmap (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -235,7 +238,9 @@ module bnh_rxchk
   logic frag_void;
 
   bnh_rxchk_data #(
-      .ABS_W(ABS_W)
+      .ABS_W     (ABS_W),
+      .WIN_DEPTH (WIN_DEPTH),
+      .DESC_DEPTH(PEND_DEPTH)
   ) u_data (
       .clk          (clk),
       .rst_n        (rst_n),

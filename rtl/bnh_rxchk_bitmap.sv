@@ -2,7 +2,8 @@
 module bnh_rxchk_bitmap
   import bnh_pkg::*;
 #(
-    parameter int unsigned WINDOW = 8192
+    parameter int unsigned WINDOW     = 8192,
+    parameter int unsigned PEND_DEPTH = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,9 +39,8 @@ module bnh_rxchk_bitmap
   localparam int unsigned WORDS = WINDOW / 64;
   localparam int unsigned WORD_AW = $clog2(WORDS);
   localparam int unsigned WIN_W = $clog2(WINDOW);
-  localparam int unsigned VQ_DEPTH = 4;
+  localparam int unsigned VQ_DEPTH = PEND_DEPTH;  // every queued verdict is still pending
   localparam int unsigned VQ_AW = $clog2(VQ_DEPTH);
-  localparam int unsigned PEND_DEPTH = 8;
   localparam int unsigned PEND_AW = $clog2(PEND_DEPTH);
   localparam int unsigned CHUNK = (WORDS < 64) ? WORDS : 64;
 
@@ -233,6 +233,7 @@ module bnh_rxchk_bitmap
   logic  [   PEND_AW-1:0]            pend_tail;
   logic                              pend_push;
   logic                              pend_pop;
+  logic                              pend_full;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,9 +268,11 @@ module bnh_rxchk_bitmap
     end
   end
 
+  // A full pending table refuses like a full store, so nothing is overwritten
+  assign pend_full   = &pend_valid;
   assign m_fresh     = m_in_window && !m_bit && !m_pending;
-  assign chk_accept  = m_valid && (m_kind == OP_CHK) && m_fresh && m_room;
-  assign chk_nospace = m_valid && (m_kind == OP_CHK) && m_fresh && !m_room;
+  assign chk_accept  = m_valid && (m_kind == OP_CHK) && m_fresh && m_room && !pend_full;
+  assign chk_nospace = m_valid && (m_kind == OP_CHK) && m_fresh && (!m_room || pend_full);
   assign skp_accept  = m_valid && (m_kind == OP_SKP) && m_fresh;
   assign ram_wr_en   = !clear && (skp_accept || (m_valid && (m_kind == OP_VER) && m_ok));
   assign ram_wr_addr = m_addr;

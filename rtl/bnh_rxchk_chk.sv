@@ -2,33 +2,36 @@
 module bnh_rxchk_chk
   import bnh_pkg::*;
 #(
-    parameter int unsigned WINDOW = 8192
+    parameter  int unsigned WINDOW     = 8192,
+    parameter  int unsigned PEND_DEPTH = 16,
+    parameter  int unsigned WIN_DEPTH  = 128,
+    localparam int unsigned PEND_AW    = $clog2(PEND_DEPTH)
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 frag_valid,
-    input logic                 data_valid,
-    input logic                 data_last,
-    input logic                 verdict_valid,
-    input logic                 done,
-    input logic                 la_valid,
-    input logic     [SEQ_W-1:0] base,
-    input logic     [SEQ_W-1:0] end_seq,
-    input cnt_inc_t             cnt,
-    input logic     [      7:0] pend_valid,
-    input logic                 pend_push,
-    input logic     [      2:0] vq_count,
-    input logic                 vop_valid,
-    input logic     [      3:0] dq_count,
-    input logic                 desc_valid,
-    input logic                 step,
-    input logic                 beat0_virtual,
-    input logic     [     15:0] beat0_abs,
-    input logic     [     15:0] wr_next,
-    input logic                 seek,
-    input logic                 header_missed,
-    input logic     [      2:0] end_count,
-    input logic                 rx_end
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      frag_valid,
+    input logic                      data_valid,
+    input logic                      data_last,
+    input logic                      verdict_valid,
+    input logic                      done,
+    input logic                      la_valid,
+    input logic     [     SEQ_W-1:0] base,
+    input logic     [     SEQ_W-1:0] end_seq,
+    input cnt_inc_t                  cnt,
+    input logic     [PEND_DEPTH-1:0] pend_valid,
+    input logic                      pend_check,     // a fresh fragment meets the pending table
+    input logic     [     PEND_AW:0] vq_count,
+    input logic                      vop_valid,
+    input logic     [     PEND_AW:0] dq_count,
+    input logic                      desc_valid,
+    input logic                      step,
+    input logic                      beat0_virtual,
+    input logic     [          15:0] beat0_abs,
+    input logic     [          15:0] wr_next,
+    input logic                      seek,
+    input logic                      header_missed,
+    input logic     [           2:0] end_count,
+    input logic                      rx_end
 );
 
   function automatic cnt_inc_t own_lanes();
@@ -92,20 +95,21 @@ module bnh_rxchk_chk
   span_within_window :
   assert property (@(posedge clk) disable iff (!rst_n) 16'(end_seq - base) <= 16'(WINDOW));
 
+  // The table is sized so that its refusal never fires on a legal stream
   pending_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_push |-> !(&pend_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) pend_check |-> !(&pend_valid));
 
   verdict_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) vop_valid |-> (vq_count < 3'd4));
+  assert property (@(posedge clk) disable iff (!rst_n) vop_valid |-> (32'(vq_count) < PEND_DEPTH));
 
   // PAYLOAD PATH
   descriptor_room :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> (dq_count < 4'd8));
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> (32'(dq_count) < PEND_DEPTH));
 
-  // A beat read for a payload must still be in the 32-beat window
+  // A beat read for a payload must still be in the window
   window_not_overrun :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (step && !beat0_virtual) |-> (16'(wr_next - beat0_abs) <= 16'd32));
+      (step && !beat0_virtual) |-> (32'(16'(wr_next - beat0_abs)) < WIN_DEPTH));
 
   header_never_late :
   assert property (@(posedge clk) disable iff (!rst_n) seek |-> !header_missed);
@@ -118,7 +122,9 @@ endmodule
 
 `ifndef SYNTHESIS
 bind bnh_rxchk bnh_rxchk_chk #(
-    .WINDOW(BUF_BYTES / BLOCK_BYTES)
+    .WINDOW    (BUF_BYTES / BLOCK_BYTES),
+    .PEND_DEPTH(PEND_DEPTH),
+    .WIN_DEPTH (WIN_DEPTH)
 ) u_rxchk_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -132,7 +138,7 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .end_seq      (rxc_ack_end),
     .cnt          (rxc_csr_cnt),
     .pend_valid   (u_bitmap.pend_valid),
-    .pend_push    (u_bitmap.pend_push),
+    .pend_check   (u_bitmap.m_valid && (u_bitmap.m_kind == 2'd0) && u_bitmap.m_fresh),
     .vq_count     (u_bitmap.vq_count),
     .vop_valid    (vop_valid),
     .dq_count     (u_data.dq_count),

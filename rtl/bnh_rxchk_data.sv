@@ -2,7 +2,9 @@
 module bnh_rxchk_data
   import bnh_pkg::*;
 #(
-    parameter int unsigned ABS_W = 16
+    parameter int unsigned ABS_W      = 16,
+    parameter int unsigned WIN_DEPTH  = 128,
+    parameter int unsigned DESC_DEPTH = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,10 +44,8 @@ module bnh_rxchk_data
     output logic busy
 );
 
-  localparam int unsigned WIN_DEPTH = 32;  // beats held for the payload walk
   localparam int unsigned WIN_AW = $clog2(WIN_DEPTH);
   localparam int unsigned CELL_W = BEAT_W + BEAT_BYTES;
-  localparam int unsigned DESC_DEPTH = 8;
   localparam int unsigned DESC_AW = $clog2(DESC_DEPTH);
   localparam int unsigned PAY_W = ABS_W + 6;
 
@@ -191,6 +191,16 @@ module bnh_rxchk_data
   // Beats past the end of a cut-off region read as zero and failed
   assign beat0_virtual = end_known && !abs_before(beat0_abs, end_abs);
   assign beat1_virtual = end_known && !abs_before(beat1_abs, end_abs);
+
+  // A beat the stream may already have overwritten reads as failed, so a walk
+  // that falls too far behind loses its fragment instead of corrupting it
+  logic [ABS_W-1:0] oldest_abs;
+  logic             beat0_stale;
+  logic             beat1_stale;
+
+  assign oldest_abs = wr_next - ABS_W'(WIN_DEPTH - 1);
+  assign beat0_stale = abs_before(beat0_abs, oldest_abs);
+  assign beat1_stale = abs_before(beat1_abs, oldest_abs);
   assign ready = abs_before(beat1_abs, wr_next) || beat1_virtual;
   assign step = act_valid && ready;
   assign dq_pop = (dq_count != '0) && (!act_valid || (step && act_last)) && !clear;
@@ -225,6 +235,8 @@ module bnh_rxchk_data
   logic                 s1_last;
   logic                 s1_virtual0;
   logic                 s1_virtual1;
+  logic                 s1_stale0;
+  logic                 s1_stale1;
   logic     [      5:0] s1_shift;
   logic     [      5:0] s1_len_low;
   rx_frag_t             s1_frag;
@@ -247,6 +259,8 @@ module bnh_rxchk_data
       s1_last     <= act_last;
       s1_virtual0 <= beat0_virtual;
       s1_virtual1 <= beat1_virtual;
+      s1_stale0   <= beat0_stale && !beat0_virtual;
+      s1_stale1   <= beat1_stale && !beat1_virtual;
       s1_shift    <= act.pay[5:0];
       s1_len_low  <= act.len_m1[5:0];
       s1_frag     <= act.frag;
@@ -266,8 +280,9 @@ module bnh_rxchk_data
 
   assign pair_data[BEAT_W-1:0] = s1_virtual0 ? '0 : rd_cell0[BEAT_W-1:0];
   assign pair_data[2*BEAT_W-1:BEAT_W] = s1_virtual1 ? '0 : rd_cell1[BEAT_W-1:0];
-  assign pair_fail[BEAT_BYTES-1:0] = s1_virtual0 ? '1 : rd_cell0[CELL_W-1:BEAT_W];
-  assign pair_fail[2*BEAT_BYTES-1:BEAT_BYTES] = s1_virtual1 ? '1 : rd_cell1[CELL_W-1:BEAT_W];
+  assign pair_fail[BEAT_BYTES-1:0] = (s1_virtual0 || s1_stale0) ? '1 : rd_cell0[CELL_W-1:BEAT_W];
+  assign pair_fail[2*BEAT_BYTES-1:BEAT_BYTES] = (s1_virtual1 || s1_stale1) ? '1 :
+                                                rd_cell1[CELL_W-1:BEAT_W];
 
   assign s1_data = BEAT_W'(pair_data >> {s1_shift, 3'b000});
   assign s1_fail = BEAT_BYTES'(pair_fail >> s1_shift);
