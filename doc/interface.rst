@@ -446,6 +446,24 @@ coded region is sent in the mode the peer requested (``FEC.ADAPTIVE``, ``FEC`` b
 first request after link-up) or in the fixed mode, except that a burst without fragments always uses
 RS(255,223).
 
+Class scheduling
+~~~~~~~~~~~~~~~~
+
+New fragments are chosen among the classes whose head fragment is complete and allowed by credit,
+the window and ``BURST_MAX``. Class 0 has strict priority. Classes 1 to 3 share the rest by deficit
+round robin. A visit adds ``DRR_QUANTUM[c]`` bytes to the class's deficit, and the class sends head
+fragments while the deficit covers their payload length. The visit then passes to the next class
+with an allowed head. A class passed over without an allowed head keeps no deficit. Over many
+rounds, classes that always have allowed fragments share the new-fragment bytes in proportion to
+their quanta.
+
+The quantum is at least 256 bytes, one block. A write of a smaller value to ``DRR_QUANTUM[c]``
+stores 256, which is what a read then returns. With fragments of at most 256 bytes every visit
+therefore sends at least one fragment, and a new fragment is chosen at least every 4 cycles while
+some class is allowed, which is faster than its 292-byte slot leaves at one beat per cycle. With
+longer fragments a pick takes at most three cycles per 256 bytes of payload, still less than the
+time its slot takes to send.
+
 Acknowledgment
 ~~~~~~~~~~~~~~
 
@@ -620,7 +638,7 @@ ignore writes. Every access completes without error, except while clk is in rese
      - DRR_QUANTUM[c]
      - RW
      - 4096
-     - 15:0 bytes per round
+     - 15:0 bytes per round, at least 256 (see Class scheduling)
    * - 0x030 + 4c
      - TX_LIMIT[c]
      - RW

@@ -56,8 +56,6 @@ Weaknesses found in the design
   figure of the plan, though still inside the time before our next burst's first fragment.
 - A flush of a class waits for a gap in that class's input, so a class streaming without gaps closes
   fragments only at full length.
-- The ingress DRR scheduler visits one class per cycle, so with a quantum much smaller than a
-  fragment a pick takes about three cycles per quantum.
 - The burst assembler sustains about 0.9 beats per cycle with 65-byte fragments. At the specified
   82 % baseband duty it never underflows, but at 90 % duty bursts of 65- and 300-byte fragments do.
 - The deep one-read one-write tables (transmit store links, descriptors and seq table, reorder slot

@@ -198,7 +198,9 @@ error flag. Fragments are cut at the fragment length or closed by a flush, and e
 256-byte blocks from the free list. Completed fragments wait in per-class queues kept as linked
 lists in one RAM indexed by handle, and a fragment whose held beat is not yet written stays
 ineligible together with everything behind it. The scheduler picks among allowed class heads, class
-0 first and deficit round robin among the rest, visiting one class per cycle. Lifetime is checked at
+0 first and deficit round robin among the rest. When a visit ends, the pointer moves in one cycle to
+the next DRR class with an allowed head, so the register's 256-byte minimum quantum gives a pick
+within two cycles of the planner allowing a class. Lifetime is checked at
 the head of each queue, and only eligible fragments can expire. A class holding ``TX_LIMIT`` blocks
 is backpressured on its own port.
 

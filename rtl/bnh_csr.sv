@@ -28,6 +28,7 @@ module bnh_csr
   localparam int unsigned BLOCKS = BUF_BYTES / BLOCK_BYTES;
   localparam logic [BLK_CNT_W-1:0] CLASS_BLOCKS = BLK_CNT_W'(BLOCKS / NUM_CLASSES);
   localparam logic [31:0] ID_VALUE = 32'h424E_4831;
+  localparam logic [15:0] DRR_QUANTUM_MIN = 16'(BLOCK_BYTES);
 
   // ADDRESS MAP
   localparam logic [11:0] ADDR_ID = 12'h000;
@@ -175,7 +176,10 @@ module bnh_csr
           // Arrays
           for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
             if (acc_addr == ADDR_DRR + 12'(4 * c)) begin
-              cfg_q.drr_quantum[c] <= acc_wdata[15:0];
+              // A quantum below one block is raised to it, so a class visit
+              // always covers a 256-byte fragment
+              cfg_q.drr_quantum[c] <= (acc_wdata[15:0] < DRR_QUANTUM_MIN) ? DRR_QUANTUM_MIN :
+                  acc_wdata[15:0];
             end
             if (acc_addr == ADDR_TX_LIMIT + 12'(4 * c)) begin
               cfg_q.tx_limit[c] <= acc_wdata[BLK_CNT_W-1:0];

@@ -36,15 +36,19 @@ module bnh_ingress_chk
     input logic       [    CLASS_W-1:0] buf_ing_freed_cls,
     input logic       [FRAG_BLKS_W-1:0] buf_ing_freed_nblk,
 
-    input logic       [NUM_CLASSES_MAX-1:0] ing_bst_head_valid,
-    input logic                             ing_bst_new_valid,
-    input new_frag_t                        ing_bst_new,
-    input logic       [NUM_CLASSES_MAX-1:0] sched_head_valid,
-    input frag_desc_t [NUM_CLASSES_MAX-1:0] sched_head,
-    input logic       [NUM_CLASSES_MAX-1:0] sched_head_expired,
-    input logic       [NUM_CLASSES_MAX-1:0] sched_head_busy,
-    input logic       [NUM_CLASSES_MAX-1:0] bst_ing_class_ok,
-    input logic                             bst_ing_new_take,
+    input logic       [NUM_CLASSES_MAX-1:0]       ing_bst_head_valid,
+    input logic                                   ing_bst_new_valid,
+    input new_frag_t                              ing_bst_new,
+    input logic       [NUM_CLASSES_MAX-1:0]       sched_head_valid,
+    input frag_desc_t [NUM_CLASSES_MAX-1:0]       sched_head,
+    input logic       [NUM_CLASSES_MAX-1:0]       sched_head_expired,
+    input logic       [NUM_CLASSES_MAX-1:0]       sched_head_busy,
+    input logic       [NUM_CLASSES_MAX-1:0]       bst_ing_class_ok,
+    input logic                                   bst_ing_new_take,
+    // Class 0 has strict priority and no quantum
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       [NUM_CLASSES_MAX-1:0][15:0] cfg_drr_quantum,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [NUM_CLASSES_MAX-1:0] blk_gnt,
     input logic                       app_valid,
@@ -98,6 +102,12 @@ module bnh_ingress_chk
       ing_bst_new_valid
   ) |-> sched_allowed_q[ing_bst_new.cls] && ((ing_bst_new.cls == '0) || !sched_allowed_q[0]) &&
       (ing_bst_new.len_m1 == sched_head_q[ing_bst_new.cls].len_m1));
+
+  // A quantum of at least one block lets every visit serve a 256-byte head
+  for (genvar c = 1; c < NUM_CLASSES_MAX; c++) begin : g_quantum
+    ap_quantum_min :
+    assert property (cfg_drr_quantum[c] >= 16'(BLOCK_BYTES));
+  end
 
   // RESET
   // From the second edge in reset: a simulation that starts with the reset
@@ -339,6 +349,7 @@ bind bnh_ingress bnh_ingress_chk #(
     .sched_head_busy    (head_busy),
     .bst_ing_class_ok   (bst_ing_class_ok),
     .bst_ing_new_take   (bst_ing_new_take),
+    .cfg_drr_quantum    (cfg.drr_quantum),
     .blk_gnt            (blk_gnt),
     .app_valid          (app_valid),
     .app_cls            (app_cls),

@@ -37,7 +37,10 @@ module bnh_ingress_sched
   logic      [NUM_CLASSES_MAX-1:0][DEF_W-1:0] def_q;
 
   logic      [NUM_CLASSES_MAX-1:0]            cand;
+  logic      [        CLASS_W-1:0]            ptr_after;
+  logic      [        CLASS_W-1:0]            ptr_later;
   logic      [        CLASS_W-1:0]            ptr_next;
+  logic      [NUM_CLASSES_MAX-1:0]            passed;  // DRR classes skipped on the move
   logic      [            DEF_W:0]            eff_sum;
   logic      [          DEF_W-1:0]            eff;
   logic      [            DEF_W:0]            rest;
@@ -56,7 +59,22 @@ module bnh_ingress_sched
     for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
       cand[c] = (c < NUM_CLASSES) && head_valid[c] && class_ok[c] && !head_expired[c] && !head_busy[c];
     end
-    ptr_next = (ptr_q == CLASS_W'(NUM_CLASSES_MAX - 1)) ? CLASS_W'(1) : ptr_q + CLASS_W'(1);
+
+    // The visit moves straight to the next DRR class with a candidate, or
+    // starts again on the visited class when it is the only one
+    ptr_after = (ptr_q == CLASS_W'(NUM_CLASSES_MAX - 1)) ? CLASS_W'(1) : ptr_q + CLASS_W'(1);
+    ptr_later = (ptr_after == CLASS_W'(NUM_CLASSES_MAX - 1)) ? CLASS_W'(1) : ptr_after + CLASS_W'(1);
+    passed = '0;
+    if (cand[ptr_after]) begin
+      ptr_next = ptr_after;
+    end else if (cand[ptr_later]) begin
+      ptr_next = ptr_later;
+      passed[ptr_after] = 1'b1;
+    end else begin
+      ptr_next = ptr_q;
+      passed[ptr_after] = 1'b1;
+      passed[ptr_later] = 1'b1;
+    end
 
     // Deficit of the visited class, quantum added once per visit, saturating
     eff_sum = {1'b0, def_q[ptr_q]} + (added_q ? '0 : (DEF_W + 1)'(drr_quantum[ptr_q]));
@@ -103,6 +121,11 @@ module bnh_ingress_sched
         end else begin
           // A class left unserved (no head, or not allowed) keeps no deficit, so
           // a class blocked after each pick cannot save up rounds
+          for (int c = 1; c < NUM_CLASSES_MAX; c++) begin
+            if (passed[c]) begin
+              def_q[c] <= '0;
+            end
+          end
           if (cand[ptr_q]) begin
             def_q[ptr_q] <= eff;
           end else begin

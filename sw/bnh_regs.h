@@ -37,6 +37,7 @@
 #define BNH_CNT_HI(i)           (0x104u + 8u * (i))
 
 #define BNH_ID_VALUE            0x424E4831u
+#define BNH_DRR_QUANTUM_MIN     256u
 
 /* CTRL */
 #define BNH_CTRL_LINK_EN        (1u << 0)
