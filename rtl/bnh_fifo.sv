@@ -61,8 +61,8 @@ module bnh_fifo #(
   end
 
   // STORAGE
-  // Entries are selected by compare, so a depth that is not a power of two
-  // never indexes past the array.
+  // Entries are written and read through compares with the pointers, so a
+  // depth that is not a power of two never indexes past the array.
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       if (push_go && (wr_ptr == PTR_W'(i))) begin
@@ -74,9 +74,7 @@ module bnh_fifo #(
   always_comb begin
     pop_data = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (rd_ptr == PTR_W'(i)) begin
-        pop_data = mem[i];
-      end
+      pop_data |= mem[i] & {WIDTH{rd_ptr == PTR_W'(i)}};
     end
   end
 

@@ -81,7 +81,16 @@ module bnh_ram_1r1w #(
     // Columns past WIDTH are padding of the last macro
     logic [COLS*MACRO_WIDTH-1:0] rdata_wide;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign rdata_wide = row_rdata[rd_row_q];
+
+    // An AND-OR of row compares, so a row count that is not a power of two
+    // never reads past the array
+    always_comb begin
+      rdata_wide = '0;
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        rdata_wide |= row_rdata[row] & {(COLS * MACRO_WIDTH) {rd_row_q == ROW_W'(row)}};
+      end
+    end
+
     assign rd_data = rdata_wide[WIDTH-1:0];
   end
 

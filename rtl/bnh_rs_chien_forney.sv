@@ -52,17 +52,18 @@ module bnh_rs_chien_forney
   logic      [   LAM_N-1:0][SYM_W-1:0] lam_cur;
   logic      [RS_T_MAX-1:0][SYM_W-1:0] om_cur;
   gf_t                                 scale_cur;
-  logic      [         1:0]            scale_sel;
+  logic      [         P:0][SYM_W-1:0] scale_row;
 
   assign lam_cur = load ? lam_in : lam_q;
   assign om_cur = load ? om_in : om_q;
   assign scale_cur = load ? 8'h01 : scale_q;
 
+  // Row picked by constant index, so no mode code reads past the table
   always_comb begin
     case (load ? mode : mode_q)
-      MODE_RS249: scale_sel = 2'd0;
-      MODE_RS239: scale_sel = 2'd1;
-      default: scale_sel = 2'd2;
+      MODE_RS249: scale_row = SCALE[0];
+      MODE_RS239: scale_row = SCALE[1];
+      default: scale_row = SCALE[2];
     endcase
   end
 
@@ -83,7 +84,7 @@ module bnh_rs_chien_forney
       for (int unsigned i = 0; i < RS_T_MAX; i++) begin
         om_q[i] <= gf_mul(om_cur[i], COEF[i][P]);
       end
-      scale_q <= gf_mul(scale_cur, SCALE[scale_sel][P]);
+      scale_q <= gf_mul(scale_cur, scale_row[P]);
     end
   end
 
@@ -114,7 +115,7 @@ module bnh_rs_chien_forney
       root_1[m]  <= ((lam_even ^ lam_odd) == '0) && !(load && (m == 0));
       odd_1[m]   <= lam_odd;
       om_1[m]    <= om_value;
-      scale_1[m] <= gf_mul(scale_cur, SCALE[scale_sel][m]);
+      scale_1[m] <= gf_mul(scale_cur, scale_row[m]);
     end
   end
 
