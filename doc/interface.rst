@@ -409,7 +409,9 @@ initiator's SETUP.
 The response timer starts at our own ``bb_tx_last`` and is held from ``bb_rx_first`` to the end of
 every burst heard. A burst ends at ``bb_rx_last``, or when ``RX_HOLD_MAX`` cycles have passed since its
 ``bb_rx_first``, or when a new ``bb_rx_first`` arrives. A burst cut off this way is ended internally:
-its unfinished IRS block counts as failed, and what its fragments lack is dropped. The initiator
+its unfinished IRS block counts as failed, and what its fragments lack is dropped. A burst that
+starts before the turnaround has passed is heard in full first, so a block answers ``TURNAROUND``
+cycles after the end of the last burst it heard, never during a reception. The initiator
 times out after ``TIMEOUT_INIT`` cycles, which must cover the peer's longest burst plus two
 turnarounds and a preamble. The responder times out after ``TIMEOUT_RESP``, which must be at least
 ``2 * TIMEOUT_INIT`` plus a preamble, an ACK_REQ burst and a turnaround, so that the two never expire
@@ -446,7 +448,8 @@ Sequence numbers and credit
 seq and class_seq are assigned together when a fragment is first sent, so an unsent fragment that
 expires leaves no gap. The next fragment of its class carries the break flag instead. Comparisons are
 serial-number arithmetic modulo 2^16. The sender keeps ``next_seq - oldest < WINDOW``, where oldest is
-the base of the last accepted peer ACK.
+the base of the last accepted peer ACK, so at most ``WINDOW - 1`` seqs are outstanding. The receiver
+accepts every seq from base to ``base + WINDOW - 1``, whatever the alignment of base.
 
 Credit is kept per class. The receiver's capacities (``RX_CAP``, whose sum may not exceed ``BLOCKS``)
 travel at SETUP and SETUP_ACK and take effect at link-up. A new fragment of class c reserves
