@@ -7,6 +7,8 @@ class bnh_frame;
   int id;
   longint t_in;  // cycle of its last beat at ingress
   bit may_lose;  // in flight at a link-down or expiry: loss allowed
+  longint t_first = -1;  // cycle of its first beat at ingress
+  longint t_ref = -1;  // earliest creation of a fragment that can hold any of its bytes
 
   rand int unsigned len;
   rand bit mark_bad;
@@ -57,6 +59,16 @@ class bnh_axis_source;
   int pause_at_beat = -1;  // directed: gap inside the next frame
   int pause_cycles;
   bit pause_may_lose;  // the paused frame may be lost
+  int gap_min = 0;  // idle cycles after each frame, drawn from [gap_min, gap_max]
+  int gap_max = 0;
+  int gap_left;
+  int frag_max = 4096;  // fragment length, for t_ref
+  int max_frame = 9216;
+
+  // Class stream offsets and first-beat cycles of recent frames, for t_ref
+  longint stream_total;
+  longint recent_end[$];
+  longint recent_t[$];
 
   bnh_frame cur;
   int beat_idx;
@@ -116,6 +128,24 @@ class bnh_axis_source;
     return d;
   endfunction
 
+  // A fragment holding any byte of this frame began at most frag_max bytes of stream earlier, so
+  // it was created no earlier than the first beat of the frame holding that byte
+  function void first_beat_taken();
+    longint start;
+    int n;
+    start = stream_total;
+    n = (cur.data.size() > max_frame) ? max_frame : cur.data.size();
+    while (recent_end.size() != 0 && recent_end[0] <= start - frag_max + 1) begin
+      void'(recent_end.pop_front());
+      void'(recent_t.pop_front());
+    end
+    cur.t_first = bnh_log::cycle;
+    cur.t_ref = (recent_t.size() != 0) ? recent_t[0] : bnh_log::cycle;
+    stream_total += 4 + n;
+    recent_end.push_back(stream_total);
+    recent_t.push_back(bnh_log::cycle);
+  endfunction
+
   // Abandon the frame under way, which the reset has cut off
   function void abort();
     cur = null;
@@ -134,17 +164,25 @@ class bnh_axis_source;
 
     if (vif.tvalid && vif.tready) begin
       bytes_sent += 64;
+      if (beat_idx == 0) first_beat_taken();
       if (vif.tlast) begin
         cur.t_in = bnh_log::cycle;
         accepted_q.push_back(cur);
         frames_sent++;
         cur = null;
         beat_idx = 0;
+        gap_left = gap_min + ((gap_max > gap_min) ? int'($urandom_range(gap_max - gap_min)) : 0);
       end else begin
         beat_idx++;
       end
     end else if (vif.tvalid) begin
       // Held until accepted
+      return;
+    end
+
+    if (cur == null && gap_left > 0) begin
+      gap_left--;
+      drive_idle();
       return;
     end
 

@@ -13,6 +13,18 @@ class bnh_burst_rec;
   bit hdr_corrupted;
   int killed_block;  // -1 none
   int mode;  // FEC mode named in the header
+  int rx_beats = -1;  // beats that reached the peer when truncated, -1 all
+  bit rx_last_early;  // the last beat that reached the peer carried bb_rx_last
+  int spoiled_seqs[$];  // fragments whose CRC was spoilt on purpose
+  bnh_burst_rec prefix;  // earlier burst whose start reached the peer just before this one
+  int prefix_beats;
+  int prefix_gap;  // idle cycles between the prefix and this burst's header beat
+  int bad_after_gap = -1;  // a failed header followed this burst after so many idle cycles
+
+  function bit is_spoiled(int seq);
+    foreach (spoiled_seqs[i]) if (spoiled_seqs[i] == seq) return 1;
+    return 0;
+  endfunction
 endclass
 
 typedef struct {
@@ -71,6 +83,45 @@ class bnh_channel;
   longint overlaps;
   longint underflows;
 
+  // Receive pacing: beats reach the peer in runs of this many consecutive cycles, 0 as taken
+  int rx_run[2];
+  int rx_run_left[2];
+
+  // Coverage of the transmit valid check
+  longint air_cycles[2];  // cycles after the preamble up to bb_tx_last
+  longint ready_on_air[2];  // of those, cycles with ready high
+  longint beats_on_air[2];
+  longint underflow_side[2];
+
+  // Directed: only the first trunc_beats beats of the next targeted burst reach the peer. With
+  // trunc_with_last the last of them carries bb_rx_last and is held until the burst ends, so the
+  // peer never answers while this side is still sending.
+  int trunc_beats[2];
+  bit trunc_with_last[2];
+  bnh_rx_beat_t trunc_held[2];
+  bit trunc_held_valid[2];
+
+  // Directed: the first prefix_beats beats of prefix_rec reach the peer just before the next
+  // targeted burst, which then cuts them off with its header beat after prefix_gap idle cycles
+  bnh_burst_rec prefix_rec[2];
+  int prefix_beats[2];
+  int prefix_gap[2];
+  longint shift[2];  // extra delivery delay of the current burst
+
+  // Directed: a burst with a failed header follows the next targeted burst after bad_after_gap
+  // idle cycles
+  int bad_after_gap[2];
+  int bad_after_beats = 4;
+
+  // Directed: the CRC of every DATA fragment with this seq is spoilt, FEC off only
+  int spoil_seq[2];
+  longint spoil_count[2];
+  bit walk_on[2];
+  int walk_off[2];
+  int spoil_at[2];
+
+  bnh_burst_rec last_done[2];
+
   function new(virtual bnh_bb_if a, virtual bnh_bb_if b, int irs_depth);
     bb[0] = a;
     bb[1] = b;
@@ -81,6 +132,8 @@ class bnh_channel;
       last_rx_end[s] = -1;
       last_tx_end[s] = -1;
       bits_to_error[s] = 0;
+      spoil_seq[s] = -1;
+      bad_after_gap[s] = -1;
     end
   endfunction
 
@@ -215,6 +268,26 @@ class bnh_channel;
       hdr_corrupt_next[s]--;
     end else if (quiet_bursts[s] == 0 && $urandom_range(99) < hdr_corrupt_pct) r.hdr_corrupted = 1;
     if (targeted && kill_block_next[s] >= 0) r.killed_block = kill_block_next[s];
+    if (targeted && trunc_beats[s] > 0) begin
+      r.rx_beats = trunc_beats[s];
+      r.rx_last_early = trunc_with_last[s];
+      trunc_beats[s] = 0;
+    end
+    if (targeted && prefix_rec[s] != null) begin
+      r.prefix = prefix_rec[s];
+      r.prefix_beats = prefix_beats[s];
+      r.prefix_gap = prefix_gap[s];
+      prefix_rec[s] = null;
+    end
+    if (targeted && bad_after_gap[s] >= 0) begin
+      r.bad_after_gap = bad_after_gap[s];
+      bad_after_gap[s] = -1;
+    end
+    shift[s] = 0;
+    trunc_held_valid[s] = 0;
+    walk_on[s] = spoil_seq[s] >= 0 && int'(h.mode) == 0;
+    walk_off[s] = int'(h.ack_len);
+    spoil_at[s] = -1;
     burst_err_len[s] = 0;
     if (quiet_bursts[s] == 0 && $urandom_range(99) < byte_burst_pct) begin
       burst_err_beat[s] = $urandom_range(200);
@@ -236,11 +309,100 @@ class bnh_channel;
       if (r.beats.size() > 1 + r.killed_block * block_beats()) kill_block_next[s] = -1;
       else r.killed_block = -1;
     end
+    if (trunc_held_valid[s]) begin
+      trunc_held[s].due = bnh_log::cycle + latency + shift[s];
+      pipe[s].push_back(trunc_held[s]);
+      trunc_held_valid[s] = 0;
+    end
+    if (r.bad_after_gap >= 0 && !r.cut && !r.dropped) push_bad_after(s, r);
+    last_done[s] = r;
     done_q.push_back(r);
     last_tx_end[s] = bnh_log::cycle;
     heard_since_tx[s] = 0;
     cur[s] = null;
     state[s] = 0;
+  endfunction
+
+
+  // Next delivery cycle after t at the raw-rate duty
+  function longint paced(longint t, ref longint acc);
+    do begin
+      t++;
+      acc += raw_mbps;
+    end while (acc < BEAT_RATE_MBPS);
+    acc -= BEAT_RATE_MBPS;
+    return t;
+  endfunction
+
+  // Start of an earlier burst, cut off by the header beat of the burst now starting
+  function void push_prefix(int s, bnh_burst_rec r);
+    longint t;
+    longint acc;
+    bnh_rx_beat_t b;
+    t = bnh_log::cycle + latency;
+    acc = 0;
+    for (int i = 0; i < r.prefix_beats && i < r.prefix.beats.size(); i++) begin
+      b.data = r.prefix.beats[i];
+      b.first = (i == 0);
+      b.last = 0;
+      b.due = t;
+      pipe[s].push_back(b);
+      if (i + 1 < r.prefix_beats) t = paced(t, acc);
+    end
+    shift[s] = t + r.prefix_gap + 1 - (bnh_log::cycle + latency);
+  endfunction
+
+  // A burst whose header copies both fail, after the burst just ended
+  function void push_bad_after(int s, bnh_burst_rec r);
+    longint t;
+    longint acc;
+    bnh_rx_beat_t b;
+    bit [511:0] h;
+    h = r.beats[0];
+    for (int copy = 0; copy < 2; copy++)
+      for (int w = 0; w < 3; w++)
+        for (int j = 0; j < 4; j++) h[256*copy+10*(6*j+$urandom_range(5))+w] ^= 1'b1;
+    t = bnh_log::cycle + latency + shift[s] + r.bad_after_gap + 1;
+    acc = 0;
+    for (int i = 0; i < bad_after_beats; i++) begin
+      b.data = (i == 0) ? h : {16{$urandom()}};
+      b.first = (i == 0);
+      b.last = (i == bad_after_beats - 1);
+      b.due = t;
+      pipe[s].push_back(b);
+      t = paced(t, acc);
+    end
+  endfunction
+
+  function byte unsigned region_byte(bnh_burst_rec r, int i);
+    return r.beats[1+i/64][8*(i%64)+:8];
+  endfunction
+
+  // Follows the slots of a burst with FEC off as its beats are taken, to find the CRC to spoil
+  function void walk_slots(int s, int region_bytes);
+    while (walk_on[s] && walk_off[s] + 32 <= region_bytes) begin
+      bit [255:0] blk;
+      bit [103:0] f;
+      frag_hdr_t fh;
+      for (int i = 0; i < 32; i++) blk[8*i+:8] = region_byte(cur[s], walk_off[s] + i);
+      if (!bnh_codec::hdr_decode_clean(blk, f)) begin
+        walk_on[s] = 0;
+        return;
+      end
+      fh = frag_hdr_t'(f);
+      case (fh.ftype)
+        FRAG_DATA: begin
+          if (int'(fh.seq) == spoil_seq[s]) begin
+            spoil_at[s] = walk_off[s] + 32 + ((int'(fh.len_m1) + 4) & ~3);
+            cur[s].spoiled_seqs.push_back(int'(fh.seq));
+            spoil_count[s]++;
+          end
+          walk_off[s] += int'(slot_bytes(fh.len_m1));
+        end
+        FRAG_SKIP: walk_off[s] += 288;
+        default: walk_on[s] = 0;
+      endcase
+    end
   endfunction
 
   task tick();
@@ -252,8 +414,12 @@ class bnh_channel;
 
       // Receiver side of this direction
       if (!bb[1-s].rst_n && cur[s] != null) cur[s].rx_reset = 1;
-      if (pipe[s].size() != 0 && pipe[s][0].due <= bnh_log::cycle) begin
+      if (rx_run[s] > 0 && rx_run_left[s] == 0 && pipe[s].size() != 0 &&
+          (pipe[s].size() >= rx_run[s] || pipe[s][pipe[s].size()-1].last || state[s] == 0))
+        rx_run_left[s] = rx_run[s];
+      if (pipe[s].size() != 0 && pipe[s][0].due <= bnh_log::cycle && (rx_run[s] == 0 || rx_run_left[s] > 0)) begin
         bnh_rx_beat_t b;
+        if (rx_run_left[s] > 0) rx_run_left[s]--;
         b = pipe[s].pop_front();
         heard_since_tx[1-s] = 1;
         bb[1-s].rx_valid <= 1'b1;
@@ -300,8 +466,11 @@ class bnh_channel;
           if (pre_left[s] == 0) state[s] = 2;
         end
         default: begin
+          air_cycles[s]++;
+          if (ready_now) ready_on_air[s]++;
           if (!v) begin
             underflows++;
+            underflow_side[s]++;
             bnh_log::error($sformatf("side %0d tx", s), "bb_tx_valid high from first to last",
                            $sformatf("valid low at beat %0d%s", cur[s].beats.size(),
                                      ready_now ? ", underflow" : ""));
@@ -318,13 +487,30 @@ class bnh_channel;
                              $sformatf("bb_tx_first %0d at beat %0d", bb[s].tx_first, n));
             cur[s].beats.push_back(d);
             beats_moved++;
+            beats_on_air[s]++;
+            if (n > 0 && walk_on[s]) walk_slots(s, 64 * n);
             if (!cur[s].dropped) begin
+              if (n == 0 && cur[s].prefix != null) push_prefix(s, cur[s]);
               b.data = corrupt(s, cur[s], n, d);
+              if (spoil_at[s] >= 64 * (n - 1) && spoil_at[s] < 64 * n)
+                b.data[8*(spoil_at[s]-64*(n-1))+:8] = ~b.data[8*(spoil_at[s]-64*(n-1))+:8];
               if (n == 0) cur[s].hdr_seen = b.data;
               b.first = (n == 0);
               b.last = bb[s].tx_last;
-              b.due = bnh_log::cycle + latency;
-              pipe[s].push_back(b);
+              b.due = bnh_log::cycle + latency + shift[s];
+              if (cur[s].rx_beats < 0) pipe[s].push_back(b);
+              else begin
+                // The unfinished block of a truncated burst fails at the peer
+                int lost_from;
+                lost_from = 1 + ((cur[s].rx_beats - 1) / block_beats()) * block_beats();
+                if (n >= lost_from && n > 0)
+                  for (int i = 0; i < 64; i++) cur[s].err_pos.push_back(64 * n + i);
+                if (n == cur[s].rx_beats - 1 && cur[s].rx_last_early && !b.last) begin
+                  b.last = 1;
+                  trunc_held[s] = b;
+                  trunc_held_valid[s] = 1;
+                end else if (n < cur[s].rx_beats) pipe[s].push_back(b);
+              end
             end
             if (bb[s].tx_last) begin
               cur[s].t_end = bnh_log::cycle + latency;

@@ -747,7 +747,8 @@ class bnh_arq_dir;
       foreach (p.frags[i]) possibly[int'(p.frags[i].h.seq)] = 1;
     if (peer_joined)
       foreach (p.frags[i])
-        if (p.sure_upto(p.frags[i].slot_end)) sure[int'(p.frags[i].h.seq)] = 1;
+        if (p.sure_upto(p.frags[i].slot_end) && !p.rec.is_spoiled(int'(p.frags[i].h.seq)))
+          sure[int'(p.frags[i].h.seq)] = 1;
   endfunction
 
   // The receiver's burst, carrying its ACK section for this direction
