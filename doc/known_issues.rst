@@ -3,8 +3,36 @@ Known issues
 
 Each entry is a test that fails, a missed target or a feature not yet built, with its reason. The
 regression runner reads the test names at the start of the entries: a failing test listed here does
-not fail ``make test``, and any other failure does. No test in ``dv/tests/regress.list`` fails at
-present.
+not fail ``make test``, and any other failure does.
+
+Failing tests
+-------------
+
+The receive tests below were run with the simulator at seed 1 (default build) and seed 2 (minimum
+build), as listed in the regression.
+
+- ``rx_region_after_cut`` fails at both builds. When the header of A's next burst cuts off a replayed
+  burst inside a fragment, B answers at ``TURNAROUND`` after the cut although the next burst is still
+  arriving, so B transmits while it receives (half-duplex check) and its ACK leaves out every
+  fragment of that burst, which A then resends. At the minimum build (seed 2) B also counts none of
+  the later burst's fragments received in two of six cases (cut 4 beats into block 3 with 5 idle
+  cycles, and 2 beats into block 1 with 95 idle cycles), so that region is not parsed at all.
+- ``rx_burst_shapes`` fails at both builds on the bound assertion ``burst_while_idle_a`` of
+  ``bnh_la_chk`` in B, each time a burst whose header fails follows a good burst within 40 cycles.
+  The ACK latency of every shape is within 384 cycles (largest 108, with block 1 destroyed), and the
+  4,095-cycle wait after a header without a region was not seen.
+- ``rx_window_unaligned`` fails at both builds. With base 63 above a 64-seq boundary the receive
+  check refuses the fragments just below ``base + WINDOW`` (62 of 8,190 at the default build, 62 of
+  254 at the minimum build), so they are resent while the hole is held. At the minimum build the
+  bound assertion ``bitmap_read_in_window`` of ``bnh_ack_chk`` also fires in B.
+- ``rx_worst_mix`` fails at the minimum build on the bound assertion ``bitmap_read_in_window`` of
+  ``bnh_ack_chk``, under bit errors and SKIPs. Every frame is still delivered, and no assertion of
+  the receive check fires with runs of 36 back-to-back slots of 64m+1 to 64m+4 bytes.
+- ``tx_rate_160`` fails at the minimum build on the receive side: the bound assertion
+  ``bitmap_read_in_window`` of ``bnh_ack_chk`` fires in both instances (39 times at seed 2), and at
+  seed 1 A's ACK also left out B's surely received seqs 512 and 513 while SKIPs held base below them.
+  ``bb_tx_valid`` never falls inside a burst at either build (18,900 beats checked on A at the
+  minimum build and 32,711 at the default build).
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
@@ -60,6 +88,10 @@ Weaknesses found in the design
   receive check does not parse its fragments (its ACK section is still parsed).
 - A good burst header with no region makes the receive check wait 4,095 cycles before it reports the
   burst done.
+- With the simulator the regression counts the design's bound assertions, but a Verilator run of
+  ``dv/scripts/run_test.sh`` does not: its filter drops every line naming ``tb_top``, and every
+  design assertion message names its instance under ``tb_top``. A Verilator run also reports
+  ``ap_tready_reset`` of ``bnh_ingress_chk`` at cycle 1302, during the first reset.
 - The peer ACK expansion of a RANGES body can take about 420 cycles, slower than the 160-cycle scan
   figure of the plan, though still inside the time before our next burst's first fragment.
 - A flush of a class waits for a gap in that class's input, so a class streaming without gaps closes
