@@ -21,10 +21,11 @@ build), as listed in the regression.
   ``bnh_la_chk`` in B, each time a burst whose header fails follows a good burst within 40 cycles.
   The ACK latency of every shape is within 384 cycles (largest 108, with block 1 destroyed), and the
   4,095-cycle wait after a header without a region was not seen.
-- ``rx_window_unaligned`` fails at both builds. With base 63 above a 64-seq boundary the receive
-  check refuses the fragments just below ``base + WINDOW`` (62 of 8,190 at the default build, 62 of
-  254 at the minimum build), so they are resent while the hole is held. At the minimum build the
-  bound assertion ``bitmap_read_in_window`` of ``bnh_ack_chk`` also fires in B.
+- ``rx_window_unaligned`` fails at both builds. With base well above a 64-seq boundary the receive
+  check refuses the fragments just below ``base + WINDOW`` that share base's bitmap word (62 of 8,190
+  at the default build with base at 63 mod 64, 57 of 254 at the minimum build with base at 58 mod
+  64), so they are resent while the hole is held. At the minimum build the bound assertion
+  ``bitmap_read_in_window`` of ``bnh_ack_chk`` also fires in B.
 - ``rx_worst_mix`` fails at the minimum build on the bound assertion ``bitmap_read_in_window`` of
   ``bnh_ack_chk``, under bit errors and SKIPs. Every frame is still delivered, and no assertion of
   the receive check fires with runs of 36 back-to-back slots of 64m+1 to 64m+4 bytes.
