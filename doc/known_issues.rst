@@ -68,9 +68,12 @@ Weaknesses found in the design
   fragment a pick takes about three cycles per quantum.
 - The burst assembler sustains about 0.9 beats per cycle with 65-byte fragments. At the specified
   82 % baseband duty it never underflows, but at 90 % duty bursts of 65- and 300-byte fragments do.
-- The deep one-read one-write tables (transmit store links, descriptors and seq table, reorder slot
-  maps) tile the 128 x 64 register-file macro, the only 1R1W macro of the kit: 848 of them in the
-  2 MiB build, much of it unused width.
+- The one-read one-write tables pack up to eight entries into each word of the 128 x 64 register
+  file, which takes 568 of these macros in the 2 MiB build (``make synth``). The reorder slot map
+  entries hold 224 of them, because every class has a full window of 8,192 entries although the
+  store holds at most 8,192 fragments in all. Slot maps of handles into one shared slot table would
+  need about 100 fewer macros but add a second dependent read to the lookup. The synthesis area
+  does not count the placement halo of each macro, which weighs more on many small macros.
 - The reorder unit has the least timing margin: at a 9 % faster clock it missed by 48 ps.
 - With FEC off, adaptation moves up at most one row per burst, because one corrected header bit
   would otherwise jump straight to RS(255,223), which the reset table never leaves at 1e-3.

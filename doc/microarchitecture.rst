@@ -268,12 +268,13 @@ bnh_reorder
 ~~~~~~~~~~~
 
 The allocator mirrors the transmit store's: a free list linked through a link RAM, kept in two copies
-so that the free-list head and delivery each have a read port, and a fresh-block counter. Each class
-has a slot map entry RAM and one valid bit per slot, held as 64-bit words of flops so a flush clears
-every map at once. Delivery reads slots ahead of each class's pointer, and the shared store read port
-serves class 0 first and the others round robin. A class requests a read only when its own FIFO has
-room, so a stalled port never holds the read port. Each class has a frame extractor (one rotate and
-merge per cycle) and a 4-entry output FIFO.
+so that the free-list head and delivery each have a read port, and a fresh-block counter. The slot
+maps of all classes share one entry RAM indexed by class and seq, with one valid bit per slot kept
+in 64-bit RAM words that each carry a flop flag, so a flush clears every map at once. Delivery
+reads slots ahead of each class's pointer, and the shared store read port serves class 0 first and
+the others round robin. A class requests a read only when its own FIFO has room, so a stalled port
+never holds the read port. Each class has a frame extractor (one rotate and merge per cycle) and a
+4-entry output FIFO.
 
 bnh_la and bnh_csr
 ~~~~~~~~~~~~~~~~~~
@@ -291,28 +292,75 @@ RAMs
 
    * - RAM
      - Words x bits (2 MiB build)
-     - Wrapper
+     - Wrapper and macros
    * - Transmit and reorder data stores
      - 32,768 x 512 each, four banks
-     - ``bnh_ram_banked`` on fakeram7_256x256
-   * - Transmit link, descriptor and seq tables
-     - 8,192 words each
-     - ``bnh_ram_1r1w`` on fakeregfile_128x64
-   * - Reorder slot maps
+     - ``bnh_ram_banked``, 256 fakeram7_256x256 each
+   * - Transmit link table
+     - 8,192 x 13
+     - ``bnh_ram_1r1w``, 4 entries a macro word, 16 macros
+   * - Transmit descriptors
+     - 8,192 x 61
+     - ``bnh_ram_1r1w``, 64 macros
+   * - Transmit seq table
+     - 8,192 x 91
+     - ``bnh_ram_1r1w``, 2 entries in 3 columns, 96 macros
+   * - Transmit seq state
+     - 128 x 256
+     - ``bnh_ram_1r1w``, 4 macros
+   * - Reorder links, two copies
+     - 8,192 x 13 each
+     - ``bnh_ram_1r1w``, 4 entries a macro word, 16 macros each
+   * - Reorder slot map entries
      - 32,768 x 56
-     - ``bnh_ram_1r1w`` on fakeregfile_128x64
+     - ``bnh_ram_1r1w``, 8 entries in 7 columns, 224 macros
+   * - Reorder slot valid words, two copies
+     - 512 x 64 each
+     - ``bnh_ram_1r1w``, 4 macros each
+   * - Ingress class queue links
+     - 8,192 x 54
+     - ``bnh_ram_1r1w``, 8 entries in 7 columns, 56 macros
    * - Receive and peer bitmaps
      - 128 x 64 each
-     - ``bnh_ram_1r1w`` on fakeregfile_128x64
+     - ``bnh_ram_1r1w``, 1 macro each
+   * - ACK sections, built and received
+     - 18 x 512 each
+     - ``bnh_ram_1r1w``, 8 macros each
+   * - Receive check window
+     - 32 x 576, two copies
+     - ``bnh_ram_1r1w``, 9 macros each
    * - IRS codeword buffer
      - 256 x 512
-     - ``bnh_ram_1r1w`` on fakeregfile_128x64
+     - ``bnh_ram_1r1w``, 16 macros
    * - Encoder prefetch FIFO
      - 128 x 512
-     - ``bnh_ram_1r1w`` on fakeregfile_128x64
+     - ``bnh_ram_1r1w``, 8 macros
 
-The only 1R1W macro of the kit is the 128 x 64 register file, so deep 1R1W tables tile it in depth.
-The full-size chip uses 512 fakeram7_256x256 and 848 fakeregfile_128x64 macros (``make synth``).
+Every 1R1W table sits on the 128 x 64 register file, the largest two-port macro of the kit. It has
+a bit write mask, and by the kit's Liberty areas it is also the densest macro per bit: 29.8 bits a
+unit of area, against 23.8 for every fakeram7 size and 17.9 for the smaller register files. A
+narrow table therefore packs entries rather than moving to a banked single-port macro.
+
+``bnh_ram_1r1w`` stores a power of two of entries, up to eight, in each macro word, choosing the
+count that takes the fewest macros. A write repeats its data in every lane of the word and opens
+only the addressed lane with the write mask, so no write needs a read first. A read returns the
+whole word, and the lane is chosen after the macro by the low address bits, registered with the
+read. Each table keeps one read and one write a cycle, and a read of an entry in the cycle that
+writes it still returns the old value. The transmit descriptor leaves out its first block, which
+is its address and is restored from the registered read address.
+
+The full-size chip uses 512 fakeram7_256x256 and 568 fakeregfile_128x64 macros, against 848
+register files with one entry a word (``make synth``, see ``tools/synth_summary.txt``).
+
+FIFOs
+-----
+
+Flop queues are ``bnh_fifo``: any depth, occupancy count, synchronous clear, a push taken with
+room or together with a pop, and a pop only when valid. Its bound checker asserts both handshakes,
+the count bounds and a stable head. Four queues of the reorder unit are not plain FIFOs and stay
+hand-written: the receive side's pending verdicts and the slot maps' write queue take two pushes a
+cycle, delivery's completion queues clear a flag in every entry when a read finishes, and the
+egress output queue keeps the beat on the port through a flush, as AXI requires.
 
 Budgets
 -------

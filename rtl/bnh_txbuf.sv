@@ -77,6 +77,17 @@ module bnh_txbuf
     logic             brk;
   } table_entry_t;
 
+  // Descriptor as stored: its first block is the address
+  typedef struct packed {
+    logic [CLASS_W-1:0]     cls;
+    logic [LEN_W-1:0]       len_m1;
+    logic [FRAG_BLKS_W-1:0] nblk;
+    logic [BLK_W-1:0]       last_blk;
+    logic                   ffo_valid;
+    logic [LEN_W-1:0]       ffo;
+    logic [TIME_US_W-1:0]   created_us;
+  } desc_entry_t;
+
   // DATA STORE
   logic               store_rd_valid;
   logic               store_rd_ready;
@@ -167,32 +178,62 @@ module bnh_txbuf
   // DESCRIPTORS
   // Written by ingress at the handle; read once at bind (copied into the seq
   // table) or at an unsent drop.
-  logic                    desc_rd_en;
-  logic       [BLK_AW-1:0] desc_rd_addr;
-  frag_desc_t              desc_rd_data;
-  logic                    drop_go;
-  logic                    drop_pend;
-  logic                    drop_hold;
-  frag_desc_t              drop_desc;
-  logic                    drop_ready;
+  logic                     desc_rd_en;
+  logic        [BLK_AW-1:0] desc_rd_addr;
+  logic        [BLK_AW-1:0] desc_rd_addr_q;
+  desc_entry_t              desc_wr_entry;
+  desc_entry_t              desc_rd_entry;
+  frag_desc_t               desc_rd_data;
+  logic                     drop_go;
+  logic                     drop_pend;
+  logic                     drop_hold;
+  frag_desc_t               drop_desc;
+  logic                     drop_ready;
 
   assign buf_ing_desc_ready = 1'b1;
   assign desc_rd_en = bst_buf_bind_valid || drop_go;
   assign desc_rd_addr = bst_buf_bind_valid ? BLK_AW'(bst_buf_bind.handle) :
                                              BLK_AW'(ing_buf_drop_handle);
 
+  assign desc_wr_entry = '{
+          cls: ing_buf_desc.cls,
+          len_m1: ing_buf_desc.len_m1,
+          nblk: ing_buf_desc.nblk,
+          last_blk: ing_buf_desc.last_blk,
+          ffo_valid: ing_buf_desc.ffo_valid,
+          ffo: ing_buf_desc.ffo,
+          created_us: ing_buf_desc.created_us
+      };
+
   bnh_ram_1r1w #(
       .DEPTH(BLOCKS),
-      .WIDTH($bits(frag_desc_t))
+      .WIDTH($bits(desc_entry_t))
   ) u_desc (
       .clk    (clk),
       .wr_en  (ing_buf_desc_valid),
       .wr_addr(BLK_AW'(ing_buf_desc.first_blk)),
-      .wr_data(ing_buf_desc),
+      .wr_data(desc_wr_entry),
       .rd_en  (desc_rd_en),
       .rd_addr(desc_rd_addr),
-      .rd_data(desc_rd_data)
+      .rd_data(desc_rd_entry)
   );
+
+  always_ff @(posedge clk) begin
+    if (desc_rd_en) begin
+      desc_rd_addr_q <= desc_rd_addr;
+    end
+  end
+
+  assign desc_rd_data = '{
+          cls: desc_rd_entry.cls,
+          len_m1: desc_rd_entry.len_m1,
+          nblk: desc_rd_entry.nblk,
+          first_blk: BLK_W'(desc_rd_addr_q),
+          last_blk: desc_rd_entry.last_blk,
+          ffo_valid: desc_rd_entry.ffo_valid,
+          ffo: desc_rd_entry.ffo,
+          created_us: desc_rd_entry.created_us
+      };
 
   // UNSENT DROP
   assign buf_ing_drop_ready = !bst_buf_bind_valid && !drop_pend && !drop_hold;
