@@ -40,7 +40,7 @@ test:
 
 # Elaboration rules: no latch, loop, undriven or multiply driven net
 elab:
-	@set -e; for p in $(PARAM_SETS); do echo "elab: $$p"; $(call elab_rules,$$p); done
+	@mkdir -p $(BUILD); set -e; for p in $(PARAM_SETS); do echo "elab: $$p"; $(call elab_rules,$$p); done
 
 # Protocol models, outside CI: the message model with and without link-downs,
 # then the transmit-store pipeline model
