@@ -1150,6 +1150,7 @@ class bnh_tests;
 `include "bnh_tests_perf.svh"
 `include "bnh_tests_rx.svh"
 `include "bnh_tests_closure.svh"
+`include "bnh_tests_audit.svh"
 
   task run();
     bit found;
@@ -1158,6 +1159,7 @@ class bnh_tests;
     if (!found) run_perf(found);
     if (!found) run_rx(found);
     if (!found) run_closure(found);
+    if (!found) run_audit(found);
     if (!found)
     case (name)
       "regs": t_regs();
