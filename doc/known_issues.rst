@@ -56,8 +56,6 @@ Weaknesses found in the design
   figure of the plan, though still inside the time before our next burst's first fragment.
 - A flush of a class waits for a gap in that class's input, so a class streaming without gaps closes
   fragments only at full length.
-- The burst assembler sustains about 0.9 beats per cycle with 65-byte fragments. At the specified
-  82 % baseband duty it never underflows, but at 90 % duty bursts of 65- and 300-byte fragments do.
 - The deep one-read one-write tables (transmit store links, descriptors and seq table, reorder slot
   maps) tile the 128 x 64 register-file macro, the only 1R1W macro of the kit: 848 of them in the
   2 MiB build, much of it unused width.

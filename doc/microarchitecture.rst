@@ -230,9 +230,18 @@ The exchange state machine owns the link state, the epoch, the response timer an
 planner starts when the answer is decided, usually during the turnaround, takes retransmissions
 first and then new fragments under per-class credit, the window and ``BURST_MAX``, at most one take
 every two cycles, and queues slot headers for the assembler. The assembler builds the header beat
-with two header encoders, copies the ACK section, and packs headers, payloads, CRC trailers and fill
-at 4-byte granularity into full beats. A 128-beat prefetch FIFO is filled before the header beat goes
-out, so the encoder input never runs dry between the header and the last region beat.
+with two header encoders and builds the coded region one full beat per cycle. It holds the next
+slot header in a lookahead register, so the slot that owns the first word of a beat and the slot
+that starts inside it are both known. Each beat is merged word by word from the ACK section, the
+rotated header, the payload beat of each of the two slots (each rotated by its own offset), the
+payload words carried over from the previous store beat and up to two CRC words, with zero fill
+elsewhere. The payload intake in front of it trims each fragment's last beat, computes the CRC-32 as
+the beats arrive and keeps up to four beats, because a beat that ends one fragment and starts the
+next takes two store beats. The intake takes one store beat per cycle, so only fragments of 257 to
+260 bytes can outrun it: five store beats feed 4.6 region beats, which bounds back-to-back slots of
+that length to 0.925 region beats per cycle, above the 0.9 that FEC off needs at 90 % baseband
+duty. A 128-beat prefetch FIFO is filled before the header beat goes out, so the encoder input never
+runs dry between the header and the last region beat.
 
 bnh_hdr
 ~~~~~~~
@@ -339,6 +348,12 @@ Budgets
    * - Receive control path
      - one fragment per 4 cycles
      - 288-byte minimum slot
+   * - Burst assembler output
+     - 0.9 region beats per cycle (FEC off, 90 % duty)
+     - one beat per cycle, 0.925 with back-to-back fragments of 257 to 260 bytes
+   * - New-fragment decision
+     - one per 4 cycles with 256-byte fragments
+     - quantum of at least 256 bytes, pointer moves to the next allowed class in one cycle
    * - Clock at the slow corner
      - 2,604 ps
      - whole chip met (``make synth``, see ``tools/synth_summary.txt``)

@@ -49,10 +49,23 @@ module bnh_burst_asm
   localparam int unsigned FIFO_DEPTH = 128;
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam logic [LEVEL_W-1:0] PRIME_LEVEL = LEVEL_W'(96);  // beats before the header goes
-  localparam logic [LEVEL_W-1:0] ISSUE_LEVEL = LEVEL_W'(FIFO_DEPTH - 3);  // two chunks in flight
-  localparam logic [6:0] SKIP_FILL_WORDS = 7'((SLOT_MIN_BYTES - CODE_BLOCK_BYTES) / 4);
-  localparam logic [6:0] SLOT_MIN_BODY_WORDS = 7'((SLOT_MIN_BYTES - CODE_BLOCK_BYTES - CRC32_BYTES) / 4);
-  localparam logic [4:0] HDR_WORDS = 5'(CODE_BLOCK_BYTES / 4);
+  localparam logic [LEVEL_W-1:0] ISSUE_LEVEL = LEVEL_W'(FIFO_DEPTH - 3);  // two beats in flight
+  localparam int unsigned POS_W = 13;  // signed word positions from the start of the beat built
+  localparam int unsigned SLOT_W = 11;  // slot and payload words, up to 1033
+  localparam int unsigned HDR_WORDS = CODE_BLOCK_BYTES / 4;
+  localparam int unsigned SLOT_MIN_WORDS = SLOT_MIN_BYTES / 4;
+  localparam int unsigned PAY_BEATS_W = LEN_W - 5;  // 1 to 64 store beats
+
+  typedef logic signed [POS_W-1:0] pos_t;
+  typedef logic [WORDS-1:0] word_mask_t;
+  typedef logic [WORDS-1:0][31:0] beat_words_t;
+
+  typedef enum logic [1:0] {
+    C_ACK  = 2'd0,
+    C_DATA = 2'd1,
+    C_SKIP = 2'd2,
+    C_END  = 2'd3
+  } cur_kind_e;
 
   typedef enum logic [2:0] {
     T_IDLE = 3'd0,
@@ -62,35 +75,65 @@ module bnh_burst_asm
     T_BODY = 3'd4
   } tx_state_e;
 
-  typedef enum logic [2:0] {
-    Q_IDLE = 3'd0,
-    Q_ACK  = 3'd1,
-    Q_HDR  = 3'd2,
-    Q_PAY  = 3'd3,
-    Q_CRC  = 3'd4,
-    Q_FILL = 3'd5,
-    Q_PAD  = 3'd6,
-    Q_DONE = 3'd7
-  } seq_state_e;
-
-  typedef enum logic [1:0] {
-    K_ACK  = 2'd0,
-    K_PAY  = 2'd1,
-    K_HDR  = 2'd2,
-    K_ZERO = 2'd3
-  } chunk_kind_e;
-
-  // Chunk: up to one beat of words appended to the region
+  // Next slot, decoded when it leaves the planner's queue
   typedef struct packed {
-    chunk_kind_e kind;
-    logic [4:0]  words;     // 0 to 16
-    logic [3:0]  lead;      // words ahead of a header: fill, or CRC and fill
-    logic        crc_ins;   // chunk carries the payload CRC at crc_pos
-    logic [3:0]  crc_pos;
-    logic [6:0]  bytes;     // payload bytes
-    logic        last;      // closes the region
-    logic        ack_last;
-  } chunk_t;
+    frag_hdr_t              hdr;
+    cur_kind_e              kind;
+    logic [SLOT_W-1:0]      words;      // with fill: 8 for END, at least 72 otherwise
+    logic [SLOT_W-1:0]      pay_words;  // 0 without payload
+    logic [PAY_BEATS_W-1:0] pay_beats;  // store beats, 0 without payload
+  } slot_t;
+
+  // One region beat: the word sources and where the CRCs go
+  typedef struct packed {
+    logic       last;
+    logic       ack_last;
+    word_mask_t ack;
+    word_mask_t hdr;
+    logic       hdr_new;      // header encoded for this beat
+    logic [3:0] hdr_rot;
+    word_mask_t res;          // payload words carried over from the previous store beat
+    word_mask_t cur;          // payload of the slot at the start of the beat
+    logic [3:0] cur_rot;
+    word_mask_t nxt;          // payload of the slot starting in the beat
+    logic [3:0] nxt_rot;
+    logic       res_nxt;      // the store beat kept for the next beat is the next slot's
+    logic       res_load;
+    logic       crc_cur;
+    logic [3:0] crc_cur_pos;
+    logic       crc_nxt;
+    logic [3:0] crc_nxt_pos;
+  } compose_t;
+
+  function automatic word_mask_t span(logic [4:0] lo, logic [4:0] hi);
+    word_mask_t mask;
+    for (int w = 0; w < WORDS; w++) begin
+      mask[w] = (5'(w) >= lo) && (5'(w) < hi);
+    end
+    return mask;
+  endfunction
+
+  // Position clamped to the beat, 0 to 16
+  function automatic logic [4:0] clamp(pos_t pos);
+    if (pos[POS_W-1]) begin
+      return '0;
+    end else if (pos > pos_t'(WORDS)) begin
+      return 5'(WORDS);
+    end else begin
+      return pos[4:0];
+    end
+  endfunction
+
+  // Word k lands at word (k + amount) mod 16
+  function automatic logic [BEAT_W-1:0] rotate(logic [BEAT_W-1:0] beat, logic [3:0] amount);
+    beat_words_t words;
+    beat_words_t turned;
+    words = beat;
+    for (int w = 0; w < WORDS; w++) begin
+      turned[w] = words[4'(w)-amount];
+    end
+    return turned;
+  endfunction
 
   // OUTPUT SIDE STATE
   tx_state_e                      tx_state_q;
@@ -110,403 +153,340 @@ module bnh_burst_asm
   logic                           burst_enc_valid;
   logic        [CODE_BLOCK_W-1:0] burst_block;
 
-  // SEQUENCER STATE
-  seq_state_e                     seq_q;
-  logic        [             4:0] ack_index_q;
-  logic        [             4:0] ack_beats_q;
-  logic        [             4:0] ack_last_words_q;
-  logic        [             3:0] word_offset_q;  // region words modulo one beat
-  logic        [             3:0] lead_q;
-  logic        [             6:0] fill_q;  // zero words still owed to the slot
-  logic        [             6:0] beats_left_q;
-  logic                           first_beat_q;
-  logic        [             4:0] last_words_q;
-  logic        [             6:0] last_bytes_q;
-  logic        [             3:0] end_words;
-  logic        [             6:0] end_bytes_q;  // region bytes in the beat holding END
+  // LOOKAHEAD
+  slot_t                          slot_dec;
+  slot_t                          nxt_q;
+  logic                           nxt_valid_q;
+  logic                           nxt_used;
 
-  // STAGES
-  logic                           space_ok;
-  logic                           a_issue;
-  chunk_t                         a_chunk;
-  seq_state_e                     seq_next;
-  logic        [             6:0] fill_next;
-  logic        [             3:0] lead_next;
-  logic                           b_valid_q;
-  chunk_t                         b_chunk_q;
-  logic        [      BEAT_W-1:0] b_data_q;
-  logic        [      BEAT_W-1:0] b_content;
-  logic                           c_valid_q;
-  logic        [      BEAT_W-1:0] c_data_q;
-  logic        [             4:0] c_words_q;
-  logic                           c_last_q;
-  logic        [      BEAT_W-1:0] pack_residue_q;
-  logic        [             3:0] pack_offset_q;
-  logic        [    2*BEAT_W-1:0] pack_window;
-  logic        [             5:0] pack_total;
-  logic                           fifo_wr;
+  always_comb begin
+    slot_dec     = '0;
+    slot_dec.hdr = slot_hdr;
+    case (slot_hdr.ftype)
+      FRAG_DATA: begin
+        slot_dec.kind = C_DATA;
+        slot_dec.pay_words = SLOT_W'(slot_hdr.len_m1[LEN_W-1:2]) + SLOT_W'(1);
+        slot_dec.words     = (slot_hdr.len_m1[LEN_W-1:2] < 10'(SLOT_MIN_WORDS - HDR_WORDS - 2)) ?
+            SLOT_W'(SLOT_MIN_WORDS) : SLOT_W'(slot_hdr.len_m1[LEN_W-1:2]) + SLOT_W'(HDR_WORDS + 2);
+        slot_dec.pay_beats = PAY_BEATS_W'(slot_hdr.len_m1[LEN_W-1:6]) + PAY_BEATS_W'(1);
+      end
+      FRAG_SKIP: begin
+        slot_dec.kind  = C_SKIP;
+        slot_dec.words = SLOT_W'(SLOT_MIN_WORDS);
+      end
+      default: begin
+        slot_dec.kind  = C_END;
+        slot_dec.words = SLOT_W'(HDR_WORDS);
+      end
+    endcase
+  end
 
-  // Helpers
-  // Both answer in a fixed cycle after their input, so their valid is not needed
+  assign slot_ready = slot_valid && (!nxt_valid_q || nxt_used);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nxt_valid_q <= 1'b0;
+    end else if (slot_ready) begin
+      nxt_valid_q <= 1'b1;
+    end else if (nxt_used) begin
+      nxt_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_ready) begin
+      nxt_q <= slot_dec;
+    end
+  end
+
+  // PAYLOAD INTAKE
+  // Read only by the bound checker, which compares it with the store's last flag
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           frag_enc_valid;
-  logic                           crc_out_valid;
+  logic              pay_last;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           slot_hdr_en;
-  logic        [CODE_BLOCK_W-1:0] frag_block;
-  logic                           crc_in_valid;
-  logic                           crc_in_last;
-  logic        [             6:0] crc_in_bytes;
-  logic        [            31:0] crc_value;
-  logic                           pay_last;
-  logic        [            10:0] slot_pay_words;
-  logic        [             6:0] after_fill;
-  logic        [             4:0] fill_take;
-  logic                           header_now;
-  logic        [             3:0] header_lead;
-  logic                           header_crc;
+  logic              space_ok;
+  logic [       2:0] in_count;
+  logic [BEAT_W-1:0] in_first;
+  logic [BEAT_W-1:0] in_second;
+  logic [       1:0] in_pop;
+  logic [       1:0] crc_count;
+  logic [      31:0] crc_first;
+  logic [      31:0] crc_second;
+  logic [       1:0] crc_pop;
+
+  bnh_burst_intake u_intake (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .len_push   (slot_ready && (slot_hdr.ftype == FRAG_DATA)),
+      .len_m1     (slot_hdr.len_m1),
+      .data_valid (data_valid),
+      .data       (data),
+      .data_ready (data_ready),
+      .pay_last   (pay_last),
+      .beat_count (in_count),
+      .beat_first (in_first),
+      .beat_second(in_second),
+      .beat_pop   (in_pop),
+      .crc_count  (crc_count),
+      .crc_first  (crc_first),
+      .crc_second (crc_second),
+      .crc_pop    (crc_pop)
+  );
+
+  // COMPOSER STATE
+  // The slot that holds word 0 of the beat being built, its positions relative
+  // to that word; the ACK section counts as the slot before the first one.
+  logic                        run_q;
+  cur_kind_e                   cur_kind_q;
+  pos_t                        cur_end_q;
+  pos_t                        cur_pay_start_q;
+  pos_t                        cur_pay_end_q;  // also where the CRC goes
+  pos_t                        cur_hdr_end_q;
+  logic      [            3:0] cur_rot_q;
+  logic      [PAY_BEATS_W-1:0] cur_beats_q;  // store beats not yet taken
+  logic                        cur_crc_q;  // CRC not yet placed
+  logic      [            4:0] ack_index_q;
+  logic      [            6:0] end_bytes_q;  // region bytes in the beat holding END
+
+  // STAGE A: COMPOSE ONE BEAT
+  logic                        cur_ends;
+  logic      [            4:0] start;  // where the next slot starts, 16 for the next beat
+  logic                        need_nxt;
+  logic                        cur_take;
+  logic                        cur_crc_here;
+  logic                        nxt_take;
+  logic                        nxt_crc_here;
+  logic                        nxt_end_here;
+  logic      [            5:0] nxt_pay_start;
+  logic      [           11:0] nxt_pay_end;
+  logic      [            1:0] in_need;
+  logic      [            1:0] crc_need;
+  logic                        issue;
+  logic      [            4:0] cur_lo;
+  logic      [            4:0] cur_hi;
+  compose_t                    a_beat;
+  logic      [            6:0] a_end_bytes;
 
   assign space_ok = (fifo_level <= ISSUE_LEVEL);
 
-  // SEQUENCER
-  // Fill owed to a slot is emitted in whole-beat chunks until at most eight
-  // words are left, which then ride ahead of the next header.
-  function automatic logic [4:0] min_words(logic [6:0] fill, logic [4:0] room);
-    return ({2'b00, room} < fill) ? room : fill[4:0];
-  endfunction
+  assign cur_ends = (cur_end_q <= pos_t'(WORDS));
+  assign start = cur_end_q[4:0];
+  assign need_nxt = cur_ends && (cur_kind_q != C_END);
+  assign cur_take = (cur_beats_q != '0) && (cur_pay_start_q < pos_t'(WORDS));
+  assign cur_crc_here = cur_crc_q && (cur_pay_end_q < pos_t'(WORDS));
+  assign nxt_pay_start = {1'b0, start} + 6'(HDR_WORDS);
+  assign nxt_pay_end = 12'(nxt_pay_start) + 12'(nxt_q.pay_words);
+  assign nxt_take = need_nxt && (nxt_q.kind == C_DATA) && (nxt_pay_start < 6'(WORDS));
+  assign nxt_crc_here = need_nxt && (nxt_q.kind == C_DATA) && (nxt_pay_end < 12'(WORDS));
+  assign nxt_end_here = need_nxt && (nxt_q.kind == C_END) && (nxt_pay_start <= 6'(WORDS));
+  assign in_need = 2'(cur_take) + 2'(nxt_take);
+  assign crc_need = 2'(cur_crc_here) + 2'(nxt_crc_here);
 
-  assign pay_last       = (beats_left_q == 7'd1);
-  assign slot_pay_words = 11'(slot_hdr.len_m1[LEN_W-1:2]) + 11'd1;
+  assign issue = run_q && space_ok && (!need_nxt || nxt_valid_q) &&
+      ({1'b0, in_need} <= in_count) && (crc_need <= crc_count);
+  assign nxt_used = issue && need_nxt;
 
-  always_comb begin
-    a_issue      = 1'b0;
-    a_chunk      = '0;
-    a_chunk.kind = K_ZERO;
-    seq_next     = seq_q;
-    fill_next    = fill_q;
-    lead_next    = lead_q;
-    slot_ready   = 1'b0;
-    slot_hdr_en  = 1'b0;
-    ack_rd_en    = 1'b0;
-    data_ready   = 1'b0;
-    crc_in_valid = 1'b0;
-    crc_in_last  = 1'b0;
-    crc_in_bytes = 7'd64;
-    fill_take    = '0;
-    after_fill   = fill_q;
-    header_now   = 1'b0;
-    header_lead  = lead_q;
-    header_crc   = 1'b0;
-
-    case (seq_q)
-      Q_ACK: begin
-        if (space_ok) begin
-          a_issue          = 1'b1;
-          ack_rd_en        = 1'b1;
-          a_chunk.kind     = K_ACK;
-          a_chunk.ack_last = (ack_index_q == ack_beats_q - 1'b1);
-          a_chunk.words    = a_chunk.ack_last ? ack_last_words_q : 5'(WORDS);
-          if (a_chunk.ack_last) begin
-            seq_next  = Q_HDR;
-            lead_next = '0;
-          end
-        end
-      end
-
-      Q_HDR: begin
-        if (space_ok && slot_valid) begin
-          header_now  = 1'b1;
-          header_lead = lead_q;
-        end
-      end
-
-      Q_PAY: begin
-        if (space_ok && data_valid) begin
-          a_issue       = 1'b1;
-          data_ready    = 1'b1;
-          crc_in_valid  = 1'b1;
-          crc_in_last   = pay_last;
-          crc_in_bytes  = pay_last ? last_bytes_q : 7'd64;
-          a_chunk.kind  = K_PAY;
-          a_chunk.bytes = crc_in_bytes;
-          a_chunk.words = 5'(WORDS);
-          if (pay_last) begin
-            if (last_words_q != 5'(WORDS)) begin
-              fill_take       = min_words(fill_q, 5'(WORDS) - 5'd1 - last_words_q);
-              a_chunk.crc_ins = 1'b1;
-              a_chunk.crc_pos = last_words_q[3:0];
-              a_chunk.words   = last_words_q + 5'd1 + fill_take;
-              after_fill      = fill_q - {2'b00, fill_take};
-              fill_next       = after_fill;
-              if (after_fill > 7'd8) begin
-                seq_next = Q_FILL;
-              end else begin
-                lead_next = after_fill[3:0];
-                seq_next  = Q_HDR;
-              end
-            end else begin
-              seq_next = Q_CRC;
-            end
-          end
-        end
-      end
-
-      // The next header shares the CRC chunk when the fill left allows it
-      Q_CRC: begin
-        if (space_ok && slot_valid && (fill_q <= 7'd7)) begin
-          header_now  = 1'b1;
-          header_lead = 4'd1 + fill_q[3:0];
-          header_crc  = 1'b1;
-        end else if (space_ok) begin
-          a_issue         = 1'b1;
-          fill_take       = min_words(fill_q, 5'(WORDS) - 5'd1);
-          a_chunk.kind    = K_ZERO;
-          a_chunk.crc_ins = 1'b1;
-          a_chunk.words   = 5'd1 + fill_take;
-          after_fill      = fill_q - {2'b00, fill_take};
-          fill_next       = after_fill;
-          if (after_fill > 7'd8) begin
-            seq_next = Q_FILL;
-          end else begin
-            lead_next = after_fill[3:0];
-            seq_next  = Q_HDR;
-          end
-        end
-      end
-
-      Q_FILL: begin
-        if (space_ok) begin
-          a_issue       = 1'b1;
-          fill_take     = min_words(fill_q, 5'(WORDS));
-          a_chunk.kind  = K_ZERO;
-          a_chunk.words = fill_take;
-          after_fill    = fill_q - {2'b00, fill_take};
-          fill_next     = after_fill;
-          if (after_fill <= 7'd8) begin
-            lead_next = after_fill[3:0];
-            seq_next  = Q_HDR;
-          end
-        end
-      end
-
-      Q_PAD: begin
-        if (space_ok) begin
-          a_issue       = 1'b1;
-          a_chunk.kind  = K_ZERO;
-          a_chunk.words = 5'(WORDS) - {1'b0, word_offset_q};
-          a_chunk.last  = 1'b1;
-          seq_next      = Q_DONE;
-        end
-      end
-
-      default: begin
-        a_issue = 1'b0;
-      end
-    endcase
-
-    // Fragment header, after zero fill or the previous CRC
-    if (header_now) begin
-      a_issue         = 1'b1;
-      slot_ready      = 1'b1;
-      slot_hdr_en     = 1'b1;
-      a_chunk.kind    = K_HDR;
-      a_chunk.lead    = header_lead;
-      a_chunk.crc_ins = header_crc;
-      a_chunk.crc_pos = '0;
-      a_chunk.words   = {1'b0, header_lead} + HDR_WORDS;
-      lead_next       = '0;
-      fill_next       = '0;
-      case (slot_hdr.ftype)
-        FRAG_END: begin
-          a_chunk.last = (word_offset_q + a_chunk.words[3:0]) == 4'd0;
-          seq_next     = a_chunk.last ? Q_DONE : Q_PAD;
-        end
-        FRAG_SKIP: begin
-          fill_next = SKIP_FILL_WORDS;
-          seq_next  = Q_FILL;
-        end
-        default: begin
-          fill_next = (slot_pay_words < 11'(SLOT_MIN_BODY_WORDS)) ?
-              (SLOT_MIN_BODY_WORDS - slot_pay_words[6:0]) : '0;
-          seq_next = Q_PAY;
-        end
-      endcase
-    end
-  end
-
-  assign end_words = word_offset_q + a_chunk.words[3:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_bytes_q <= 7'(BEAT_BYTES);
-    end else if (header_now && (slot_hdr.ftype == FRAG_END)) begin
-      end_bytes_q <= (end_words == '0) ? 7'(BEAT_BYTES) : {1'b0, end_words, 2'b00};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_q            <= Q_IDLE;
-      ack_index_q      <= '0;
-      ack_beats_q      <= '0;
-      ack_last_words_q <= '0;
-      word_offset_q    <= '0;
-      lead_q           <= '0;
-      fill_q           <= '0;
-      beats_left_q     <= '0;
-      first_beat_q     <= 1'b0;
-      last_words_q     <= '0;
-      last_bytes_q     <= '0;
-    end else begin
-      if (tx_start) begin
-        seq_q            <= (ack_len != '0) ? Q_ACK : Q_HDR;
-        ack_index_q      <= '0;
-        ack_beats_q      <= 5'((ack_len + 16'd63) >> 6);
-        ack_last_words_q <= {1'b0, 4'((ack_len - 16'd1) >> 2)} + 5'd1;
-        word_offset_q    <= '0;
-        lead_q           <= '0;
-        fill_q           <= '0;
-      end else if (a_issue) begin
-        seq_q         <= seq_next;
-        fill_q        <= fill_next;
-        lead_q        <= lead_next;
-        word_offset_q <= word_offset_q + a_chunk.words[3:0];
-        if (ack_rd_en) begin
-          ack_index_q <= ack_index_q + 1'b1;
-        end
-        if (slot_hdr_en) begin
-          beats_left_q <= 7'(slot_hdr.len_m1[LEN_W-1:6]) + 7'd1;
-          first_beat_q <= 1'b1;
-          last_words_q <= {1'b0, slot_hdr.len_m1[5:2]} + 5'd1;
-          last_bytes_q <= {1'b0, slot_hdr.len_m1[5:0]} + 7'd1;
-        end
-        if (data_ready) begin
-          beats_left_q <= beats_left_q - 1'b1;
-          first_beat_q <= 1'b0;
-        end
-      end
-    end
-  end
-
+  assign in_pop = issue ? in_need : '0;
+  assign crc_pop = issue ? crc_need : '0;
+  assign ack_rd_en = issue && (cur_kind_q == C_ACK) && (cur_end_q > 0);
   assign ack_rd_addr = ack_index_q;
 
-  // FRAGMENT HEADER AND PAYLOAD CRC
+  assign cur_lo = clamp(cur_pay_start_q);
+  assign cur_hi = clamp(cur_pay_end_q);
+
+  always_comb begin
+    a_beat             = '0;
+    a_beat.last        = (cur_kind_q == C_END) || nxt_end_here;
+    a_beat.ack         = (cur_kind_q == C_ACK) ? span('0, clamp(cur_end_q)) : '0;
+    a_beat.ack_last    = ack_rd_en && cur_ends;
+    a_beat.hdr_new     = need_nxt;
+    a_beat.hdr_rot     = start[3:0];
+    a_beat.res         = span(cur_lo, (cur_hi < {1'b0, cur_rot_q}) ? cur_hi : {1'b0, cur_rot_q});
+    a_beat.cur_rot     = cur_rot_q;
+    a_beat.nxt_rot     = nxt_pay_start[3:0];
+    a_beat.res_nxt     = nxt_take;
+    a_beat.res_load    = cur_take || nxt_take;
+    a_beat.crc_cur     = cur_crc_here;
+    a_beat.crc_cur_pos = cur_pay_end_q[3:0];
+    a_beat.crc_nxt     = nxt_crc_here;
+    a_beat.crc_nxt_pos = nxt_pay_end[3:0];
+    if (cur_take) begin
+      a_beat.cur = span((cur_lo > {1'b0, cur_rot_q}) ? cur_lo : {1'b0, cur_rot_q}, cur_hi);
+    end
+    if (need_nxt) begin
+      a_beat.hdr = span(start, (start < 5'(WORDS - HDR_WORDS)) ? start + 5'(HDR_WORDS) : 5'(WORDS));
+    end else if (cur_kind_q != C_ACK) begin
+      a_beat.hdr = span('0, clamp(cur_hdr_end_q));
+    end
+    if (nxt_take) begin
+      a_beat.nxt =
+          span(nxt_pay_start[4:0], (nxt_pay_end < 12'(WORDS)) ? nxt_pay_end[4:0] : 5'(WORDS));
+    end
+    a_end_bytes = (cur_kind_q == C_END) ? {cur_end_q[4:0], 2'b00} : {nxt_pay_start[4:0], 2'b00};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q           <= 1'b0;
+      cur_kind_q      <= C_ACK;
+      cur_end_q       <= '0;
+      cur_pay_start_q <= '0;
+      cur_pay_end_q   <= '0;
+      cur_hdr_end_q   <= '0;
+      cur_rot_q       <= '0;
+      cur_beats_q     <= '0;
+      cur_crc_q       <= 1'b0;
+      ack_index_q     <= '0;
+      end_bytes_q     <= 7'(BEAT_BYTES);
+    end else if (tx_start) begin
+      run_q           <= 1'b1;
+      cur_kind_q      <= C_ACK;
+      cur_end_q       <= pos_t'(ack_len[15:2]);
+      cur_pay_start_q <= '0;
+      cur_pay_end_q   <= '0;
+      cur_hdr_end_q   <= '0;
+      cur_rot_q       <= '0;
+      cur_beats_q     <= '0;
+      cur_crc_q       <= 1'b0;
+      ack_index_q     <= '0;
+    end else if (issue) begin
+      if (ack_rd_en) begin
+        ack_index_q <= ack_index_q + 5'd1;
+      end
+      if (a_beat.last) begin
+        run_q       <= 1'b0;
+        end_bytes_q <= a_end_bytes;
+      end else if (need_nxt) begin
+        cur_kind_q      <= nxt_q.kind;
+        cur_end_q       <= pos_t'(start) + pos_t'(nxt_q.words) - pos_t'(WORDS);
+        cur_pay_start_q <= pos_t'(nxt_pay_start) - pos_t'(WORDS);
+        cur_pay_end_q   <= pos_t'(nxt_pay_end) - pos_t'(WORDS);
+        cur_hdr_end_q   <= pos_t'(nxt_pay_start) - pos_t'(WORDS);
+        cur_rot_q       <= nxt_pay_start[3:0];
+        cur_beats_q     <= nxt_q.pay_beats - PAY_BEATS_W'(nxt_take);
+        cur_crc_q       <= (nxt_q.kind == C_DATA) && !nxt_crc_here;
+      end else begin
+        cur_end_q       <= cur_end_q - pos_t'(WORDS);
+        cur_pay_start_q <= cur_pay_start_q - pos_t'(WORDS);
+        cur_pay_end_q   <= cur_pay_end_q - pos_t'(WORDS);
+        cur_hdr_end_q   <= cur_hdr_end_q - pos_t'(WORDS);
+        cur_beats_q     <= cur_beats_q - PAY_BEATS_W'(cur_take);
+        cur_crc_q       <= cur_crc_q && !cur_crc_here;
+      end
+    end
+  end
+
+  // FRAGMENT HEADER
+  // The encoder answers in a fixed cycle, so its valid is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    frag_enc_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CODE_BLOCK_W-1:0] frag_block;
+
   bnh_hdr_enc u_hdr_frag (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (slot_hdr_en),
-      .in_fields(HDR_FIELD_W'(slot_hdr)),
+      .in_valid (nxt_used),
+      .in_fields(HDR_FIELD_W'(nxt_q.hdr)),
       .out_valid(frag_enc_valid),
       .out_block(frag_block)
   );
 
-  bnh_crc32 u_crc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (crc_in_valid),
-      .in_first (first_beat_q),
-      .in_last  (crc_in_last),
-      .in_data  (data),
-      .in_bytes (crc_in_bytes),
-      .out_valid(crc_out_valid),
-      .out_crc  (crc_value)
-  );
+  // STAGE B: MERGE THE SOURCES
+  logic                     b_valid_q;
+  compose_t                 b_beat_q;
+  logic        [BEAT_W-1:0] b_in_cur_q;
+  logic        [BEAT_W-1:0] b_in_nxt_q;
+  logic        [      31:0] b_crc_cur_q;
+  logic        [      31:0] b_crc_nxt_q;
+  logic        [BEAT_W-1:0] hdr_rot_q;  // header as placed, kept for its second beat
+  logic        [BEAT_W-1:0] residue_q;
+  logic        [BEAT_W-1:0] hdr_now;
+  logic        [BEAT_W-1:0] hdr_words;
+  logic        [BEAT_W-1:0] rot_cur;
+  logic        [BEAT_W-1:0] rot_nxt;
+  beat_words_t              merged;
 
-  // STAGE B: CHUNK CONTENT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid_q <= 1'b0;
-      b_chunk_q <= '0;
+      b_beat_q  <= '0;
     end else begin
-      b_valid_q <= a_issue;
-      if (a_issue) begin
-        b_chunk_q <= a_chunk;
+      b_valid_q <= issue;
+      if (issue) begin
+        b_beat_q <= a_beat;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (data_ready) begin
-      b_data_q <= data;
+    if (issue) begin
+      b_in_cur_q  <= in_first;
+      b_in_nxt_q  <= cur_take ? in_second : in_first;
+      b_crc_cur_q <= crc_first;
+      b_crc_nxt_q <= cur_crc_here ? crc_second : crc_first;
     end
   end
+
+  assign hdr_now   = rotate(BEAT_W'(frag_block), b_beat_q.hdr_rot);
+  assign hdr_words = b_beat_q.hdr_new ? hdr_now : hdr_rot_q;
+  assign rot_cur   = rotate(b_in_cur_q, b_beat_q.cur_rot);
+  assign rot_nxt   = rotate(b_in_nxt_q, b_beat_q.nxt_rot);
 
   always_comb begin
-    b_content = '0;
-    case (b_chunk_q.kind)
-      K_ACK: begin
-        for (int w = 0; w < WORDS; w++) begin
-          if (5'(w) < b_chunk_q.words) begin
-            b_content[32*w+:32] = ack_rd_data[32*w+:32];
-          end
-        end
-      end
-      K_PAY: begin
-        for (int i = 0; i < BEAT_BYTES; i++) begin
-          if (7'(i) < b_chunk_q.bytes) begin
-            b_content[8*i+:8] = b_data_q[8*i+:8];
-          end
-        end
-      end
-      K_HDR: begin
-        b_content = BEAT_W'(frag_block) << (32 * b_chunk_q.lead);
-      end
-      default: begin
-        b_content = '0;
-      end
-    endcase
-    if (b_chunk_q.crc_ins) begin
-      b_content[32*b_chunk_q.crc_pos+:32] = crc_value;
+    for (int w = 0; w < WORDS; w++) begin
+      merged[w] = ({32{b_beat_q.ack[w]}} & ack_rd_data[32*w+:32]) |
+          ({32{b_beat_q.hdr[w]}} & hdr_words[32*w+:32]) |
+          ({32{b_beat_q.res[w]}} & residue_q[32*w+:32]) |
+          ({32{b_beat_q.cur[w]}} & rot_cur[32*w+:32]) |
+          ({32{b_beat_q.nxt[w]}} & rot_nxt[32*w+:32]) |
+          ({32{b_beat_q.crc_cur && (b_beat_q.crc_cur_pos == 4'(w))}} & b_crc_cur_q) |
+          ({32{b_beat_q.crc_nxt && (b_beat_q.crc_nxt_pos == 4'(w))}} & b_crc_nxt_q);
     end
   end
 
-  assign ack_taken = b_valid_q && (b_chunk_q.kind == K_ACK) && b_chunk_q.ack_last;
+  always_ff @(posedge clk) begin
+    if (b_valid_q && b_beat_q.hdr_new) begin
+      hdr_rot_q <= hdr_now;
+    end
+    if (b_valid_q && b_beat_q.res_load) begin
+      residue_q <= b_beat_q.res_nxt ? rot_nxt : rot_cur;
+    end
+  end
 
-  // STAGE C: PACKER
+  assign ack_taken = b_valid_q && b_beat_q.ack_last;
+
+  // STAGE C: REGION BEAT TO THE PREFETCH FIFO
+  logic              c_valid_q;
+  logic              c_last_q;
+  logic [BEAT_W-1:0] c_data_q;
+  logic              fifo_wr;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c_valid_q <= 1'b0;
-      c_words_q <= '0;
-      c_last_q  <= 1'b0;
+      c_valid_q     <= 1'b0;
+      c_last_q      <= 1'b0;
+      region_done_q <= 1'b0;
     end else begin
       c_valid_q <= b_valid_q;
       if (b_valid_q) begin
-        c_words_q <= b_chunk_q.words;
-        c_last_q  <= b_chunk_q.last;
+        c_last_q <= b_beat_q.last;
+      end
+      if (tx_start) begin
+        region_done_q <= 1'b0;
+      end else if (c_valid_q && c_last_q) begin
+        region_done_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (b_valid_q) begin
-      c_data_q <= b_content;
+      c_data_q <= merged;
     end
   end
 
-  assign pack_window = {{BEAT_W{1'b0}}, pack_residue_q} |
-      ({{BEAT_W{1'b0}}, c_data_q} << (32 * pack_offset_q));
-  assign pack_total = {2'b00, pack_offset_q} + {1'b0, c_words_q};
-  assign fifo_wr = c_valid_q && (pack_total >= 6'(WORDS));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pack_residue_q <= '0;
-      pack_offset_q  <= '0;
-      region_done_q  <= 1'b0;
-    end else begin
-      if (tx_start) begin
-        pack_residue_q <= '0;
-        pack_offset_q  <= '0;
-        region_done_q  <= 1'b0;
-      end else if (c_valid_q) begin
-        pack_residue_q <= fifo_wr ? pack_window[2*BEAT_W-1:BEAT_W] : pack_window[BEAT_W-1:0];
-        pack_offset_q  <= pack_total[3:0];
-        if (fifo_wr && c_last_q) begin
-          region_done_q <= 1'b1;
-        end
-      end
-    end
-  end
+  assign fifo_wr = c_valid_q;
 
   bnh_burst_fifo #(
       .DEPTH(FIFO_DEPTH),
@@ -515,7 +495,7 @@ module bnh_burst_asm
       .clk      (clk),
       .rst_n    (rst_n),
       .wr_en    (fifo_wr),
-      .wr_data  (pack_window[BEAT_W-1:0]),
+      .wr_data  (c_data_q),
       .wr_tag   (c_last_q),
       .out_valid(fifo_out_valid),
       .out_ready(fifo_pop),

@@ -53,8 +53,23 @@ module bnh_burst_chk
     input logic [2:0] slot_count,
     input logic       fifo_wr,
     input logic [7:0] fifo_level,
-    input logic       pack_last,
-    input logic [5:0] pack_total
+
+    // Composer
+    input logic        tx_start,
+    input logic        compose_valid,
+    input logic [15:0] word_ack,
+    input logic [15:0] word_hdr,
+    input logic [15:0] word_res,
+    input logic [15:0] word_cur,
+    input logic [15:0] word_nxt,
+    input logic        crc_cur,
+    input logic [ 3:0] crc_cur_pos,
+    input logic        crc_nxt,
+    input logic [ 3:0] crc_nxt_pos,
+    input logic        slot_ahead,
+    input logic [ 2:0] intake_beats,
+    input logic [ 1:0] intake_crcs,
+    input logic [ 1:0] intake_lens
 );
 
   localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
@@ -170,8 +185,38 @@ module bnh_burst_chk
   ap_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_wr |-> (fifo_level < 8'd128));
 
-  ap_region_whole_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_last |-> (pack_total == 6'd16));
+  // COMPOSER
+  // Every region word has at most one source
+  logic [15:0] word_crc;
+  logic        word_clash;
+
+  always_comb begin
+    word_crc   = '0;
+    word_clash = 1'b0;
+    if (crc_cur) word_crc[crc_cur_pos] = 1'b1;
+    if (crc_nxt) word_clash = word_crc[crc_nxt_pos];
+    if (crc_nxt) word_crc[crc_nxt_pos] = 1'b1;
+    for (int w = 0; w < 16; w++) begin
+      if (($countones(
+              {word_ack[w], word_hdr[w], word_res[w], word_cur[w], word_nxt[w], word_crc[w]}
+          ) > 1)) begin
+        word_clash = 1'b1;
+      end
+    end
+  end
+
+  ap_word_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) compose_valid |-> !word_clash);
+
+  // A burst starts with nothing left over from the last one
+  ap_start_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_start |-> !slot_ahead && (intake_beats == '0) && (intake_crcs == '0) &&
+      (intake_lens == '0));
+
+  ap_intake_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (intake_beats <= 3'd4) && (intake_crcs <= 2'd2) && (intake_lens <= 2'd2));
 
 endmodule
 
@@ -217,7 +262,20 @@ bind bnh_burst bnh_burst_chk #(
     .slot_count         (u_plan.queue_count_q),
     .fifo_wr            (u_asm.fifo_wr),
     .fifo_level         (u_asm.fifo_level),
-    .pack_last          (u_asm.c_valid_q && u_asm.c_last_q),
-    .pack_total         (u_asm.pack_total)
+    .tx_start           (u_asm.tx_start),
+    .compose_valid      (u_asm.b_valid_q),
+    .word_ack           (u_asm.b_beat_q.ack),
+    .word_hdr           (u_asm.b_beat_q.hdr),
+    .word_res           (u_asm.b_beat_q.res),
+    .word_cur           (u_asm.b_beat_q.cur),
+    .word_nxt           (u_asm.b_beat_q.nxt),
+    .crc_cur            (u_asm.b_beat_q.crc_cur),
+    .crc_cur_pos        (u_asm.b_beat_q.crc_cur_pos),
+    .crc_nxt            (u_asm.b_beat_q.crc_nxt),
+    .crc_nxt_pos        (u_asm.b_beat_q.crc_nxt_pos),
+    .slot_ahead         (u_asm.nxt_valid_q),
+    .intake_beats       (u_asm.u_intake.beat_count_q),
+    .intake_crcs        (u_asm.u_intake.crc_count_q),
+    .intake_lens        (u_asm.u_intake.len_count_q)
 );
 `endif

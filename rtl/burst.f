@@ -1,5 +1,6 @@
 rtl/bnh_crc32.sv
 rtl/bnh_burst_fifo.sv
+rtl/bnh_burst_intake.sv
 rtl/bnh_burst_fsm.sv
 rtl/bnh_burst_plan.sv
 rtl/bnh_burst_asm.sv
