@@ -89,8 +89,6 @@ module bnh_burst_plan
   logic has_slot_q;
   logic [SEQ_W-1:0] next_seq_q;
   logic [NUM_CLASSES_MAX-1:0][SEQ_W-1:0] class_next_q;
-  logic [NUM_CLASSES_MAX-1:0] class_fresh_q;  // no fragment of the class since link-up
-  logic new_brk;
   logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] reserved_q;
   logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] freed_q;
   logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] caps_q;
@@ -174,7 +172,7 @@ module bnh_burst_plan
       end
     end else if (take_new) begin
       push_hdr.ftype     = FRAG_DATA;
-      push_hdr.brk       = new_brk;
+      push_hdr.brk       = ing_new.brk;
       push_hdr.cls       = ing_new.cls;
       push_hdr.seq       = next_seq_q;
       push_hdr.class_seq = class_next_q[ing_new.cls];
@@ -284,21 +282,6 @@ module bnh_burst_plan
     end
   end
 
-  // BREAK AFTER LINK-UP
-  // The pick that ingress already offered at link-up may lack the break flag,
-  // so the first new fragment of each class after link-up gets it here.
-  assign new_brk = ing_new.brk || class_fresh_q[ing_new.cls];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      class_fresh_q <= '1;
-    end else if (linkup) begin
-      class_fresh_q <= '1;
-    end else if (take_new) begin
-      class_fresh_q[ing_new.cls] <= 1'b0;
-    end
-  end
-
   // SLOT QUEUE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,7 +350,7 @@ module bnh_burst_plan
   assign buf_bind.handle    = ing_new.handle;
   assign buf_bind.seq       = next_seq_q;
   assign buf_bind.class_seq = class_next_q[ing_new.cls];
-  assign buf_bind.brk       = new_brk;
+  assign buf_bind.brk       = ing_new.brk;
   assign buf_rtx_take       = take_rtx;
   assign buf_burst_start    = ing_flush;
   assign buf_fetch_valid    = fetch_valid_q;

@@ -50,8 +50,13 @@ module bnh_ingress_sched
   logic                                       drr_step;
   logic                                       wait_head;
 
+  // The break flag is read at the take, so a pick held across link-up still carries it
+  always_comb begin
+    new_frag     = new_q;
+    new_frag.brk = brk_q[new_q.cls];
+  end
+
   assign new_valid = new_valid_q;
-  assign new_frag  = new_q;
   assign take_pop  = new_valid_q && new_take;
   assign take_cls  = new_q.cls;
 
@@ -108,7 +113,6 @@ module bnh_ingress_sched
         new_q.nblk      <= head[pick_cls].nblk;
         new_q.ffo_valid <= head[pick_cls].ffo_valid;
         new_q.ffo       <= head[pick_cls].ffo;
-        new_q.brk       <= brk_q[pick_cls];
       end else if (take_pop) begin
         new_valid_q <= 1'b0;
       end
@@ -146,7 +150,7 @@ module bnh_ingress_sched
       for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
         if (linkup || (drop_event && (drop_cls == CLASS_W'(c)))) begin
           brk_q[c] <= 1'b1;
-        end else if (take_pop && new_q.brk && (new_q.cls == CLASS_W'(c))) begin
+        end else if (take_pop && (new_q.cls == CLASS_W'(c))) begin
           brk_q[c] <= 1'b0;
         end
       end
