@@ -86,8 +86,6 @@ Weaknesses found in the design
   figure of the plan, though still inside the time before our next burst's first fragment.
 - A flush of a class waits for a gap in that class's input, so a class streaming without gaps closes
   fragments only at full length.
-- The burst assembler sustains about 0.9 beats per cycle with 65-byte fragments. At the specified
-  82 % baseband duty it never underflows, but at 90 % duty bursts of 65- and 300-byte fragments do.
 - The one-read one-write tables pack up to eight entries into each word of the 128 x 64 register
   file, which takes 568 of these macros in the 2 MiB build (``make synth``). The reorder slot map
   entries hold 224 of them, because every class has a full window of 8,192 entries although the
