@@ -257,7 +257,10 @@ bnh_rxchk and bnh_ack
 The receive check walks the fragment headers through a two-beat window of the decoded stream,
 decodes each header with a header decoder, and checks its seq against the bitmap and the pending
 verdicts. The payload walk then realigns each accepted payload to byte 0 from a 128-beat window,
-computes its CRC-32 and gathers the per-byte failure flags into a verdict. The receive bitmap is 64-bit words in a 1R1W RAM, each
+computes its CRC-32 and gathers the per-byte failure flags into a verdict. Each window beat carries
+the start of its region, so the bytes of a payload cut off by the end of its region read as failed,
+however many regions have started since, and the next region is parsed from its first beat. A header
+decode still in flight when a new region starts is reported for its own region. The receive bitmap is 64-bit words in a 1R1W RAM, each
 with a live flag, so link-up, link-down and the words that base leaves are cleared without a RAM
 loop. base moves past set bits one word per cycle.
 

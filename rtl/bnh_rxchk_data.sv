@@ -45,7 +45,7 @@ module bnh_rxchk_data
 );
 
   localparam int unsigned WIN_AW = $clog2(WIN_DEPTH);
-  localparam int unsigned CELL_W = BEAT_W + BEAT_BYTES;
+  localparam int unsigned CELL_W = ABS_W + BEAT_BYTES + BEAT_W;
   localparam int unsigned DESC_AW = $clog2(DESC_DEPTH);
   localparam int unsigned PAY_W = ABS_W + 6;
 
@@ -67,25 +67,18 @@ module bnh_rxchk_data
   logic [ABS_W-1:0] wr_next;
   logic [ABS_W-1:0] cur_start;
   logic             cur_ended;
-  logic [ABS_W-1:0] last_end;
-  logic [ABS_W-1:0] prev_end;
+  logic [ABS_W-1:0] in_start;
+
+  assign in_start = in_first ? in_abs : cur_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_next   <= '0;
       cur_start <= '0;
       cur_ended <= 1'b1;
-      last_end  <= '0;
-      prev_end  <= '0;
     end else if (in_valid) begin
-      wr_next <= in_abs + ABS_W'(1);
-      if (in_first) begin
-        cur_start <= in_abs;
-        prev_end  <= cur_ended ? last_end : in_abs;
-      end
-      if (in_last) begin
-        last_end <= in_abs + ABS_W'(1);
-      end
+      wr_next   <= in_abs + ABS_W'(1);
+      cur_start <= in_start;
       cur_ended <= in_last;
     end
   end
@@ -104,7 +97,7 @@ module bnh_rxchk_data
       .clk    (clk),
       .wr_en  (in_valid),
       .wr_addr(in_abs[WIN_AW-1:0]),
-      .wr_data({in_fail, in_data}),
+      .wr_data({in_start, in_fail, in_data}),
       .rd_en  (step),
       .rd_addr(beat0_abs[WIN_AW-1:0]),
       .rd_data(rd_cell0)
@@ -117,7 +110,7 @@ module bnh_rxchk_data
       .clk    (clk),
       .wr_en  (in_valid),
       .wr_addr(in_abs[WIN_AW-1:0]),
-      .wr_data({in_fail, in_data}),
+      .wr_data({in_start, in_fail, in_data}),
       .rd_en  (step),
       .rd_addr(beat1_abs[WIN_AW-1:0]),
       .rd_data(rd_cell1)
@@ -163,34 +156,25 @@ module bnh_rxchk_data
   end
 
   // PAYLOAD WALK, ONE OUTPUT BEAT PER STEP
-  logic              act_valid;
-  desc_t             act;
-  logic  [      5:0] act_beat;
-  logic              act_void;
-  logic              act_last;
-  logic              end_known;
-  logic  [ABS_W-1:0] end_abs;
-  logic              beat0_virtual;
-  logic              beat1_virtual;
-  logic              ready;
+  logic        act_valid;
+  desc_t       act;
+  logic  [5:0] act_beat;
+  logic        act_void;
+  logic        act_last;
+  logic        region_over;
+  logic        beat0_virtual;
+  logic        beat1_virtual;
+  logic        ready;
 
   assign beat0_abs = act.pay[PAY_W-1:6] + ABS_W'(act_beat);
   assign beat1_abs = beat0_abs + ABS_W'(1);
-  assign act_last  = (act_beat == act.len_m1[LEN_W-1:6]);
+  assign act_last = (act_beat == act.len_m1[LEN_W-1:6]);
 
-  always_comb begin
-    if (act.stream == cur_start) begin
-      end_known = cur_ended;
-      end_abs   = last_end;
-    end else begin
-      end_known = 1'b1;
-      end_abs   = prev_end;
-    end
-  end
-
-  // Beats past the end of a cut-off region read as zero and failed
-  assign beat0_virtual = end_known && !abs_before(beat0_abs, end_abs);
-  assign beat1_virtual = end_known && !abs_before(beat1_abs, end_abs);
+  // Each cell carries the start of its region, so that a beat of a later region
+  // reads as past the end of the walk's own region, however many regions came since
+  assign region_over = (act.stream != cur_start) || cur_ended;
+  assign beat0_virtual = region_over && !abs_before(beat0_abs, wr_next);
+  assign beat1_virtual = region_over && !abs_before(beat1_abs, wr_next);
 
   // A beat the stream may already have overwritten reads as failed, so a walk
   // that falls too far behind loses its fragment instead of corrupting it
@@ -201,7 +185,7 @@ module bnh_rxchk_data
   assign oldest_abs = wr_next - ABS_W'(WIN_DEPTH - 1);
   assign beat0_stale = abs_before(beat0_abs, oldest_abs);
   assign beat1_stale = abs_before(beat1_abs, oldest_abs);
-  assign ready = abs_before(beat1_abs, wr_next) || beat1_virtual;
+  assign ready = abs_before(beat1_abs, wr_next) || region_over;
   assign step = act_valid && ready;
   assign dq_pop = (dq_count != '0) && (!act_valid || (step && act_last)) && !clear;
 
@@ -241,6 +225,7 @@ module bnh_rxchk_data
   logic     [      5:0] s1_len_low;
   rx_frag_t             s1_frag;
   logic     [SEQ_W-1:0] s1_seq;
+  logic     [ABS_W-1:0] s1_stream;
   logic                 s1_void;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -265,6 +250,7 @@ module bnh_rxchk_data
       s1_len_low  <= act.len_m1[5:0];
       s1_frag     <= act.frag;
       s1_seq      <= act.seq;
+      s1_stream   <= act.stream;
     end
   end
 
@@ -278,11 +264,16 @@ module bnh_rxchk_data
   logic [            31:0] s1_trailer;
   logic [             3:0] s1_trailer_fail;
 
-  assign pair_data[BEAT_W-1:0] = s1_virtual0 ? '0 : rd_cell0[BEAT_W-1:0];
-  assign pair_data[2*BEAT_W-1:BEAT_W] = s1_virtual1 ? '0 : rd_cell1[BEAT_W-1:0];
-  assign pair_fail[BEAT_BYTES-1:0] = (s1_virtual0 || s1_stale0) ? '1 : rd_cell0[CELL_W-1:BEAT_W];
-  assign pair_fail[2*BEAT_BYTES-1:BEAT_BYTES] = (s1_virtual1 || s1_stale1) ? '1 :
-                                                rd_cell1[CELL_W-1:BEAT_W];
+  logic                    s1_past0;
+  logic                    s1_past1;
+
+  assign s1_past0 = s1_virtual0 || (rd_cell0[CELL_W-1-:ABS_W] != s1_stream);
+  assign s1_past1 = s1_virtual1 || (rd_cell1[CELL_W-1-:ABS_W] != s1_stream);
+  assign pair_data[BEAT_W-1:0] = s1_past0 ? '0 : rd_cell0[BEAT_W-1:0];
+  assign pair_data[2*BEAT_W-1:BEAT_W] = s1_past1 ? '0 : rd_cell1[BEAT_W-1:0];
+  assign pair_fail[BEAT_BYTES-1:0] = (s1_past0 || s1_stale0) ? '1 : rd_cell0[BEAT_W+:BEAT_BYTES];
+  assign pair_fail[2*BEAT_BYTES-1:BEAT_BYTES] = (s1_past1 || s1_stale1) ? '1 :
+                                                rd_cell1[BEAT_W+:BEAT_BYTES];
 
   assign s1_data = BEAT_W'(pair_data >> {s1_shift, 3'b000});
   assign s1_fail = BEAT_BYTES'(pair_fail >> s1_shift);

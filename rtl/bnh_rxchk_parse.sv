@@ -39,8 +39,6 @@ module bnh_rxchk_parse
   localparam int unsigned IDX_W = BYTE_CNT_W - 6;  // beat index in the region
   localparam int unsigned WIN_WORDS = 2 * BEAT_BYTES / 4;
   localparam int unsigned BLK_WORDS = CODE_BLOCK_BYTES / 4;
-  localparam int unsigned GUARD_CYCLES = 96;  // longest cut-off fragment plus the pipeline
-  localparam int unsigned GUARD_W = $clog2(GUARD_CYCLES + 1);
   localparam logic [BYTE_CNT_W-1:0] SKIP_SLOT = BYTE_CNT_W'(SLOT_MIN_BYTES);
 
   typedef enum logic [1:0] {
@@ -104,26 +102,38 @@ module bnh_rxchk_parse
     end
   end
 
+  // DECODE TAGS
+  // A decode keeps its own offset and stream, so one still in flight when the
+  // next region starts is reported for its own region without moving the walk
+  typedef struct packed {
+    logic                  live;
+    logic                  orphan;     // its region has ended and a new one started
+    logic                  byte_fail;
+    logic [BYTE_CNT_W-1:0] off;
+    logic [ABS_W-1:0]      stream;
+  } dec_tag_t;
+
+  dec_tag_t  [HDR_DEC_LAT-1:0] dec_tag;
+  logic                        new_region;
+  logic                        dec_own;
+
   // WALK STATE
-  state_e                     state;
-  logic      [BYTE_CNT_W-1:0] hdr_off;
-  logic      [     ABS_W-1:0] stream_abs;
-  logic      [   GUARD_W-1:0] guard;
-  logic                       start_parse;
-  logic      [     IDX_W-1:0] end_idx;
-  logic                       hdr_spans;
-  logic                       at_end_beat;
-  logic                       extract;
-  logic                       cut_off;
-  logic      [           2:0] dec_live;
-  logic                       dec_done;
-  logic                       hdr_byte_fail;
-  logic                       hdr_byte_fail_q;
-  frag_hdr_t                  dec_fields;
-  logic                       dec_ok;
-  logic                       fields_good;
-  logic      [BYTE_CNT_W-1:0] slot;
-  logic      [BYTE_CNT_W-1:0] next_off;
+  state_e                      state;
+  logic      [ BYTE_CNT_W-1:0] hdr_off;
+  logic      [      ABS_W-1:0] stream_abs;
+  logic                        start_parse;
+  logic      [      IDX_W-1:0] end_idx;
+  logic                        hdr_spans;
+  logic                        at_end_beat;
+  logic                        extract;
+  logic                        cut_off;
+  logic                        dec_done;
+  logic                        hdr_byte_fail;
+  frag_hdr_t                   dec_fields;
+  logic                        dec_ok;
+  logic                        fields_good;
+  logic      [ BYTE_CNT_W-1:0] slot;
+  logic      [ BYTE_CNT_W-1:0] next_off;
 
   // Header bytes off to off+31 end in beat end_idx; off is a multiple of four
   assign hdr_spans = (hdr_off[5:0] >= 6'd36);
@@ -134,7 +144,7 @@ module bnh_rxchk_parse
 
   assign start_parse = burst_ok_q && linked && (burst_epoch_q == epoch) &&
                        ((burst_type_q == BURST_DATA) || (burst_type_q == BURST_ACK_REQ)) &&
-                       (burst_ack_len_q[1:0] == 2'b00) && (guard == '0);
+                       (burst_ack_len_q[1:0] == 2'b00);
 
   // EXTRACTION
   logic [WIN_WORDS-1:0][31:0] win_words;
@@ -162,7 +172,6 @@ module bnh_rxchk_parse
   logic [            5:0] dec_out_bits;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign dec_done = dec_out_valid && dec_live[2];
 
   bnh_hdr_dec u_hdr_dec (
       .clk               (clk),
@@ -177,7 +186,7 @@ module bnh_rxchk_parse
 
   // CHECKS AND NEXT SLOT
   assign dec_fields = frag_hdr_t'(dec_out_fields);
-  assign fields_good = dec_ok && !hdr_byte_fail_q && (dec_fields.ftype != FRAG_RSVD) &&
+  assign fields_good = dec_ok && !dec_tag[HDR_DEC_LAT-1].byte_fail && (dec_fields.ftype != FRAG_RSVD) &&
                        (dec_fields.spare == '0) && (32'(dec_fields.cls) < NUM_CLASSES) &&
                        (!dec_fields.ffo_valid || (dec_fields.ffo <= dec_fields.len_m1));
 
@@ -193,54 +202,64 @@ module bnh_rxchk_parse
 
   assign next_off = hdr_off + slot;
 
+  // DECODES IN FLIGHT
+  assign new_region = in_valid && in_first;
+  assign dec_done   = dec_out_valid && dec_tag[HDR_DEC_LAT-1].live;
+  assign dec_own    = dec_done && !dec_tag[HDR_DEC_LAT-1].orphan;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state           <= ST_IDLE;
-      hdr_off         <= '0;
-      stream_abs      <= '0;
-      guard           <= '0;
-      dec_live        <= '0;
-      hdr_byte_fail_q <= 1'b0;
+      dec_tag <= '0;
+    end else if (abort) begin
+      dec_tag <= '0;
     end else begin
-      dec_live <= {dec_live[1:0], extract};
-      if (guard != '0) begin
-        guard <= guard - GUARD_W'(1);
+      dec_tag[0] <= '{
+          live: extract,
+          orphan: new_region,
+          byte_fail: hdr_byte_fail,
+          off: hdr_off,
+          stream: stream_abs
+      };
+      for (int i = 1; i < HDR_DEC_LAT; i++) begin
+        dec_tag[i]        <= dec_tag[i-1];
+        dec_tag[i].orphan <= dec_tag[i-1].orphan || new_region;
       end
-      if (extract) begin
-        hdr_byte_fail_q <= hdr_byte_fail;
-      end
+    end
+  end
 
-      if (abort) begin
-        state    <= ST_IDLE;
-        dec_live <= '0;
-      end else if (in_valid && in_first) begin
-        state      <= start_parse ? ST_SEEK : ST_IDLE;
-        hdr_off    <= BYTE_CNT_W'(burst_ack_len_q);
-        stream_abs <= in_abs;
-        dec_live   <= '0;
-      end else begin
-        case (state)
-          ST_SEEK: begin
-            if (extract) begin
-              state <= ST_DEC;
-            end else if (cut_off) begin
+  // WALK
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state      <= ST_IDLE;
+      hdr_off    <= '0;
+      stream_abs <= '0;
+    end else if (abort) begin
+      state <= ST_IDLE;
+    end else if (new_region) begin
+      state      <= start_parse ? ST_SEEK : ST_IDLE;
+      hdr_off    <= BYTE_CNT_W'(burst_ack_len_q);
+      stream_abs <= in_abs;
+    end else begin
+      case (state)
+        ST_SEEK: begin
+          if (extract) begin
+            state <= ST_DEC;
+          end else if (cut_off) begin
+            state <= ST_IDLE;
+          end
+        end
+        ST_DEC: begin
+          if (dec_own) begin
+            if (!fields_good || (dec_fields.ftype == FRAG_END)) begin
               state <= ST_IDLE;
-              guard <= GUARD_W'(GUARD_CYCLES);
+            end else begin
+              state   <= ST_SEEK;
+              hdr_off <= next_off;
             end
           end
-          ST_DEC: begin
-            if (dec_done) begin
-              if (!fields_good || (dec_fields.ftype == FRAG_END)) begin
-                state <= ST_IDLE;
-              end else begin
-                state   <= ST_SEEK;
-                hdr_off <= next_off;
-              end
-            end
-          end
-          default: state <= ST_IDLE;
-        endcase
-      end
+        end
+        default: state <= ST_IDLE;
+      endcase
     end
   end
 
@@ -249,7 +268,7 @@ module bnh_rxchk_parse
     if (!rst_n) begin
       fh_valid <= 1'b0;
     end else begin
-      fh_valid <= dec_done && (state == ST_DEC) && !abort && !(in_valid && in_first);
+      fh_valid <= dec_done && !abort;
     end
   end
 
@@ -257,11 +276,16 @@ module bnh_rxchk_parse
     if (dec_done) begin
       fh_good   <= fields_good;
       fh        <= dec_fields;
-      fh_off    <= hdr_off;
-      fh_stream <= stream_abs;
+      fh_off    <= dec_tag[HDR_DEC_LAT-1].off;
+      fh_stream <= dec_tag[HDR_DEC_LAT-1].stream;
     end
   end
 
-  assign busy = (state != ST_IDLE) || fh_valid;
+  always_comb begin
+    busy = (state != ST_IDLE) || fh_valid;
+    for (int i = 0; i < HDR_DEC_LAT; i++) begin
+      busy = busy || dec_tag[i].live;
+    end
+  end
 
 endmodule
