@@ -2,35 +2,36 @@
 module bnh_hdr_rx
   import bnh_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input logic clk,
+    input logic rst_n,
     // Only rx_hold_max of the register set is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                    cfg,
+    input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // Baseband receive
-    input  logic                    bb_rx_valid,
-    input  logic       [BEAT_W-1:0] bb_rx_data,
-    input  logic                    bb_rx_first,
-    input  logic                    bb_rx_last,
+    input logic bb_rx_valid,
+    input logic [BEAT_W-1:0] bb_rx_data,
+    input logic bb_rx_first,
+    input logic bb_rx_last,
     // Region beats to the decoder
-    output logic                    hrx_dec_valid,
-    output logic       [BEAT_W-1:0] hrx_dec_data,
-    output logic                    hrx_dec_first,
-    output logic                    hrx_dec_last,
-    output logic                    hrx_dec_trunc,
-    output fec_mode_e               hrx_dec_mode,
+    output logic hrx_dec_valid,
+    output logic [BEAT_W-1:0] hrx_dec_data,
+    output logic hrx_dec_first,
+    output logic hrx_dec_last,
+    output logic hrx_dec_trunc,
+    output fec_mode_e hrx_dec_mode,
     // Header broadcast
-    output logic                    hrx_hdr_valid,
-    output logic                    hrx_hdr_ok,
-    output burst_hdr_t              hrx_hdr,
-    output logic                    hrx_rx_active,
-    output logic                    hrx_rx_end,
+    output logic hrx_hdr_valid,
+    output logic hrx_hdr_ok,
+    output burst_hdr_t hrx_hdr,
+    output logic hrx_rx_active,
+    output logic hrx_rx_end,
+    output logic hrx_rx_end_region,  // the burst ending sent a region to the decoder
     // Adaptation and registers
-    output logic                    hrx_la_valid,
-    output logic       [       5:0] hrx_la_bits_corrected,
-    output fec_mode_e               hrx_csr_rx_mode,
-    output cnt_inc_t                hrx_csr_cnt
+    output logic hrx_la_valid,
+    output logic [5:0] hrx_la_bits_corrected,
+    output fec_mode_e hrx_csr_rx_mode,
+    output cnt_inc_t hrx_csr_cnt
 );
 
   localparam int unsigned SPARE_LSB = 50;  // burst header spare bits 103:50
@@ -234,6 +235,7 @@ module bnh_hdr_rx
       hrx_dec_trunc <= 1'b0;
       hrx_dec_mode  <= MODE_RS223;
       hrx_rx_end    <= 1'b0;
+      hrx_rx_end_region <= 1'b0;
       first_pending <= 1'b0;
     end else begin
       hrx_dec_valid <= emit;
@@ -241,6 +243,7 @@ module bnh_hdr_rx
       hrx_dec_last  <= emit_end;
       hrx_dec_trunc <= emit_end && slot_s2.trunc;
       hrx_rx_end    <= slot_s2.fin;
+      hrx_rx_end_region <= emit_end;
       if (emit) begin
         hrx_dec_mode <= gate_mode;
       end

@@ -16,6 +16,7 @@ module bnh_hdr_rx_chk
     input logic [         53:0] hrx_hdr_spare,
     input logic                 hrx_rx_active,
     input logic                 hrx_rx_end,
+    input logic                 hrx_rx_end_region,
     input logic                 hrx_la_valid,
     input logic [CNT_INC_W-1:0] cnt_burst_rx,
     input logic [CNT_INC_W-1:0] cnt_hdr_fail,
@@ -118,6 +119,11 @@ module bnh_hdr_rx_chk
   assert property (@(posedge clk) disable iff (!armed)
     hrx_rx_end && (hrx_hdr_valid ? hrx_hdr_ok : last_ok) |-> hrx_dec_valid && hrx_dec_last);
 
+  // The region flag tells the receive check whether a decoded region follows
+  region_flag_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_rx_end_region == (hrx_rx_end && hrx_dec_valid && hrx_dec_last));
+
   // COUNTER LANES
   counter_lanes_a :
   assert property (@(posedge clk) disable iff (!armed)
@@ -128,23 +134,24 @@ endmodule
 
 `ifndef SYNTHESIS
 bind bnh_hdr_rx bnh_hdr_rx_chk u_hdr_rx_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .bb_rx_valid  (bb_rx_valid),
-    .bb_rx_first  (bb_rx_first),
-    .hrx_dec_valid(hrx_dec_valid),
-    .hrx_dec_data (hrx_dec_data),
-    .hrx_dec_first(hrx_dec_first),
-    .hrx_dec_last (hrx_dec_last),
-    .hrx_dec_trunc(hrx_dec_trunc),
-    .hrx_hdr_valid(hrx_hdr_valid),
-    .hrx_hdr_ok   (hrx_hdr_ok),
-    .hrx_hdr_spare(hrx_hdr.spare),
-    .hrx_rx_active(hrx_rx_active),
-    .hrx_rx_end   (hrx_rx_end),
-    .hrx_la_valid (hrx_la_valid),
-    .cnt_burst_rx (hrx_csr_cnt[CNT_BURST_RX]),
-    .cnt_hdr_fail (hrx_csr_cnt[CNT_HDR_FAIL]),
-    .cnt_trunc_rx (hrx_csr_cnt[CNT_TRUNC_RX])
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .bb_rx_valid      (bb_rx_valid),
+    .bb_rx_first      (bb_rx_first),
+    .hrx_dec_valid    (hrx_dec_valid),
+    .hrx_dec_data     (hrx_dec_data),
+    .hrx_dec_first    (hrx_dec_first),
+    .hrx_dec_last     (hrx_dec_last),
+    .hrx_dec_trunc    (hrx_dec_trunc),
+    .hrx_hdr_valid    (hrx_hdr_valid),
+    .hrx_hdr_ok       (hrx_hdr_ok),
+    .hrx_hdr_spare    (hrx_hdr.spare),
+    .hrx_rx_active    (hrx_rx_active),
+    .hrx_rx_end       (hrx_rx_end),
+    .hrx_rx_end_region(hrx_rx_end_region),
+    .hrx_la_valid     (hrx_la_valid),
+    .cnt_burst_rx     (hrx_csr_cnt[CNT_BURST_RX]),
+    .cnt_hdr_fail     (hrx_csr_cnt[CNT_HDR_FAIL]),
+    .cnt_trunc_rx     (hrx_csr_cnt[CNT_TRUNC_RX])
 );
 `endif

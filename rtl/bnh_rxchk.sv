@@ -22,6 +22,7 @@ module bnh_rxchk
     input logic       hrx_rxc_hdr_ok,
     input burst_hdr_t hrx_rxc_hdr,
     input logic       hrx_rxc_rx_end,
+    input logic       hrx_rxc_rx_region,  // with rx_end: a decoded region follows
 
     // Decoded region
     input logic                  dec_rxc_valid,
@@ -64,7 +65,6 @@ module bnh_rxchk
   localparam int unsigned WIN_DEPTH = 128;  // decoded beats held for the payload walk
   localparam int unsigned END_DEPTH = 4;
   localparam int unsigned END_AW = $clog2(END_DEPTH);
-  localparam int unsigned REGION_WAIT_W = 12;  // cycles a good header waits for its region
 
   logic clear;
 
@@ -305,57 +305,35 @@ module bnh_rxchk
   end
 
   // BURST END BOOKKEEPING
-  logic                     hdr_ok_last;
-  logic [    END_DEPTH-1:0] end_needs;  // burst had a good header, so a region follows
-  logic [       END_AW-1:0] end_head;
-  logic [       END_AW-1:0] end_tail;
-  logic [         END_AW:0] end_count;
-  logic [              2:0] regions_ended;
-  logic                     idle;
-  logic                     head_needs;
-  logic                     done_fire;
-  logic                     region_end;
-  logic [             15:0] burst_frags;
-  logic [             15:0] burst_failed;
-  logic [REGION_WAIT_W-1:0] region_wait;
-  logic                     region_lost;
+  logic [END_DEPTH-1:0] end_needs;  // a decoded region follows
+  logic [   END_AW-1:0] end_head;
+  logic [   END_AW-1:0] end_tail;
+  logic [     END_AW:0] end_count;
+  logic [          2:0] regions_ended;
+  logic                 idle;
+  logic                 head_needs;
+  logic                 done_fire;
+  logic                 region_end;
+  logic [         15:0] burst_frags;
+  logic [         15:0] burst_failed;
 
   assign region_end = dec_rxc_valid && dec_rxc_last;
   assign idle = !parse_busy && !bitmap_busy && !data_busy && !p1_valid && !p2_valid &&
                 !rxc_ror_skip_valid;
   assign head_needs = end_needs[end_head];
   assign done_fire = (end_count != '0) && idle && !rxc_ack_done &&
-                     (!head_needs || (regions_ended != '0) || region_lost);
-
-  // A burst cut off right after its header may bring no region at all, so the
-  // wait for it is bounded to keep ACK sections coming
-  assign region_lost = &region_wait;
+                     (!head_needs || (regions_ended != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      region_wait <= '0;
-    end else if (done_fire || (end_count == '0) || !head_needs || (regions_ended != '0) ||
-                 dec_rxc_valid) begin
-      region_wait <= '0;
-    end else begin
-      region_wait <= region_wait + REGION_WAIT_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hdr_ok_last   <= 1'b0;
       end_needs     <= '0;
       end_head      <= '0;
       end_tail      <= '0;
       end_count     <= '0;
       regions_ended <= '0;
     end else begin
-      if (hrx_rxc_hdr_valid) begin
-        hdr_ok_last <= hrx_rxc_hdr_ok;
-      end
       if (hrx_rxc_rx_end) begin
-        end_needs[end_tail] <= hdr_ok_last;
+        end_needs[end_tail] <= hrx_rxc_rx_region;
         end_tail            <= end_tail + END_AW'(1);
       end
       if (done_fire) begin

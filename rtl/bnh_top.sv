@@ -176,6 +176,7 @@ module bnh_top
   burst_hdr_t hrx_hdr;
   logic hrx_rx_active;
   logic hrx_rx_end;
+  logic hrx_rx_end_region;
   logic hrx_la_valid;
   logic [5:0] hrx_la_bits_corrected;
 
@@ -457,6 +458,7 @@ module bnh_top
       .hrx_hdr              (hrx_hdr),
       .hrx_rx_active        (hrx_rx_active),
       .hrx_rx_end           (hrx_rx_end),
+      .hrx_rx_end_region    (hrx_rx_end_region),
       .hrx_la_valid         (hrx_la_valid),
       .hrx_la_bits_corrected(hrx_la_bits_corrected),
       .hrx_csr_rx_mode      (hrx_csr_rx_mode),
@@ -499,6 +501,7 @@ module bnh_top
       .hrx_rxc_hdr_ok       (hrx_hdr_ok),
       .hrx_rxc_hdr          (hrx_hdr),
       .hrx_rxc_rx_end       (hrx_rx_end),
+      .hrx_rxc_rx_region    (hrx_rx_end_region),
       .dec_rxc_valid        (dec_rxc_valid),
       .dec_rxc_data         (dec_rxc_data),
       .dec_rxc_fail         (dec_rxc_fail),
