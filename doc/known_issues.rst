@@ -74,10 +74,6 @@ Weaknesses found in the design
 - The receive check refuses up to 63 seqs just below ``base + WINDOW`` when base is not on a 64-seq
   boundary, so that each bitmap word belongs to one lap. This is stricter than the specification.
   The refused fragments are resent once base moves, at the cost of wasted retransmissions.
-- If a new region starts within 96 cycles after one that ended in the middle of a fragment, the
-  receive check does not parse its fragments (its ACK section is still parsed).
-- A good burst header with no region makes the receive check wait 4,095 cycles before it reports the
-  burst done.
 - With the simulator the regression counts the design's bound assertions, but a Verilator run of
   ``dv/scripts/run_test.sh`` does not: its filter drops every line naming ``tb_top``, and every
   design assertion message names its instance under ``tb_top``. A Verilator run also reports
