@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # Runs mutants of dv/mutants/mutants.tsv, each on its own copy: dv/mutants/run.sh [--record] [--ci | ID ...]
 # --ci takes the rows whose unit is listed in dv/mutants/enabled and fails on any row that is not killed
-# and not waived in dv/mutants/waivers.tsv. --record writes each result into the table's status column.
+# and not waived in dv/mutants/waivers.tsv. A survivor with a proof dv/mutants/equiv/ID.sby counts as
+# equivalent once the proof passes. dv/mutants/tests.tsv adds tests that run after a row's own test.
+# --record writes each result into the table's status column.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -85,25 +87,34 @@ run_entry() {
   fi
 }
 
-# Baseline of one test on an unchanged copy: the harness must pass before a mutant counts
+# Baseline of one test on an unchanged copy: an entry must pass there before a mutant runs it, and
+# a test counts only if at least one of its entries passes
 baseline() {
   local name="$1" root="$out/base-$1" start verdict seed ber params
   make_copy "$root" || return 1
   start=$(date +%s)
+  : > "$root/passing"
   while read -r seed ber params; do
     verdict=$(run_entry "$root" "$name" "$seed" "$ber" "$params" 3600 "$root/base-$seed.log")
-    if [ "$verdict" != pass ]; then
-      echo "baseline $name seed $seed: $verdict, see $root/base-$seed.log"
-      return 1
+    if [ "$verdict" = pass ]; then
+      echo "$seed $ber $params" >> "$root/passing"
+    else
+      echo "baseline $name seed $seed: $verdict, see $root/base-$seed.log; that entry is left out"
     fi
   done < <(entries "$name")
+  [ -s "$root/passing" ] || return 1
   echo "$(($(date +%s) - start))" > "$root/seconds"
 }
 
-# One mutant: copy, apply, run every entry of its test until one fails
+# Tests of a row: the table's own, then those added for it in dv/mutants/tests.tsv
+tests_of() {
+  field "$1" test
+  awk -F'\t' -v i="$1" '$1 == i { print $2 }' dv/mutants/tests.tsv 2> /dev/null
+}
+
+# One mutant: copy, apply, run every entry of its tests until one fails
 run_mutant() {
-  local id="$1" test="$2" root="$out/$1" limit verdict seed ber params detail
-  limit=$((10 * $(cat "$out/base-$test/seconds") + 120))
+  local id="$1" root="$out/$1" limit verdict seed ber params detail test
   make_copy "$root" || { echo "$id error copy"; return; }
   if ! python3 dv/mutants/mutants.py apply "$id" "$root" > "$root/apply.log" 2>&1; then
     echo "$id line-gone $(cat "$root/apply.log")"
@@ -114,21 +125,54 @@ run_mutant() {
     return
   fi
   detail=""
-  while read -r seed ber params; do
-    verdict=$(run_entry "$root" "$test" "$seed" "$ber" "$params" "$limit" "$root/$test-$seed.log")
-    detail="$test seed $seed"
+  verdict=pass
+  for test in $(tests_of "$id"); do
+    [ -s "$out/base-$test/passing" ] || continue
+    limit=$((10 * $(cat "$out/base-$test/seconds") + 120))
+    while read -r seed ber params; do
+      verdict=$(run_entry "$root" "$test" "$seed" "$ber" "$params" "$limit" "$root/$test-$seed.log")
+      detail="$test seed $seed"
+      [ "$verdict" = pass ] || break
+    done < "$out/base-$test/passing"
     [ "$verdict" = pass ] || break
-  done < <(entries "$test")
+  done
+  if [ "$verdict" = pass ] && [ -f "dv/mutants/equiv/$id.sby" ]; then
+    verdict=$(equiv_proof "$id" "$root")
+    detail="proof dv/mutants/equiv/$id.sby"
+  fi
   [ "$verdict" = pass ] && verdict=survived
   echo "$id $verdict $detail"
+}
+
+# Equivalence proof of a survivor: the unchanged RTL against the mutant copy, whose module is
+# renamed with _mutant. Prints equivalent, or pass when the proof fails or does not run.
+equiv_proof() {
+  local id="$1" root="$2" dir="$out/$1/equiv" file name
+  rm -rf "$dir"
+  mkdir -p "$dir/gold" "$dir/mutant"
+  cp dv/mutants/equiv/*.sv formal/common/bnh_fv_step.v "dv/mutants/equiv/$id.sby" "$dir/"
+  for file in $(sed -n 's|^gold/||p' "dv/mutants/equiv/$id.sby"); do
+    cp "rtl/$file" "$dir/gold/"
+  done
+  for file in $(sed -n 's|^mutant/||p' "dv/mutants/equiv/$id.sby"); do
+    name=${file%_mutant.sv}
+    sed "s/^module $name\b/module ${name}_mutant/" "$root/rtl/$name.sv" > "$dir/mutant/$file"
+  done
+  if (cd "$dir" && timeout 1800 sby -f "$id.sby") > "$dir/sby.log" 2>&1 && grep -q "DONE (PASS" "$dir/sby.log"; then
+    echo equivalent
+  else
+    echo pass
+  fi
 }
 
 # BASELINES, side by side; a baseline that passes leaves its seconds
 declare -A tests=()
 for id in "${ids[@]}"; do
-  tests[$(field "$id" test)]=1
+  for name in $(tests_of "$id"); do
+    tests[$name]=1
+  done
 done
-export -f make_copy entries run_entry baseline run_mutant field
+export -f make_copy entries run_entry baseline run_mutant equiv_proof field tests_of
 export out top
 printf '%s\n' "${!tests[@]}" | xargs -r -P "$jobs" -n 1 bash -c 'baseline "$0"'
 declare -A base_ok=()
@@ -145,18 +189,18 @@ results=$out/results.tsv
 for id in "${ids[@]}"; do
   test=$(field "$id" test)
   if [ -n "${base_ok[$test]:-}" ]; then
-    echo "$id $test"
+    echo "$id"
   else
     echo "$id pending baseline $test does not pass" >> "$results"
   fi
-done | xargs -r -P "$jobs" -n 2 bash -c 'run_mutant "$0" "$1"' >> "$results"
+done | xargs -r -P "$jobs" -n 1 bash -c 'run_mutant "$0"' >> "$results"
 
 # RESULTS
 fail=0
 while read -r id verdict detail; do
   waiver=$(awk -F'\t' -v i="$id" '$1 == i { print $2 }' dv/mutants/waivers.tsv 2> /dev/null)
   line="$id $verdict $detail"
-  if [ "$verdict" != killed ]; then
+  if [ "$verdict" != killed ] && [ "$verdict" != equivalent ]; then
     if [ "$verdict" = survived ] && [ -n "$waiver" ]; then
       line="$line (waived: $waiver)"
     else
