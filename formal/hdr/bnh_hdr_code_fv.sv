@@ -109,6 +109,90 @@ module bnh_hdr_code_fv
     assume (rst_n == started);
   end
 
+`ifdef HDR_SPLIT
+  // ENCODED WORDS
+  // Task encoder proves that every Golay word of the encoder's block is a
+  // codeword, and task header assumes it.
+  function automatic logic [WORD_W-1:0] codeword_of(logic [11:0] value);
+    logic [22:0] remainder;
+    logic [WORD_W-1:0] word;
+    remainder = {value, 11'd0};
+    for (int degree = 22; degree >= 11; degree--) begin
+      if (remainder[degree]) begin
+        remainder[degree-:12] = remainder[degree-:12] ^ 12'hC75;
+      end
+    end
+    word = {value, remainder[10:0], 1'b0};
+    return {word[23:1], ^word};
+  endfunction
+
+  function automatic logic [WEIGHT_W-1:0] weight_of(logic [WORD_W-1:0] value);
+    logic [WEIGHT_W-1:0] weight;
+    weight = '0;
+    for (int j = 0; j < WORD_W; j++) begin
+      weight = weight + WEIGHT_W'(value[j]);
+    end
+    return weight;
+  endfunction
+
+  logic [GOLAY_WORDS-1:0][WORD_W-1:0] sent_word;
+  logic [GOLAY_WORDS-1:0]             sent_is_codeword;
+
+  always_comb begin
+    for (int w = 0; w < GOLAY_WORDS; w++) begin
+      for (int j = 0; j < WORD_W; j++) begin
+        sent_word[w][j] = enc_block[GOLAY_WORDS*j+w];
+      end
+      sent_is_codeword[w] = (sent_word[w] == codeword_of(sent_word[w][23:12]));
+    end
+  end
+
+`ifdef WORD_CONTRACT
+  always_comb begin
+    if (started && enc_valid) begin
+      assume (&sent_is_codeword);
+    end
+  end
+
+  // WORD DECODER CONTRACT
+  // The proof cuts the outputs of the ten word decoders and assumes what the
+  // exhaustive simulation of the word decoder shows for every received word
+  // and every codeword c: within three bits of c it returns c's message and
+  // the distance, at exactly four bits it refuses the word. Here c is the
+  // codeword the encoder sent in word w, and the distance is taken from the
+  // word that the decoder instance really received.
+  localparam int unsigned FIX_LAT = 2;  // block in to word decoder outputs
+
+  for (genvar w = 0; w < GOLAY_WORDS; w++) begin : g_contract
+    logic [ FIX_LAT-1:0][WORD_W-1:0] sent_pipe;
+    logic [ FIX_LAT-1:0][WORD_W-1:0] recv_pipe;
+    logic [WEIGHT_W-1:0]             distance;
+
+    always_ff @(posedge clk) begin
+      sent_pipe <= {sent_pipe[0], sent_word[w]};
+      recv_pipe <= {recv_pipe[0], u_dec.g_word[w].u_golay_dec.in_word};
+    end
+
+    assign distance = weight_of(recv_pipe[FIX_LAT-1] ^ sent_pipe[FIX_LAT-1]);
+
+    always_comb begin
+      if (u_dec.fix_valid && distance <= WEIGHT_W'(3)) begin
+        assume (u_dec.g_word[w].u_golay_dec.out_ok
+                && u_dec.g_word[w].u_golay_dec.out_msg == sent_pipe[FIX_LAT-1][23:12]
+                && WEIGHT_W'(u_dec.g_word[w].u_golay_dec.out_count) == distance);
+      end
+      if (u_dec.fix_valid && distance == WEIGHT_W'(4)) begin
+        assume (!u_dec.g_word[w].u_golay_dec.out_ok);
+      end
+    end
+  end
+`else
+  codeword_a :
+  assert property (@(posedge clk) !enc_valid || (&sent_is_codeword));
+`endif
+`endif
+
+  // PROPERTIES
   correct_a :
   assert property (@(posedge clk) !expect_good || good_ok);
   detect_a :

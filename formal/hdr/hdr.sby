@@ -1,13 +1,13 @@
 [tasks]
-word
+encoder
 header
 cover
 
 [options]
-word: mode bmc
-word: depth 5
-header: mode bmc
-header: depth 7
+encoder: mode prove
+encoder: depth 4
+header: mode prove
+header: depth 8
 cover: mode cover
 cover: depth 8
 
@@ -15,13 +15,12 @@ cover: depth 8
 smtbmc bitwuzla
 
 [script]
-word: read_slang -DFORMAL --top bnh_golay_word_fv bnh_golay_enc.sv bnh_golay_dec.sv bnh_golay_word_fv.sv
-word: prep -top bnh_golay_word_fv
-word: async2sync
-header: read_slang -DFORMAL --top bnh_hdr_code_fv bnh_pkg.sv bnh_golay_enc.sv bnh_hdr_crc.sv bnh_hdr_enc.sv bnh_golay_dec.sv bnh_hdr_dec.sv bnh_hdr_code_fv.sv
-cover: read_slang -DFORMAL --top bnh_hdr_code_fv bnh_pkg.sv bnh_golay_enc.sv bnh_hdr_crc.sv bnh_hdr_enc.sv bnh_golay_dec.sv bnh_hdr_dec.sv bnh_hdr_code_fv.sv
-~word: prep -top bnh_hdr_code_fv
-~word: async2sync
+encoder: read_slang -DFORMAL -DHDR_SPLIT --top bnh_hdr_code_fv bnh_pkg.sv bnh_golay_enc.sv bnh_hdr_crc.sv bnh_hdr_enc.sv bnh_golay_dec.sv bnh_hdr_dec.sv bnh_hdr_code_fv.sv
+~encoder: read_slang -DFORMAL -DHDR_SPLIT -DWORD_CONTRACT --top bnh_hdr_code_fv bnh_pkg.sv bnh_golay_enc.sv bnh_hdr_crc.sv bnh_hdr_enc.sv bnh_golay_dec.sv bnh_hdr_dec.sv bnh_hdr_code_fv.sv
+prep -top bnh_hdr_code_fv
+cutpoint w:u_dec.g_word[*].u_golay_dec.out_*
+encoder: chformal -remove c:correct_a c:detect_a
+async2sync
 
 [files]
 ../../rtl/bnh_pkg.sv
@@ -31,4 +30,3 @@ cover: read_slang -DFORMAL --top bnh_hdr_code_fv bnh_pkg.sv bnh_golay_enc.sv bnh
 ../../rtl/bnh_golay_dec.sv
 ../../rtl/bnh_hdr_dec.sv
 bnh_hdr_code_fv.sv
-bnh_golay_word_fv.sv
