@@ -25,6 +25,9 @@ run_one() {
   if [ "$name" = reg_offsets ]; then
     # The testbench's register offsets against the C register header
     python3 dv/scripts/check_reg_offsets.py > "$log" 2>&1 && echo "PASS reg_offsets" >> "$log"
+  elif [ "$name" = golay_word ]; then
+    # Every received word through the Golay word decoder, in Verilator
+    BUILD="$out" formal/hdr/run_golay_word.sh > "$log" 2>&1
   elif [[ "$name" == irs_d* ]]; then
     # The decoder's own testbench: irs_d8 or irs_d16
     if [ "$sim" = verilator ]; then
