@@ -63,6 +63,13 @@ model:
 	@grep -q "No error found" $(BUILD)/model/txbuf_pipe.log || { grep -v explored $(BUILD)/model/txbuf_pipe.log | tail -60; exit 1; }
 	@grep "states," $(BUILD)/model/txbuf_pipe.log
 
+# Line and branch coverage of the RTL in Verilator over the regression's top-level tests and the
+# IRS testbench, per unit, with the test plan's cover points; fails below COV_MIN percent
+COV_JOBS ?= 3
+COV_MIN  ?= 90
+coverage:
+	@COV_JOBS=$(COV_JOBS) COV_MIN=$(COV_MIN) dv/coverage/run.sh
+
 # Planted faults of the units listed in dv/mutants/enabled, each run on a copy of rtl/
 mutants:
 	@dv/mutants/run.sh --ci

@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+# Coverage figures per unit from Verilator coverage files, and the model's cover counts from the logs
+
+import glob
+import os
+import re
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "mutants"))
+from mutants import unit_of  # noqa: E402
+
+KNOWN_ISSUES = "doc/known_issues.rst"
+
+# COVER POINTS OF THE TEST PLAN
+# Counted by the model and printed at the end of each top-level test
+MODEL_LINE = re.compile(
+    r"model (A->B|B->A): new (\d+), resent (\d+), skips (\d+), acks checked (\d+), "
+    r"sure frags checked (\d+), resend duties (\d+)"
+)
+MODEL_POINTS = [
+    "fragments sent new",
+    "fragments resent",
+    "SKIPs",
+    "ACK sections checked",
+    "surely received fragments checked",
+    "resend duties checked",
+]
+# Named by the test plan, not counted by the model
+UNCOUNTED_POINTS = [
+    "ACK form RANGES seen",
+    "sequence wrap",
+    "mode change announced by a corrupted header",
+    "fragment spanning two IRS blocks under a destroyed block",
+    "reorder store full behind a hole whose fragment expires",
+]
+
+
+def read_points(path):
+    """(kind, file, line, column, comment, count) of every point of one coverage file"""
+    points = []
+    with open(path, encoding="latin-1") as handle:
+        for raw in handle:
+            if not raw.startswith("C '"):
+                continue
+            body, count = raw.rstrip("\n").rsplit("' ", 1)
+            fields = {}
+            for item in body[3:].split("\x01"):
+                if "\x02" in item:
+                    key, value = item.split("\x02", 1)
+                    fields[key] = value
+            page = fields.get("page", "")
+            kind = page.split("/")[0]
+            points.append((kind, fields.get("f", ""), int(fields.get("l", "0")), fields.get("n", ""),
+                           fields.get("o", ""), fields.get("S", ""), int(count)))
+    return points
+
+
+def known_failures():
+    names = set()
+    if os.path.exists(KNOWN_ISSUES):
+        with open(KNOWN_ISSUES) as handle:
+            for raw in handle:
+                match = re.match(r"^- ``([a-z0-9_]+)``", raw)
+                if match:
+                    names.add(match.group(1))
+    return names
+
+
+def main():
+    out = sys.argv[1]
+    need = float(sys.argv[2])
+    failed = False
+
+    # RUNS
+    known = known_failures()
+    runs = []
+    with open(os.path.join(out, "runs.txt")) as handle:
+        for raw in handle:
+            tag, rc, secs = raw.split()
+            runs.append((tag, int(rc), int(secs)))
+    print(f"coverage: {len(runs)} runs")
+    for tag, rc, secs in sorted(runs):
+        name = re.sub(r"_(min|default)_\d+$", "", tag)
+        dat = os.path.join(out, "dat", tag + ".dat")
+        if rc == 0 and os.path.exists(dat):
+            state = "pass"
+        elif name in known:
+            state = "FAIL (listed known issue)"
+        else:
+            state = "FAIL"
+            failed = True
+        if not os.path.exists(dat):
+            state += ", no coverage file"
+            failed = True
+        print(f"  {tag:<28} {state:<28} {secs:5d} s")
+
+    # POINTS, MERGED OVER RUNS, BUILDS AND INSTANCES
+    # A point is hit when any instance in any run reached it.
+    hits = {}
+    spans = {}
+    for path in glob.glob(os.path.join(out, "dat", "*.dat")):
+        for kind, fname, line, column, comment, span, count in read_points(path):
+            if not fname.startswith("rtl/"):
+                continue
+            key = (kind, fname, line, column, comment)
+            hits[key] = hits.get(key, 0) + count
+            spans[key] = span
+    if not hits:
+        print("coverage: FAILED, no RTL coverage points were read")
+        return 1
+
+    # Lines: every source line of a statement block, hit when a block holding it was reached
+    line_hit = {}
+    for (kind, fname, line, _column, _comment), count in hits.items():
+        if kind != "v_line":
+            continue
+        span = spans[(kind, fname, line, _column, _comment)]
+        numbers = set()
+        for part in span.split(","):
+            if "-" in part:
+                first, last = part.split("-")
+                numbers.update(range(int(first), int(last) + 1))
+            elif part:
+                numbers.add(int(part))
+        if not numbers:
+            numbers.add(line)
+        for number in numbers:
+            line_hit[(fname, number)] = line_hit.get((fname, number), False) or count > 0
+
+    units = {}
+
+    def add(unit, slot, hit):
+        entry = units.setdefault(unit, [0, 0, 0, 0])
+        entry[slot] += 1
+        entry[slot + 1] += 1 if hit else 0
+
+    missed = {}
+    for (fname, number), hit in line_hit.items():
+        add(unit_of(fname), 0, hit)
+        if not hit:
+            missed.setdefault(fname, []).append(number)
+    for (kind, fname, line, _column, _comment), count in hits.items():
+        if kind == "v_branch":
+            add(unit_of(fname), 2, count > 0)
+
+    print("coverage: per unit (lines hit/lines, branches hit/branches)")
+    total = [0, 0, 0, 0]
+    for unit in sorted(units):
+        lines, lines_hit, branches, branches_hit = units[unit]
+        total = [a + b for a, b in zip(total, units[unit])]
+        line_pct = 100.0 * lines_hit / lines if lines else 100.0
+        branch_pct = 100.0 * branches_hit / branches if branches else 100.0
+        print(f"  {unit:<10} lines {lines_hit:6d}/{lines:<6d} {line_pct:5.1f} %   "
+              f"branches {branches_hit:6d}/{branches:<6d} {branch_pct:5.1f} %")
+    line_pct = 100.0 * total[1] / total[0]
+    branch_pct = 100.0 * total[3] / total[2]
+    print(f"  {'all':<10} lines {total[1]:6d}/{total[0]:<6d} {line_pct:5.1f} %   "
+          f"branches {total[3]:6d}/{total[2]:<6d} {branch_pct:5.1f} %")
+
+    with open(os.path.join(out, "missed_lines.txt"), "w") as handle:
+        for fname in sorted(missed):
+            handle.write(f"{fname}: {' '.join(str(n) for n in sorted(missed[fname]))}\n")
+    print(f"coverage: lines not reached are listed in {out}/missed_lines.txt")
+
+    # COVER POINTS
+    counts = [0] * len(MODEL_POINTS)
+    seen = 0
+    for path in glob.glob(os.path.join(out, "log", "*.log")):
+        with open(path, errors="replace") as handle:
+            for raw in handle:
+                match = MODEL_LINE.search(raw)
+                if match:
+                    seen += 1
+                    for i in range(len(MODEL_POINTS)):
+                        counts[i] += int(match.group(i + 2))
+    print(f"coverage: test-plan cover points, summed over {seen} model summaries")
+    for point, count in zip(MODEL_POINTS, counts):
+        state = "hit" if count > 0 else "NOT HIT"
+        print(f"  {point:<58} {count:10d}  {state}")
+        if count == 0:
+            failed = True
+    if seen == 0:
+        print("coverage: FAILED, no model summary was found in the logs")
+        failed = True
+    for point in UNCOUNTED_POINTS:
+        print(f"  {point:<58} {'-':>10}  not counted by the model, not known to be hit")
+
+    if line_pct < need or branch_pct < need:
+        print(f"coverage: FAILED, lines {line_pct:.1f} % and branches {branch_pct:.1f} % against {need:.0f} %")
+        failed = True
+    print("coverage: FAILED" if failed else "coverage: passed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
