@@ -8,7 +8,7 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 top=$PWD
-out=$top/build/mut
+out=${MUT_OUT:-$top/build/mut}
 jobs=${JOBS:-4}
 mkdir -p "$out"
 
@@ -44,7 +44,7 @@ make_copy() {
   local root="$1"
   rm -rf "$root"
   mkdir -p "$root/doc"
-  cp -r rtl dv tools "$root/"
+  cp -r rtl dv tools formal "$root/"
   cp doc/known_issues.rst "$root/doc/" 2> /dev/null || true
   if grep -rlE "^(-[fF] )?/" "$root"/rtl/*.f "$root"/dv/*.f "$root"/dv/irs/*.f 2> /dev/null | grep -q .; then
     echo "mutants: a file list names an absolute path, the copy would not be used" >&2
@@ -62,7 +62,10 @@ entries() {
 # One test entry in a copy; prints pass, killed, no-build, timeout or error, and leaves the log
 run_entry() {
   local root="$1" name="$2" seed="$3" ber="$4" params="$5" limit="$6" log="$7" rc
-  if [[ "$name" == irs_d* ]]; then
+  if [ "$name" = golay_word ]; then
+    (cd "$root" && BUILD=build timeout "$limit" formal/hdr/run_golay_word.sh) > "$log" 2>&1
+    rc=$?
+  elif [[ "$name" == irs_d* ]]; then
     (cd "$root" && SIM=tools SIM_CMD=tools/simulate IRS_DEPTH="${name#irs_d}" SEED="$seed" \
       timeout "$limit" dv/irs/run.sh) > "$log" 2>&1
     rc=$?

@@ -15,5 +15,5 @@ if [ $rc -eq 0 ] && grep -q "received words accepted" "$dir/run.log" && ! grep -
   echo "PASS golay_word"
   exit 0
 fi
-echo "FAIL golay_word (exit $rc)"
+echo "FAIL golay_word seed 1 (exit $rc)"
 exit 1
