@@ -84,11 +84,48 @@ choice is free, the property holds for every item.
        from its own slot and only after it was written. The job queue holds
        at most 2 jobs.
      - unbounded (k-induction, 8 steps)
-   * - ``hdr`` (word, header)
-     - header code of the header unit
-     - Golay word and header round trip with injected errors (written with the
-       header unit)
-     - word: k-induction, 4 steps; header: 8 cycles
+   * - ``hdr`` (header)
+     - ``bnh_hdr_enc`` into ``bnh_hdr_dec`` with a free error pattern on the
+       code block; the outputs of the ten Golay word decoders are cut and
+       constrained by the word contract below
+     - A block with at most three errors in every Golay word returns the
+       fields with ok, and the count of corrected bits is the number of
+       errors. A block with four errors in one word and at most four in
+       every other is refused.
+     - unbounded (k-induction, 8 steps)
+   * - ``hdr`` (encoder)
+     - ``bnh_hdr_enc`` with free fields
+     - Every Golay word of the encoded block is a codeword. The header task
+       assumes this.
+     - unbounded (k-induction, 4 steps)
+   * - ``golay_word`` (exhaustive simulation)
+     - ``bnh_golay_dec`` alone, every one of the 2^24 received words, in
+       Verilator (``formal/hdr/tb_golay_word.sv``, regression row
+       ``golay_word``)
+     - A word that is accepted lies within three bits of a codeword and the
+       count is that distance. Exactly the 4,096 x 2,325 words within three
+       bits of a codeword are accepted. Both facts hold for every word, so
+       the decoder returns the nearest codeword's message and distance within
+       three bits and refuses every word at four bits.
+     - all inputs
+
+The header proof does not decode the Golay words itself. Checking ten word
+decoders at once, or even one word decoder with a free message and error,
+was left undecided by every engine we tried (bitwuzla, yices, abc pdr and
+dprove): more than 28 minutes for the old header task, and more than 15
+minutes on the loaded machine for one word with the message fixed and the
+errors limited to four chosen bit positions. The solvers have to rediscover
+the code's minimum distance for every case, which an exhaustive simulation
+of the 2^24 words settles in one pass. The proof therefore cuts the
+decoders' outputs and assumes the word contract: for the codeword c of the
+message the harness expects in word w, if the word the decoder instance
+received lies within three bits of c, the instance returns c's message, ok
+and the distance, and at exactly four bits it refuses the word. The
+contract holds for every codeword, so it is true of the real decoder by the
+exhaustive simulation, and a wiring fault between the block and a decoder
+makes the distance large and leaves the outputs free, which fails the
+proof. The proof then covers the interleave, the CRC-16 on both sides, the
+sum of the counts and the valid pipeline.
 
 The bounds of ``csr_apb`` (2 and 25 pclk edges) and ``ingress_sched`` (2
 visits, 4 cycles) are the smallest that pass: one less fails the proof.
@@ -123,36 +160,57 @@ What the proofs leave out
   duplicates. Its induction rests on invariants stated as assertions in the
   wrapper (the lookup runs ahead of delivery by the queued jobs, which hold
   the next numbers in order).
+- ``hdr`` rests on the word contract, which holds by the exhaustive
+  simulation ``golay_word`` and by no proof. The simulation takes about 40 s
+  of processor time in Verilator. The header task also assumes that the
+  encoder's words are codewords, which the encoder task proves.
 
 Simulation counterparts
 -----------------------
 
-Every proved property that does not rest on a proof-only assumption is also
-a concurrent assertion in the unit's bound checker, so that it is checked in
-every simulation.
+Every proved property that does not rest on a proof-only assumption should
+also be a concurrent assertion in a bound checker that runs in the
+top-level tests. We checked each one against the checker files and the file
+lists of the top-level testbench (``rtl/bnh_sim.f``), where the checkers are
+bound outside ``SYNTHESIS``.
 
-.. list-table:: Assertions in the bound checkers
+.. list-table:: Proved properties in the top-level tests
    :header-rows: 1
 
    * - Proof
      - Checker assertions
+     - In the top-level tests
    * - ``csr_apb``
      - ``bnh_csr_chk``: ``ap_req_is_access_in_flight``, ``ap_req_once``,
        ``ap_ok_was_performed``, ``ap_err_near_core_reset``, ``ap_ready_bound``
+     - yes
    * - ``txbuf_free``
      - ``bnh_txbuf_chk``: ``assert_no_double_alloc``, ``assert_free_count``,
        ``assert_free_order``, ``assert_free_head_progress``
+     - yes
    * - ``ingress_sched``
      - ``bnh_ingress_chk``: ``ap_class0_first``, ``ap_offer_allowed``
+     - yes
    * - ``reorder_lookup``
      - ``bnh_reorder_lookup_chk`` (``formal/reorder/``): ``ap_job_in_order``,
        ``ap_job_queue_bound``
+     - no, the checker is not in the file lists of the full design
+   * - ``hdr``
+     - ``bnh_hdr_code_chk`` (``formal/hdr/``): ``correct_a``, ``detect_a``;
+       ``bnh_hdr_dec_chk``: ``good_is_near_a``, ``latency_a``
+     - partly: ``correct_a`` and ``detect_a`` need the injected error
+       pattern, which only the harness knows, so they run as SVA only in
+       ``formal/hdr/tb_hdr_code.sv``, which is not in the regression. In the
+       top-level tests ``good_is_near_a`` checks that every good header lies
+       within three bits of the received block in every word with the count
+       of corrected bits, and ``hdr_corrupt`` checks that headers with four
+       flips in a word are refused and counted.
 
 The deficit bound and the scheduler's liveness rest on the assumption on
 class_ok above, which the full design does not meet, so they are proof-only.
 The watched-entry slot property of the lookup needs the slot table's
-contents, so it is proof-only; the lookup checker is not in the file lists
-of the full design yet. The APB checker is exercised by
+contents, so it is proof-only. The word contract of ``hdr`` is checked by
+the exhaustive simulation, not by a checker. The APB checker is exercised by
 ``formal/csr/tb_csr_apb.sv`` (file list ``formal/csr/tb_csr_apb.f``, top
 ``tb_csr_apb``), which drives random reads and writes into ``bnh_csr`` while
 either domain is reset at random times, also in the middle of an access, and
@@ -220,9 +278,133 @@ bugs and never part of the product.
      - a snooped write takes the read's slot instead of its own
      - prove: watched entry delivered from its own slot
 
+   * - ``bnh_hdr_dec``
+     - Golay words taken from the block in reverse order
+     - header: fields returned
+   * - ``bnh_hdr_dec``
+     - count of corrected bits without the last word
+     - header: count of corrected bits
+   * - ``bnh_golay_dec``
+     - row test of the message half at one parity error instead of two
+     - ``golay_word``: ``correct_a`` in simulation
+
 One change was not caught: dropping ``!busy_c_q`` from ``apb_reg_req`` in
 ``bnh_csr_apb``. The seen toggle is updated with every request, so we take
 the term to be redundant; the safe task passes with and without it.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench once per parameter set of
+the regression list (min and default) and the IRS testbench at depths 8 and
+16, all in Verilator with line coverage, which also counts every branch of
+an ``if`` or ``case``. Toggle coverage is off. Every top-level row of the
+regression list and every IRS row runs with its own seed, error rate and
+build, and the points of all runs, both builds and both instances of the
+two-instance testbench are merged, so a line counts as hit when any
+instance reached it in any run. A run counts only if it passes or is a
+listed known issue. ``COV_JOBS`` sets the runs and compile jobs at a time,
+``COV_PLUSARGS`` adds plusargs to every top-level run, and the target fails
+below ``COV_MIN`` (90 %) on lines or branches.
+
+The C++ of the coverage builds is compiled at -O0 under one make, so the
+jobs are shared between the builds. The compile dominates the target: the
+design alone gives about 190 MB of C++ at the default sizes and 100 MB at
+the minimum sizes.
+
+Excluded as groups, by ``dv/coverage/bnh_cov.vlt``:
+
+- the testbenches (``dv/``) and formal harnesses (``formal/``), which are not
+  the design;
+- the bound checkers (``rtl/*_chk.sv``), which only observe;
+- the RAM macro simulation models (``rtl/models/``), which stand in for the
+  PDK's macros and are not taped out.
+
+Nothing else is excluded. The target prints lines and branches hit per unit
+(units as in the mutant table, with the RAM wrappers, synchronizers and
+package under ``ram``, ``sync``, ``rst`` and ``pkg``), writes the lines never
+reached to ``build/cov/missed_lines.txt``, and sums the model's cover counts
+over all logs. The cover points that the model does not count yet are
+printed as not known to be hit.
+
+We have not yet completed ``make coverage`` on the shared machine. With the
+eight cores loaded by other work (load average 60 to 90), Verilator took 6,
+11, 13 and 29 minutes for the IRS builds at depths 8 and 16 and the
+top-level builds at the minimum and default sizes, and the C++ compile at
+three jobs had finished about 60 of its 500 files after 18 minutes, so we
+stopped it. The top-level rows therefore have no figure yet, and neither
+has the 90 % target. Only the IRS testbench rows ran:
+
+.. list-table:: Coverage of the IRS testbench rows (irs_d8 seeds 3 and 4, irs_d16 seeds 1 and 2)
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+   * - ``irs_dec``
+     - 225 of 251 (89.6 %)
+     - 150 of 150 (100 %)
+   * - ``irs_enc``
+     - 117 of 127 (92.1 %)
+     - 39 of 40 (97.5 %)
+   * - ``ram``
+     - 1 of 1
+     - 2 of 2
+   * - all
+     - 343 of 379 (90.5 %)
+     - 191 of 192 (99.5 %)
+
+Of the 36 lines missed, 34 are in functions (``bnh_rs_chien_forney``,
+``bnh_rs_enc_lane``, ``bnh_rs_root_count``, ``bnh_rs_syndrome``) that
+Verilator evaluates at elaboration or folds into their callers, so their
+own lines never count as run. The other two are default arms of case
+statements in ``bnh_irs_enc`` that no legal state reaches. We have not
+excluded any of them, because an exclusion by line number would go stale
+with every edit.
+
+The model's cover counts come from the top-level logs only, so none were
+read.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is
+listed in ``dv/mutants/enabled`` to its own copy of the tree and runs the
+row's test at every regression entry that passes on an unchanged copy,
+then the tests that ``dv/mutants/tests.tsv`` adds for the row. A failing
+check, an assertion or the testbench's cycle watchdog kills a mutant. A
+build error or a wall-clock time-out does not. A survivor with a proof in
+``dv/mutants/equiv/`` is run against the unchanged RTL by SymbiYosys with
+every input, clock and reset free, and counts as equivalent when the proof
+passes. Waived survivors are listed with their reason in
+``dv/mutants/waivers.tsv``.
+
+The status column of the table gives the test and seed that killed each
+row. Of the 30 rows, 10 are killed (m01 to m05, m10, m20 and m25 to m27),
+m08 is equivalent and m09 is waived:
+
+- m08 changes the refusal of an access in flight from "clk or the
+  handshake is in reset" to "both are in reset". Both signals fall together
+  with ``rst_n`` and an access is in flight only while both are up, so the
+  two conditions agree in every reachable state. The proof
+  ``dv/mutants/equiv/m08.sby`` (abc pdr) shows that the bridge and the
+  mutant give the same outputs for any inputs, clocks and resets after a
+  common reset. Its negative control, the refusal removed, fails the same
+  proof with a trace in which an access cut off by ``rst_n`` completes
+  without PSLVERR.
+- m09 holds the receive check's count of blocks in flight to the store at
+  zero. The count matters only when a class's store room is below the
+  credit that the peer holds. ``store_full`` fills a 24-block class store
+  through the credit and drains it at 5 % egress without one fragment
+  resent, and passes with and without the mutant. Lowering ``RX_CAP``
+  while linked would reach the case, but ``rx_cap_live`` fails on the
+  unchanged design (see the known issues).
+
+The other 18 rows are pending. m06 and m15 wait on ``hdr_corrupt`` seed 1,
+which fails on the unchanged RTL, and ``dv/mutants/tests.tsv`` adds
+``golay_word`` to m15. The rest were not reached by the run that we could
+finish (``dv/mutants/run.sh`` at two runs a time took about 70 minutes for
+the baselines and five rows on the shared machine).
 
 Known weaknesses found
 ----------------------
