@@ -380,8 +380,8 @@ passes. Waived survivors are listed with their reason in
 ``dv/mutants/waivers.tsv``.
 
 The status column of the table gives the test and seed that killed each
-row. Of the 30 rows, 10 are killed (m01 to m05, m10, m20 and m25 to m27),
-m08 is equivalent and m09 is waived:
+row. Of the 30 rows, 11 are killed (m01 to m05, m10, m15, m20 and m25 to
+m27), m08 is equivalent and m09 is waived:
 
 - m08 changes the refusal of an access in flight from "clk or the
   handshake is in reset" to "both are in reset". Both signals fall together
@@ -400,9 +400,9 @@ m08 is equivalent and m09 is waived:
   while linked would reach the case, but ``rx_cap_live`` fails on the
   unchanged design (see the known issues).
 
-The other 18 rows are pending. m06 and m15 wait on ``hdr_corrupt`` seed 1,
-which fails on the unchanged RTL, and ``dv/mutants/tests.tsv`` adds
-``golay_word`` to m15. The rest were not reached by the run that we could
+m15 is killed by ``golay_word``, which ``dv/mutants/tests.tsv`` adds to its
+row. The other 17 rows are pending. m06 waits on ``hdr_corrupt`` seed 1,
+which fails on the unchanged RTL. The rest were not reached by the run that we could
 finish (``dv/mutants/run.sh`` at two runs a time took about 70 minutes for
 the baselines and five rows on the shared machine).
 
