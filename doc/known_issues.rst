@@ -35,6 +35,11 @@ build), as listed in the regression.
   ``bb_tx_valid`` never falls inside a burst at either build (18,900 beats checked on A at the
   minimum build and 32,711 at the default build).
 
+- ``rx_cap_live`` fails at the default build (seed 1, about cycle 11,307). B's ``RX_CAP[3]`` is
+  written to 8 while the link is up and class 3's egress is stalled. The new capacity takes effect
+  at once in the reorder store, which drops seqs 2 to 6 for lack of room, where the specification
+  lets a capacity change take effect only at the next link-up.
+
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
