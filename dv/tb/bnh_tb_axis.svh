@@ -76,6 +76,7 @@ class bnh_axis_source;
   int next_id;
   longint bytes_sent;
   bit in_reset;
+  bit offer_in_reset;  // drive a beat while in reset, which must not be taken
   bnh_frame accepted_q[$];  // completed frames for the scoreboard
 
   function new(string name, virtual bnh_axis_if vif, int side, int cls);
@@ -158,7 +159,13 @@ class bnh_axis_source;
     bit [511:0] d;
     if (in_reset) begin
       if (cur != null && beat_idx > 0) abort();
-      drive_idle();
+      if (offer_in_reset) begin
+        vif.tvalid <= 1'b1;
+        vif.tdata  <= {16{32'hDEAD0000 | 32'(cls)}};
+        vif.tkeep  <= '1;
+        vif.tlast  <= 1'b0;
+        vif.tuser  <= 1'b0;
+      end else drive_idle();
       return;
     end
 
@@ -229,6 +236,7 @@ class bnh_axis_sink;
   int ready_pct = 100;
   bit stalled;
   bit in_reset;
+  bit ready_in_reset;  // offer tready while in reset
   bit reset_settled;
   byte unsigned cur[$];
   longint bytes_rcvd;
@@ -255,7 +263,7 @@ class bnh_axis_sink;
         bnh_log::error({name, " reset"}, "tvalid low in reset", "tvalid high");
       cur.delete();
       held_valid = 0;
-      vif.tready <= 1'b0;
+      vif.tready <= ready_in_reset;
       return;
     end
 

@@ -57,6 +57,7 @@ class bnh_channel;
   bit [511:0] prev_data[2];
   bit prev_wait[2];  // beat offered last cycle and not taken
   int reset_cycles[2];
+  bit ready_in_reset[2];  // offer bb_tx_ready while the transmitter is in reset
   int hdr_corrupt_next[2];
   int kill_block_next[2];  // directed: destroy this IRS block of the next burst, -1 none
   int kill_block_min_blocks = 4;  // only bursts of at least this many blocks
@@ -443,7 +444,7 @@ class bnh_channel;
           end_burst(s);
         end
         ready_q[s] = 0;
-        bb[s].tx_ready <= 1'b0;
+        bb[s].tx_ready <= ready_in_reset[s];
         continue;
       end
 

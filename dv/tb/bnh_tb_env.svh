@@ -30,6 +30,8 @@ class bnh_env;
   bnh_parsed last_parsed[2];
   bit trace;
   int reset_cycles[2];  // clk edges since rst_n fell
+  bit keep_parsed;  // keep every parsed burst for tests that read them all
+  bnh_parsed parsed_q[2][$];
   longint setups_sent[2];  // SETUP bursts seen on air
 
   function new(int buf_bytes, int irs_depth, int num_classes, virtual bnh_bb_if bb_a,
@@ -83,6 +85,7 @@ class bnh_env;
     s = r.side;
     p = parser.parse(r);
     last_parsed[s] = p;
+    if (keep_parsed) parsed_q[s].push_back(p);
     if (trace)
       $display("[%0d] burst %0d of %s: start %0d, %0d beats, type %0d epoch %0d num %0d mode %0d req %0d, ack base %0d end %0d, %0d slots%s%s%s%s",
                bnh_log::cycle, r.index, s ? "B" : "A", r.t_start, r.beats.size(), p.hdr.btype, p.hdr.epoch,
