@@ -35,6 +35,16 @@ build), as listed in the regression.
   ``bb_tx_valid`` never falls inside a burst at either build (18,900 beats checked on A at the
   minimum build and 32,711 at the default build).
 
+- ``irq_sources`` fails at the minimum build (seed 2) on the bound assertion ``ap_window`` of
+  ``bnh_burst_chk``, in B at cycle 164,289 and in A at cycle 165,462, while the link comes back up
+  after B's ``CTRL.LINK_EN`` was cleared with class 0 held at egress. Every interrupt and counter
+  check of the test passes, and every frame not in flight at the link-down is delivered.
+- ``reset_ports`` fails at the minimum build (seed 2). An APB write whose setup phase is on the first
+  pclk edge after A's ``rst_n`` rises completes without PSLVERR, although the release reaches the APB
+  side only two clk and three pclk cycles later (the same access after B's reset is refused). After
+  A's clk reset, B's restart on A's new SETUP fires ``ap_window`` of ``bnh_burst_chk`` in B 31 times
+  from cycle 37,906. Every frame sent after the relink is delivered.
+
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
@@ -71,6 +81,13 @@ Targets and checks not yet met or not yet run
 Weaknesses found in the design
 ------------------------------
 
+- The interface specification leaves these counter and interrupt events open, and the tests accept
+  either reading: whether fragments sent include resends (the design counts them), whether a SETUP
+  epoch given up after ``TRIES`` more timeouts counts as another link-down (the design counts one
+  per epoch), whether a restart counts as a link-down (the design does not), and whether the
+  ``TRIES``-th timeout still sends an ACK_REQ (the design sends ``TRIES`` - 1 and then goes down).
+  It does not say which change raises the mode-change interrupt (bit 5), and both ends raise it with
+  FEC fixed, so ``stats_exact`` leaves that bit out.
 - The receive check refuses up to 63 seqs just below ``base + WINDOW`` when base is not on a 64-seq
   boundary, so that each bitmap word belongs to one lap. This is stricter than the specification.
   The refused fragments are resent once base moves, at the cost of wasted retransmissions.

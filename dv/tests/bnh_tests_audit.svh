@@ -722,6 +722,7 @@
     int refused;
     int ok_writes;
     bit [31:0] last_ok;
+    time t_release;
     string who;
     who = side ? "B" : "A";
     audit_offer(side, 1);
@@ -746,14 +747,19 @@
 
     // Release on a clk edge, then an access from the first pclk edge after it
     env.bb[side].rst_n <= 1'b1;
+    t_release = $time;
     bnh_log::info($sformatf("side %0d clk reset released", side));
     refused = 0;
     ok_writes = 0;
     last_ok = 0;
     for (int k = 0; k < 12 && ok_writes < 3; k++) begin
       env.apb[side].access(1'b1, REG_SCRATCH, 32'h5EED0000 | k, rd, err);
-      if (k == 0) expect_true(err, $sformatf("%s APB on the first pclk edge after clk reset", who),
-                              "PSLVERR before the release reaches the APB side", "OKAY");
+      if (k == 0) begin
+        bnh_log::info($sformatf("%s first access after clk reset: %s, completed %0d ps after the release", who,
+                                err ? "PSLVERR" : "OKAY", $time - t_release));
+        expect_true(err, $sformatf("%s APB on the first pclk edge after clk reset", who),
+                    "PSLVERR before the release reaches the APB side", "OKAY");
+      end
       if (err) begin
         refused++;
         expect_true(ok_writes == 0, $sformatf("%s APB after clk reset", who), "no refusal after a completed access",
@@ -901,7 +907,10 @@
       env.apb[SIDE_B].read_counter(CNT_RESTART, r);
       env.apb[SIDE_B].read_counter(CNT_LINK_DOWN, d);
       audit_eq("B restarts after A's clk reset", n + 1, r);
-      audit_eq("B link-downs after A's clk reset", down0[SIDE_B] + 1, d);
+      // A restart runs the responder's link-down, but whether it also counts as one is not specified
+      if (d != down0[SIDE_B] && d != down0[SIDE_B] + 1)
+        bnh_log::error("B link-downs after A's clk reset", $sformatf("%0d or %0d", down0[SIDE_B], down0[SIDE_B] + 1),
+                       $sformatf("%0d", d));
     end
     env.apb[SIDE_A].read(REG_STATUS, st);
     begin
@@ -924,6 +933,21 @@
     check_counters();
   endtask
 
+  // REGISTER RULES
+
+  // A quantum below one block is stored as 256 and read back so
+  task t_reg_rules();
+    int written[6] = '{0, 1, 255, 256, 257, 65535};
+    int stored[6] = '{256, 256, 256, 256, 257, 65535};
+    reset_all();
+    for (int s = 0; s < 2; s++)
+      for (int c = 0; c < num_classes; c++)
+        for (int k = 0; k < 6; k++) begin
+          env.apb[s].write(REG_DRR_QUANTUM + 12'(4 * c), 32'(written[k]));
+          env.apb[s].read_expect(REG_DRR_QUANTUM + 12'(4 * c), 32'(stored[k]), 32'hFFFF);
+        end
+  endtask
+
   // Tests of this group, dispatched by name
   task run_audit(output bit found);
     found = 1;
@@ -933,6 +957,7 @@
       "frag_fill": t_frag_fill();
       "link_tries": t_link_tries();
       "reset_ports": t_reset_ports();
+      "reg_rules": t_reg_rules();
       default: found = 0;
     endcase
   endtask
