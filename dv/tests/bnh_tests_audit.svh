@@ -142,15 +142,13 @@
     configure_both(2);
     link_up_both();
     egress_ready(70);
-    traffic(SIDE_A, frames_given ? frames : 50);
-    traffic(SIDE_B, frames_given ? frames : 30);
+    traffic(SIDE_A, 100000);
+    traffic(SIDE_B, 100000);
     drops = 0;
     snaps = '{0, 0};
-    for (int round = 0; round < 3 && sources_busy() && !env.stop_requested; round++) begin
-      longint n;
+    for (int round = 0; round < 3 && !env.stop_requested; round++) begin
       // One burst of A lost whole: A times out and resends what B shows missing
-      n = env.bursts_with_frags[SIDE_A];
-      while (env.bursts_with_frags[SIDE_A] < n + 2 && sources_busy() && !env.stop_requested) cycles(100);
+      wait_data_bursts(SIDE_A, env.bursts_with_frags[SIDE_A] + 2, 1000000);
       env.ch.drop_next[SIDE_A] = 1;
       while (env.ch.drop_next[SIDE_A] != 0 && !env.stop_requested) cycles(50);
       drops++;
@@ -162,6 +160,7 @@
       end
     end
     exp_timeouts = '{drops, 0};
+    stop_traffic();
     drain();
     for (int s = 0; s < 2; s++) begin
       bit done;
