@@ -57,3 +57,66 @@ endef
 define synth
 $(call synth_run,bnh_top,syn/bnh_top.sdc,$(SYNTH_DIR),$(PARAMS_default),$(SYNTH_F))
 endef
+
+# LAYOUT
+# Synthesis with its inner stages, the stock flow on laypnr, and eqcheck of
+# the routed netlist against the RTL. The layout's config and constraints are
+# syn/pnr/config.mk and syn/pnr/constraints.sdc.
+LAYPNR     ?= $(shell command -v laypnr)
+EQCHECK    ?= eqcheck
+FLOW_HOME  ?= /opt/orfs/flow
+PNR_CORES  ?= 3
+PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+# $(1): words, written as a list of quoted items
+yaml_list = [$(subst $(space),$(comma)$(space),$(strip $(foreach w,$(1),'$(w)')))]
+
+# $(1): top, $(2): parameter assignments, $(3): folder of this layout
+define pnr_synth
+mkdir -p $(3)/syn && rm -rf $(3)/syn/stages && \
+$(GATESYN) tools/synth.tcl -top $(1) -sdc syn/pnr/constraints.sdc -out $(3)/syn -stages $(3)/syn/stages \
+  -threads $(PNR_CORES) $(foreach a,$(2),-param $(a)) $(foreach l,$(SYNTH_LIBS),-lib $(l)) -f $(RTL_F) \
+  > $(3)/syn/synth.log 2>&1 && \
+sed -n 's/^Note: \[FLOW-040\] //p' $(3)/syn/synth.log > $(3)/syn/estimate_note.txt || \
+{ tail -n 20 $(3)/syn/synth.log; false; }
+endef
+
+# $(1): top, $(2): folder of this layout
+define pnr_flow
+rm -rf $(2)/flow && \
+$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(2)/syn/$(1).v WORK_HOME=$(CURDIR)/$(2)/flow \
+  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) > $(2)/flow.log 2>&1 || { tail -n 30 $(2)/flow.log; false; }
+endef
+
+# Reference of the RTL and the job for the routed netlist. The checker refuses
+# inputs in its own folder, so they lie one folder below. Only exit 0 passes.
+# $(1): top, $(2): parameter assignments, $(3): folder of this layout, $(4): clocks
+define pnr_eqcheck
+rm -rf $(3)/eq && mkdir -p $(3)/eq/in && \
+cp $(3)/flow/results/asap7/$(1)/base/6_final.v $(3)/eq/in/net.v && cp -r $(3)/syn/stages $(3)/eq/in/stages && \
+$(GATESYN) ref --top $(1) $(foreach a,$(2),-G $(a)) $(foreach l,$(SYNTH_LIBS),--lib $(l)) --ignore-assertions \
+  -o $(3)/eq/in/ref.v --findings $(3)/eq/in/findings.txt -f $(RTL_F) > $(3)/eq/ref.log 2>&1 && \
+{ echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(1)'"; \
+  echo "verilog_design2_top: '$(1)'"; \
+  echo "liberty_files: $(call yaml_list,$(SYNTH_LIBS))"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: $(call yaml_list,$(4))"; \
+  $(if $(word 2,$(4)),echo "control_rule: off";) \
+  echo "hints: ['in/stages']"; \
+  echo "report_json: 'report.json'"; \
+  echo "log_file: 'eqcheck.log'"; \
+  echo "budget_wall_s: 1200"; } > $(3)/eq/job.yaml && \
+rc=0; ( cd $(3)/eq && $(EQCHECK) --config job.yaml > run.log 2>&1 ) || rc=$$?; \
+echo $$rc > $(3)/eq/exit_code; \
+grep -h 'Verdict' $(3)/eq/run.log | sed 's/.*Verdict: //' | head -n 1 > $(3)/eq/verdict.txt; \
+echo "eqcheck $(1): exit $$rc, $$(cat $(3)/eq/verdict.txt)"
+endef

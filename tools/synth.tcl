@@ -29,6 +29,7 @@ set threads 1
 set params {}
 set libs {}
 set files {}
+set stages ""
 set argc [llength $argv]
 for {set i 0} {$i < $argc} {incr i} {
   set word [lindex $argv $i]
@@ -40,6 +41,7 @@ for {set i 0} {$i < $argc} {incr i} {
     -param   { lappend params [lindex $argv [incr i]] }
     -lib     { lappend libs [lindex $argv [incr i]] }
     -f       { lappend files {*}[read_list [lindex $argv [incr i]]] }
+    -stages  { set stages [lindex $argv [incr i]] }
     default  { lappend files $word }
   }
 }
@@ -89,7 +91,12 @@ set_layout_estimate -figures {aim 0.95}
 foreach sdc $sdcs {
   read_sdc $sdc
 }
-synthesize
+# The inner stages guide the equivalence checker
+if {$stages eq ""} {
+  synthesize
+} else {
+  synthesize -stages $stages
+}
 
 # RESULTS
 report_results > $out/results.txt
