@@ -93,3 +93,65 @@ formal:
 
 clean:
 	rm -rf $(BUILD)
+
+# LAYOUT
+# Each unit is laid out on its own at the sign-off build from syn/pnr/config.mk
+# and syn/pnr/constraints.sdc. Units past 40,000 cells are taken by their
+# modules, with the parameters that the sign-off build gives them (ingress at
+# one class). A row is: top, then parameters.
+PNR_DIR  := $(BUILD)/pnr
+PNR_JOBS ?= 2
+PNR_csr              := bnh_csr BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
+PNR_ingress          := bnh_ingress BUF_BYTES=65536 NUM_CLASSES=1
+PNR_txbuf            := bnh_txbuf BUF_BYTES=65536 NUM_CLASSES=4
+PNR_burst            := bnh_burst BUF_BYTES=65536 NUM_CLASSES=4
+PNR_enc_lane         := bnh_rs_enc_lane P=8
+PNR_hdr_rx           := bnh_hdr_rx
+PNR_dec_syndrome     := bnh_rs_syndrome P=8
+PNR_dec_bm           := bnh_rs_bm
+PNR_dec_root_count   := bnh_rs_root_count C=16
+PNR_dec_chien_forney := bnh_rs_chien_forney P=8
+PNR_dec_pack         := bnh_irs_dec_pack IRS_DEPTH=8
+PNR_rxchk            := bnh_rxchk BUF_BYTES=65536 NUM_CLASSES=4
+PNR_ror_rx           := bnh_reorder_rx BLOCKS=256 NUM_CLASSES=4 SLOT_W=43
+PNR_ror_alloc        := bnh_reorder_alloc BLOCKS=256
+PNR_ror_slots        := bnh_reorder_slots WINDOW=256 NUM_CLASSES=4 SLOT_W=43
+PNR_ror_lookup       := bnh_reorder_lookup NUM_CLASSES=4 SLOT_W=43
+PNR_ror_deliver      := bnh_reorder_deliver BLOCKS=256 NUM_CLASSES=4 SLOT_W=43 RAW_DEPTH=8
+PNR_ror_egress       := bnh_reorder_egress RAW_DEPTH=8
+PNR_ack_build        := bnh_ack_build WINDOW=256 NUM_CLASSES=4
+PNR_ack_parse        := bnh_ack_parse WINDOW=256 NUM_CLASSES=4
+PNR_la               := bnh_la
+PNR_CLOCKS_csr       := clk pclk
+PNR_UNITS := rxchk burst txbuf ingress hdr_rx csr ror_rx ror_alloc ror_slots ror_lookup \
+             ror_deliver ror_egress ack_build ack_parse enc_lane dec_syndrome dec_bm \
+             dec_root_count dec_chien_forney dec_pack la
+
+# Layouts run PNR_JOBS at a time; the table lists every unit, and a unit
+# without a row fails
+pnr:
+	@mkdir -p $(PNR_DIR) && rm -f $(PNR_DIR)/summary.tsv
+	@rc=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || rc=1; \
+	{ printf 'unit\tparameters\tcells+macros\tWC setup WNS\tTNS\tWC hold WNS\tTNS\tBC setup WNS\tTNS\tBC hold WNS\tTNS\tDRC\tunrouted\teqcheck\tseconds\tresult\n'; \
+	  cat $(PNR_DIR)/summary.tsv; } | column -t -s "$$(printf '\t')"; \
+	for u in $(PNR_UNITS); do grep -q "^$$u	" $(PNR_DIR)/summary.tsv || { echo "pnr: no result for $$u"; rc=1; }; done; \
+	exit $$rc
+
+pnr-%:
+	@set -u; dir=$(PNR_DIR)/$*; top=$(word 1,$(PNR_$*)); mkdir -p $$dir; rm -f $$dir/sta_*.log; \
+	test -n "$$top" || { echo "pnr: unit $* is not listed"; exit 1; }; \
+	start=$$(date +%s); \
+	{ $(call pnr_synth,$(word 1,$(PNR_$*)),$(wordlist 2,9,$(PNR_$*)),$$dir) && \
+	  $(call pnr_flow,$(word 1,$(PNR_$*)),$$dir); } || echo "pnr $*: layout did not finish"; \
+	secs=$$(( $$(date +%s) - start )); \
+	for corner in WC BC; do \
+	  libs=$$($(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	    DESIGN_NAME=$$top print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
+	  CORNER_LIBS="$$libs" RESULTS=$(CURDIR)/$$dir/flow/results/asap7/$$top/base DESIGN_NAME=$$top \
+	    sta -no_splash -exit syn/pnr/corner_sta.tcl > $$dir/flow/sta_$$corner.log 2>&1 || true; \
+	done; \
+	if [ -f $$dir/flow/results/asap7/$$top/base/6_final.v ]; then \
+	  $(call pnr_eqcheck,$(word 1,$(PNR_$*)),$(wordlist 2,9,$(PNR_$*)),$$dir,$(or $(PNR_CLOCKS_$*),clk)); \
+	fi; \
+	python3 syn/pnr/check_layout.py --name $* --flow $$dir/flow --design $$top --seconds $$secs \
+	  --params "$(wordlist 2,9,$(PNR_$*))" --eqcheck $$dir/eq --summary $(PNR_DIR)/summary.tsv
