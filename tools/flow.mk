@@ -84,10 +84,11 @@ sed -n 's/^Note: \[FLOW-040\] //p' $(3)/syn/synth.log > $(3)/syn/estimate_note.t
 { tail -n 20 $(3)/syn/synth.log; false; }
 endef
 
+# The flow runs in a make of its own: it goes wrong under -k or a shared -j.
 # $(1): top, $(2): folder of this layout
 define pnr_flow
 rm -rf $(2)/flow && \
-$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) \
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) \
   SYNTH_NETLIST_FILES=$(CURDIR)/$(2)/syn/$(1).v WORK_HOME=$(CURDIR)/$(2)/flow \
   OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) > $(2)/flow.log 2>&1 || { tail -n 30 $(2)/flow.log; false; }
 endef
@@ -119,4 +120,23 @@ rc=0; ( cd $(3)/eq && $(EQCHECK) --config job.yaml > run.log 2>&1 ) || rc=$$?; \
 echo $$rc > $(3)/eq/exit_code; \
 grep -h 'Verdict' $(3)/eq/run.log | sed 's/.*Verdict: //' | head -n 1 > $(3)/eq/verdict.txt; \
 echo "eqcheck $(1): exit $$rc, $$(cat $(3)/eq/verdict.txt)"
+endef
+
+# GATE LEVEL
+# Netlist of the whole top for simulation, and the kit's cell models.
+# $(1): parameter assignments, $(2): folder
+ASAP7_MODELS ?= $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7/verilog/stdcell
+define gl_netlist
+mkdir -p $(2)/synth && \
+$(GATESYN) tools/synth.tcl -top bnh_top -sdc syn/bnh_top.sdc -out $(2)/synth -threads $(SYNTH_THREADS) \
+  $(foreach a,$(1),-param $(a)) $(foreach l,$(SYNTH_LIBS),-lib $(l)) -f $(SYNTH_F) > $(2)/synth/synth.log 2>&1 || \
+  { tail -n 20 $(2)/synth/synth.log; false; } && \
+grep -h '^Note: \[FLOW-040\]' $(2)/synth/synth.log && \
+sed 's/^module bnh_top\b/module bnh_top_gates/' $(2)/synth/bnh_top.v > $(2)/bnh_top_gates.v && \
+ls $(ASAP7_MODELS)/asap7sc7p5t_*_RVT_TT_*.v $(ASAP7_MODELS)/empty.v > $(2)/cells.f
+endef
+
+# $(1): folder with gl_flops.svh, $(2): log
+define gl_reset_test
+tools/simulate --gates -f dv/gl/bnh_gl.f +incdir+$(1) dv/gl/tb_gl_reset.sv --top tb_gl_reset --seed 1 > $(2) 2>&1
 endef
