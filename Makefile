@@ -20,7 +20,7 @@ TB_F     := dv/tb.f
 
 include tools/flow.mk
 
-.PHONY: all lint test elab coverage formal mutants model synth pnr clean $(addprefix lint-,$(PARAM_SETS))
+.PHONY: all lint test elab coverage formal mutants model synth pnr gl clean $(addprefix lint-,$(PARAM_SETS))
 
 all: lint test elab
 
@@ -145,7 +145,7 @@ pnr-%:
 	  $(call pnr_flow,$(word 1,$(PNR_$*)),$$dir); } || echo "pnr $*: layout did not finish"; \
 	secs=$$(( $$(date +%s) - start )); \
 	for corner in WC BC; do \
-	  libs=$$($(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	  libs=$$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	    DESIGN_NAME=$$top print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
 	  CORNER_LIBS="$$libs" RESULTS=$(CURDIR)/$$dir/flow/results/asap7/$$top/base DESIGN_NAME=$$top \
 	    sta -no_splash -exit syn/pnr/corner_sta.tcl > $$dir/flow/sta_$$corner.log 2>&1 || true; \
@@ -155,3 +155,18 @@ pnr-%:
 	fi; \
 	python3 syn/pnr/check_layout.py --name $* --flow $$dir/flow --design $$top --seconds $$secs \
 	  --params "$(wordlist 2,9,$(PNR_$*))" --eqcheck $$dir/eq --summary $(PNR_DIR)/summary.tsv
+
+# GATE LEVEL
+# The synthesized netlist of the sign-off build under the RTL's name: the reset
+# test from an unknown start, then the smoke test of the top-level testbench
+PARAMS_signoff := BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
+GL_DIR  := $(BUILD)/gl
+GL_SEED ?= 1
+
+gl:
+	@$(call gl_netlist,$(PARAMS_signoff),$(GL_DIR))
+	@python3 dv/gl/reset_flops.py $(GL_DIR)/bnh_top_gates.v u_dut.u_gates $(GL_DIR)/gl_flops.svh
+	@$(call gl_reset_test,$(GL_DIR),$(GL_DIR)/gl_reset.log); rc=$$?; \
+	grep -E '^(PASS|FAIL) gl_reset|Error' $(GL_DIR)/gl_reset.log | head -25; \
+	[ $$rc -eq 0 ] && grep -q '^PASS gl_reset' $(GL_DIR)/gl_reset.log || { echo "gl: reset test FAILED"; exit 1; }
+	@GATES=1 RTL_F=dv/gl/bnh_gl.f SIM=sim PARAMS=signoff TEST=smoke SEED=$(GL_SEED) dv/scripts/run_test.sh

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs one top-level test: SIM=sim|verilator TEST=name SEED=n BER=x PARAMS=min|default|max
+# Runs one top-level test: SIM=sim|verilator TEST=name SEED=n BER=x PARAMS=min|default|max|signoff
+# GATES=1 runs a netlist named by RTL_F
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -12,11 +13,13 @@ FRAMES=${FRAMES:-}
 PARAMS=${PARAMS:-default}
 RTL_F=${RTL_F:-rtl/bnh_sim.f}
 PLUSARGS=${PLUSARGS:-}
+GATES=${GATES:-}
 JOBS=${JOBS:-$(nproc)}
 
 case "$PARAMS" in
   min) BUF=65536; DEPTH=8; CLASSES=1 ;;
   default | max) BUF=2097152; DEPTH=16; CLASSES=4 ;;
+  signoff) BUF=65536; DEPTH=8; CLASSES=4 ;;
   *) echo "FAIL $TEST seed $SEED: unknown PARAMS=$PARAMS"; exit 2 ;;
 esac
 
@@ -25,7 +28,7 @@ if [ ! -f "$RTL_F" ]; then
   exit 2
 fi
 
-BUILD=build/dv/$SIM-$PARAMS
+BUILD=build/dv/$SIM-$PARAMS${GATES:+-gates}
 mkdir -p "$BUILD"
 LOG=$BUILD/$TEST-$SEED.log
 ARGS="+TEST=$TEST +SEED=$SEED +CRC_VECTORS=$PWD/dv/tests/cases/crc32_vectors.txt $PLUSARGS"
@@ -74,7 +77,7 @@ case "$SIM" in
   sim)
     # The team's simulator, through the wrapper in tools/, from a random start state
     tools/simulate -f "$RTL_F" -f dv/tb.f --top tb_top $PARAM_ARGS --seed "$SEED" \
-      --random-init bnh_top $ARGS > "$LOG" 2>&1
+      --random-init bnh_top ${GATES:+--gates} $ARGS > "$LOG" 2>&1
     RC=$?
     ;;
   *)
