@@ -166,7 +166,8 @@ GL_SEED ?= 1
 gl:
 	@$(call gl_netlist,$(PARAMS_signoff),$(GL_DIR))
 	@python3 dv/gl/reset_flops.py $(GL_DIR)/bnh_top_gates.v u_dut.u_gates $(GL_DIR)/gl_flops.svh
-	@$(call gl_reset_test,$(GL_DIR),$(GL_DIR)/gl_reset.log); rc=$$?; \
-	grep -E '^(PASS|FAIL) gl_reset|Error' $(GL_DIR)/gl_reset.log | head -25; \
-	[ $$rc -eq 0 ] && grep -q '^PASS gl_reset' $(GL_DIR)/gl_reset.log || { echo "gl: reset test FAILED"; exit 1; }
-	@GATES=1 RTL_F=dv/gl/bnh_gl.f SIM=sim PARAMS=signoff TEST=smoke SEED=$(GL_SEED) dv/scripts/run_test.sh
+	@rc=0; $(call gl_reset_test,$(GL_DIR),$(GL_DIR)/gl_reset.log) || rc=1; \
+	grep -E '^(PASS|FAIL) gl_reset|ERROR' $(GL_DIR)/gl_reset.log | head -40; \
+	grep -q '^PASS gl_reset' $(GL_DIR)/gl_reset.log || rc=1; \
+	GATES=1 RTL_F=dv/gl/bnh_gl.f SIM=sim PARAMS=signoff TEST=smoke SEED=$(GL_SEED) dv/scripts/run_test.sh || rc=1; \
+	[ $$rc -eq 0 ] || echo "gl: FAILED"; exit $$rc

@@ -80,7 +80,7 @@ module tb_gl_reset;
   task automatic check_value(input logic unknown, input string name, input string phase);
     if (unknown) begin
       errors++;
-      if (errors <= 20) begin
+      if (errors <= 100) begin
         $error("%s is unknown %s", name, phase);
       end
     end
