@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Reads the reports of one layout and fails on a miss or on anything missing."""
 import argparse
+import fcntl
 import json
 import re
 import sys
@@ -124,8 +125,13 @@ def main():
     row += ["pass" if exit_code == 0 else f"exit {exit_code}", str(args.seconds)]
     row.append("PASS" if not problems else "FAIL")
 
-    with open(args.summary, "a") as summary:
-        summary.write("\t".join(row) + "\n")
+    # A new run of a unit replaces its row; layouts run side by side
+    summary = Path(args.summary)
+    with open(f"{summary}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        rows = summary.read_text().splitlines() if summary.is_file() else []
+        rows = [line for line in rows if line.split("\t")[0] != args.name]
+        summary.write_text("".join(line + "\n" for line in rows + ["\t".join(row)]))
     for problem in problems:
         print(f"layout {args.name}: {problem}")
     print(f"layout {args.name}: {row[-1]} ({' '.join(row[2:-1])})")
