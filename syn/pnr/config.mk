@@ -13,9 +13,9 @@ export SDC_FILE      = $(abspath $(PNR_DIR)constraints.sdc)
 MACRO_VIEWS = fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(MACRO_VIEWS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACRO_VIEWS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-# Pins of the 2048 x 39 macro crowd one edge, so macros placed 2 um apart left
-# the router no room between facing edges
-export MACRO_PLACE_HALO = 6 6
+# The macros' pins crowd one edge between power rails on the same layer, so
+# facing edges of macros placed 2 or 6 um apart left the router short of room
+export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY  = fake.*
 
 # CORNERS
