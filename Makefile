@@ -123,9 +123,9 @@ PNR_ack_build        := bnh_ack_build WINDOW=256 NUM_CLASSES=4
 PNR_ack_parse        := bnh_ack_parse WINDOW=256 NUM_CLASSES=4
 PNR_la               := bnh_la
 PNR_CLOCKS_csr       := clk pclk
-PNR_UNITS := rxchk burst txbuf ingress hdr_rx csr ror_rx ror_alloc ror_slots ror_lookup \
-             ror_deliver ror_egress ack_build ack_parse enc_lane dec_syndrome dec_bm \
-             dec_root_count dec_chien_forney dec_pack la
+PNR_UNITS := la enc_lane dec_bm csr hdr_rx ack_build ror_lookup dec_syndrome ror_egress \
+             dec_chien_forney dec_root_count dec_pack ack_parse ror_alloc ror_slots ror_rx \
+             ror_deliver ingress burst txbuf rxchk
 
 # Layouts run PNR_JOBS at a time; the table lists every unit, and a unit
 # without a row fails

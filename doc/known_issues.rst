@@ -13,8 +13,20 @@ Targets and checks not yet met or not yet run
   not been measured. ``adapt_step`` checks only the settling after a step from 1e-6 to 1e-3.
 - ``make coverage`` is not built, so line and branch coverage of the RTL is unmeasured and the 90 %
   target is not checked.
-- ``make pnr`` (layout at 64 KiB and depth 8, routed-netlist equivalence, gate-level test) is not
-  built. Only synthesis and its timing estimate have been run (``make synth``).
+- ``make pnr`` fails at the sign-off build (64 KiB, depth 8, four classes). Of the units laid
+  out, ``bnh_la``, ``bnh_csr`` and the decoder's ``bnh_rs_bm`` pass every check. ``bnh_hdr_rx``
+  misses hold at the fast corner by 6.7 ps. The IRS encoder lane at depth 8 misses setup at the
+  slow corner by 284.6 ps (``msg`` to ``parity_q``), and synthesis of the whole chip misses the
+  clock by 47 ps on the same kind of path. Every unit with macros (burst, receive check, ingress,
+  transmit store) ends with router DRC violations at the macros' pin edges, so its slack is not
+  signed off. The other decoder, reorder and ACK modules have not been laid out. The figures and
+  the list are in Sign-off, section "Results".
+- ``gl_reset`` (``make gl``) fails: 31 flops with a reset turn unknown after reset from an unknown
+  start (``u_rxchk.u_data.vop_seq``, ``u_ack.u_build.u_ranges.e_count``, ``u_rxchk.sent_blocks``,
+  ``u_rxchk.sent_cls``, ``u_rxchk.u_bitmap.m_ok`` and ``m_room``), because each reloads every
+  cycle without an enable from a stage that holds no reset. No output port is unknown.
+- The smoke test on the gate-level netlist of the whole top (``make gl``) has not finished: the
+  simulator ran out of the machine's memory with two instances of 832,872 cells each.
 - The SymbiYosys proof of the header code (tasks ``header`` and ``word`` of ``formal/hdr/hdr.sby``)
   did not finish within 28 minutes on any engine tried, so it is undecided, which counts as failed,
   and ``make formal`` fails on it. The four other proofs pass in ``make formal``.

@@ -30,6 +30,7 @@ code rate to the measured errors and delivers each class in order through a 2 Mi
 - `doc/protocol_models.rst`: the rumur models and what they found
 - `doc/verification.rst`: the proofs and the mutants
 - `dv/tests/testplan.rst`: the test plan and its cover points
+- `doc/signoff.rst`: unit layouts, routed-netlist equivalence and gate-level tests at the sign-off build
 - `doc/known_issues.rst`: failing tests, missed targets and missing features
 - `sw/bnh_regs.h`: register map for software
 - `tools/README.rst`: which tool runs each step
@@ -45,6 +46,8 @@ make model                     # protocol models (rumur), outside CI
 make formal                    # SymbiYosys proofs, outside CI
 make mutants                   # planted faults of the units whose rows are enabled, outside CI
 make synth                     # full-size chip synthesis and timing, outside CI
+make pnr                       # unit layouts at the sign-off build, both corners, equivalence, outside CI
+make gl                        # sign-off netlist: reset test from unknown state and smoke test, outside CI
 ```
 
 CI runs `.ci/run`, which calls `make lint test elab`.
