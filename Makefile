@@ -138,7 +138,7 @@ pnr:
 	exit $$rc
 
 pnr-%:
-	@set -u; dir=$(PNR_DIR)/$*; top=$(word 1,$(PNR_$*)); mkdir -p $$dir; rm -f $$dir/sta_*.log; \
+	@set -u; dir=$(PNR_DIR)/$*; top=$(word 1,$(PNR_$*)); mkdir -p $$dir; \
 	test -n "$$top" || { echo "pnr: unit $* is not listed"; exit 1; }; \
 	start=$$(date +%s); \
 	{ $(call pnr_synth,$(word 1,$(PNR_$*)),$(wordlist 2,9,$(PNR_$*)),$$dir) && \
