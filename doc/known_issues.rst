@@ -14,12 +14,13 @@ Targets and checks not yet met or not yet run
 - ``make coverage`` is not built, so line and branch coverage of the RTL is unmeasured and the 90 %
   target is not checked.
 - ``make pnr`` fails at the sign-off build (64 KiB, depth 8, four classes). Of the units laid
-  out, ``bnh_la``, ``bnh_csr`` and the decoder's ``bnh_rs_bm`` pass every check. ``bnh_hdr_rx``
+  out, ``bnh_la``, ``bnh_csr``, the decoder's ``bnh_rs_bm`` and ``bnh_rs_syndrome`` and the
+  reorder lookup pass every check. ``bnh_hdr_rx``
   misses hold at the fast corner by 6.7 ps. The IRS encoder lane at depth 8 misses setup at the
   slow corner by 284.6 ps (``msg`` to ``parity_q``), and synthesis of the whole chip misses the
   clock by 47 ps on the same kind of path. Every unit with macros (burst, receive check, ingress,
-  transmit store) ends with router DRC violations at the macros' pin edges, so its slack is not
-  signed off. The other decoder, reorder and ACK modules have not been laid out. The figures and
+  transmit store, ACK builder) ends with router DRC violations at the macros' pin edges, so its
+  slack is not signed off. The other decoder, reorder and ACK modules have not been laid out. The figures and
   the list are in Sign-off, section "Results".
 - ``gl_reset`` (``make gl``) fails: 31 flops with a reset turn unknown after reset from an unknown
   start (``u_rxchk.u_data.vop_seq``, ``u_ack.u_build.u_ranges.e_count``, ``u_rxchk.sent_blocks``,

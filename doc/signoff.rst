@@ -115,6 +115,28 @@ All figures come from ``make pnr``.
      - pass
      - 335
      - pass
+   * - ``bnh_rs_syndrome`` (decoder lane)
+     - P=8
+     - 5,353
+     - 721.1 / 0
+     - 76.2 / 0
+     - 1,275.8 / 0
+     - 9.9 / 0
+     - 0
+     - pass
+     - 301
+     - pass
+   * - ``bnh_reorder_lookup``
+     - 4 classes, 43-bit slots
+     - 5,527
+     - 489.0 / 0
+     - 76.0 / 0
+     - 755.3 / 0
+     - 10.3 / 0
+     - 0
+     - pass
+     - 274
+     - pass
    * - ``bnh_hdr_rx``
      - none
      - 35,498
@@ -183,8 +205,9 @@ Every unit that was routed is proved equal to its RTL by the equivalence
 checker, with exit 0, the macros compared at their pins. Every net with two or
 more pins is routed in every unit.
 
-- ``bnh_la``, ``bnh_csr`` and the decoder's Berlekamp-Massey lane
-  (``bnh_rs_bm``) pass every check at both corners. ``bnh_csr`` is checked with
+- ``bnh_la``, ``bnh_csr``, the decoder's Berlekamp-Massey and syndrome lanes
+  (``bnh_rs_bm``, ``bnh_rs_syndrome``) and the reorder lookup pass every check at
+  both corners. ``bnh_csr`` is checked with
   both clocks, so its crossings are not judged by the equivalence check.
 - ``bnh_hdr_rx`` misses hold at the fast corner by 6.7 ps (TNS -547.3 ps),
   worst at ``u_dec_b.g_word[3].u_golay_dec.out_count[0]``. This is a matter of
@@ -204,10 +227,12 @@ more pins is routed in every unit.
   so these layouts have no signed-off slack. The violations fell from facing
   pin edges 2 um apart (burst, rxchk) to 6 um (ingress), and the config now
   keeps 10 um. The transmit store was laid out at 6 um (113 violations), but
-  its equivalence check was stopped before it ended, so it has no row.
-- Not laid out yet: the decoder's syndrome, root count, Chien-Forney and output
-  packer modules, all six reorder modules, both ACK modules, the transmit store
-  at 10 um and a new run of burst, rxchk and ingress at 10 um. Their runs did
+  its equivalence check was stopped before it ended, so it has no row. The ACK
+  builder (16 macros, 10 um) still had 1,874 violations when its routing was
+  stopped, so 10 um alone does not clear the macro pins.
+- Not laid out yet: the decoder's root count, Chien-Forney and output packer
+  modules, five of the six reorder modules, the ACK parser, and a new run of
+  the transmit store, burst, rxchk and ingress. Their runs did
   not fit in the time on a machine shared with seven other jobs (load average
   70 to 100 on 8 cores).
 
