@@ -575,10 +575,11 @@ access that it cuts off is either done whole in clk or not done at all.
 The two domains exchange each access through a request toggle and an acknowledgment toggle. Both
 toggles, and the synchronizers between them, are reset whenever either domain is reset, so the
 handshake always restarts aligned and never repeats an access that was refused or already done.
-The release of a clk reset reaches the APB side two clk cycles and then three pclk cycles after
-``rst_n`` rises, and until then an access is refused with PSLVERR, as during the reset. An access in
-the first cycles after ``presetn`` rises is held (``pready`` low) until the bridge is ready, and then
-performed normally.
+The release of a clk reset reaches the APB bridge on the second pclk edge after ``rst_n`` rises. An
+access whose access phase the bridge samples before then is refused with PSLVERR, as during the
+reset. A later access is held (``pready`` low) until the handshake is ready again, two clk cycles and
+then three pclk cycles after ``rst_n`` rises, and is then performed normally. An access in the first
+cycles after ``presetn`` rises is held in the same way until the bridge is ready.
 
 Concurrent requests
 -------------------

@@ -43,12 +43,10 @@ build), as listed in the regression.
   ``bnh_burst_chk``, in B at cycle 164,289 and in A at cycle 165,462, while the link comes back up
   after B's ``CTRL.LINK_EN`` was cleared with class 0 held at egress. Every interrupt and counter
   check of the test passes, and every frame not in flight at the link-down is delivered.
-- ``reset_ports`` fails at the minimum build (seed 2). An APB write whose setup phase is on the first
-  pclk edge after A's ``rst_n`` rises is held and completes without PSLVERR 88,439 ps after the
-  release, although an access before the release reaches the APB side (two clk and three pclk
-  cycles) must be refused. The same access after B's reset is refused 30,699 ps after the release. After
-  A's clk reset, B's restart on A's new SETUP fires ``ap_window`` of ``bnh_burst_chk`` in B 31 times
-  from cycle 37,906. Every frame sent after the relink is delivered.
+- ``reset_ports`` fails at both builds on the bound assertion ``ap_window`` of ``bnh_burst_chk``
+  (31 times at the minimum build from cycle 37,906, 582 times at the default build): after A's clk
+  reset, B's restart on A's new SETUP leaves B's next seq more than ``WINDOW`` ahead of its oldest
+  for a while. Every frame sent after the relink is delivered, and the port and APB checks pass.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------

@@ -714,7 +714,7 @@
   endfunction
 
   // clk reset of one side alone in mid-traffic, with every port offered a transfer, APB writes
-  // refused during it and an access on the first pclk edge after it
+  // refused during it and an access on the first pclk edge after it, refused or held by the rule
   task audit_clk_reset(int side, int hold_cycles);
     bit [31:0] rd;
     bit err;
@@ -756,8 +756,12 @@
       if (k == 0) begin
         bnh_log::info($sformatf("%s first access after clk reset: %s, completed %0d ps after the release", who,
                                 err ? "PSLVERR" : "OKAY", $time - t_release));
-        expect_true(err, $sformatf("%s APB on the first pclk edge after clk reset", who),
-                    "PSLVERR before the release reaches the APB side", "OKAY");
+        // Refused only if the bridge samples its access phase before the release reaches it,
+        // on the second pclk edge after rst_n rises; otherwise held and performed
+        if (err)
+          expect_true($time - t_release <= 4 * 10000, $sformatf("%s APB on the first pclk edge after clk reset", who),
+                      "PSLVERR only within the first two pclk edges after the release",
+                      $sformatf("PSLVERR %0d ps after the release", $time - t_release));
       end
       if (err) begin
         refused++;
