@@ -50,9 +50,6 @@ Weaknesses found in the design
   lower latency bound in ``ack_latency`` that kill mutants m01 and m02, is not yet in the committed
   testbench.
 
-- The receive check refuses up to 63 seqs just below ``base + WINDOW`` when base is not on a 64-seq
-  boundary, so that each bitmap word belongs to one lap. This is stricter than the specification.
-  The refused fragments are resent once base moves, at the cost of wasted retransmissions.
 - The peer ACK expansion of a RANGES body can take about 420 cycles, slower than the 160-cycle scan
   figure of the plan, though still inside the time before our next burst's first fragment.
 - A flush of a class waits for a gap in that class's input, so a class streaming without gaps closes

@@ -171,7 +171,7 @@ bnh_rxchk, bnh_reorder and bnh_ack
      - Cumulative freed-block count of class c, modulo 2^20, for the ACK section.
    * - ``ack_rxc_bm_*``
      - Read port of the receive bitmap, 64 bits a word; word w holds the seqs whose
-       ``(seq mod WINDOW) / 64`` is w, bit ``seq mod 64``.
+       ``(seq mod 2*WINDOW) / 64`` is w, bit ``seq mod 64``.
    * - ``rxc_ack_base``, ``rxc_ack_end``, ``rxc_ack_done``
      - base, end and a pulse once every verdict of the burst just heard is final, for every burst
        heard. bnh_ack then builds the ACK section for our next burst.
@@ -260,9 +260,12 @@ verdicts. The payload walk then realigns each accepted payload to byte 0 from a 
 computes its CRC-32 and gathers the per-byte failure flags into a verdict. Each window beat carries
 the start of its region, so the bytes of a payload cut off by the end of its region read as failed,
 however many regions have started since, and the next region is parsed from its first beat. A header
-decode still in flight when a new region starts is reported for its own region. The receive bitmap is 64-bit words in a 1R1W RAM, each
-with a live flag, so link-up, link-down and the words that base leaves are cleared without a RAM
-loop. base moves past set bits one word per cycle.
+decode still in flight when a new region starts is reported for its own region.
+
+The receive bitmap is 64-bit words in a 1R1W RAM, each with a live flag, so link-up, link-down and
+the words that base leaves are cleared without a RAM loop. It covers two windows of seqs, so that a
+word never holds seqs of two laps and every seq in ``[base, base + WINDOW)`` is accepted whatever
+the alignment of base. base moves past set bits one word per cycle.
 
 The receive path never stalls, so the buffers between the header check and the verdict are sized
 for the worst stream the specification allows. A fragment of L bytes needs ``ceil(L/64)`` walk
@@ -333,8 +336,8 @@ RAMs
    * - Reorder slot maps
      - 32,768 x 56
      - ``bnh_ram_1r1w`` on fakeregfile_128x64
-   * - Receive and peer bitmaps
-     - 128 x 64 each
+   * - Receive bitmap, peer bitmap
+     - 256 x 64, 128 x 64
      - ``bnh_ram_1r1w`` on fakeregfile_128x64
    * - IRS codeword buffer
      - 256 x 512

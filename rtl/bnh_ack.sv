@@ -32,7 +32,7 @@ module bnh_ack
 
     // Receive bitmap
     output logic                                     ack_rxc_bm_rd_en,
-    output logic [                6:0]               ack_rxc_bm_rd_addr,
+    output logic [                7:0]               ack_rxc_bm_rd_addr,
     input  logic [               63:0]               rxc_ack_bm_rd_data,
     input  logic [          SEQ_W-1:0]               rxc_ack_base,
     input  logic [          SEQ_W-1:0]               rxc_ack_end,

@@ -17,7 +17,7 @@ module bnh_ack_build
 
     // Receive bitmap
     output logic        bm_rd_en,
-    output logic [ 6:0] bm_rd_addr,
+    output logic [ 7:0] bm_rd_addr,  // receive bitmap ring of two windows
     input  logic [63:0] bm_rd_data,
 
     // Section buffer
@@ -104,7 +104,7 @@ module bnh_ack_build
   assign rd_issue = (phase == PH_SCAN) && (rd_step <= chunks) &&
                     ((cq_count + (CQ_AW + 1)'(q_valid)) < (CQ_AW + 1)'(CQ_DEPTH));
   assign bm_rd_en = rd_issue && (rd_step < words_used);
-  assign bm_rd_addr = 7'(snap_base[WIN_W-1:6] + WORD_AW'(rd_step));
+  assign bm_rd_addr = 8'(snap_base[WIN_W:6] + (WORD_AW + 1)'(rd_step));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -17,7 +17,7 @@ module bnh_ack_chk
     input logic            la_fail,
     input logic            lat_valid,
     input logic            bm_rd_en,
-    input logic     [ 6:0] bm_rd_addr,
+    input logic     [ 7:0] bm_rd_addr,
     input logic            cnt_fail,
     input cnt_inc_t        cnt,
     input logic            expanding,
@@ -52,7 +52,7 @@ module bnh_ack_chk
 
   bitmap_read_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bm_rd_en |-> (32'(bm_rd_addr) < WINDOW / 64));
+      bm_rd_en |-> (32'(bm_rd_addr) < 2 * WINDOW / 64));
 
   latency_is_a_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) lat_valid |=> !lat_valid);

@@ -45,7 +45,7 @@ module bnh_rxchk
 
     // Bitmap and ACK
     input  logic             ack_rxc_bm_rd_en,
-    input  logic [      6:0] ack_rxc_bm_rd_addr,
+    input  logic [      7:0] ack_rxc_bm_rd_addr,
     output logic [     63:0] rxc_ack_bm_rd_data,
     output logic [SEQ_W-1:0] rxc_ack_base,
     output logic [SEQ_W-1:0] rxc_ack_end,

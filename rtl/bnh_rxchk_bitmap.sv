@@ -27,7 +27,7 @@ module bnh_rxchk_bitmap
     // Read port for the ACK builder
     input  logic        ack_rd_en,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [ 6:0] ack_rd_addr,  // upper bits zero in smaller builds
+    input  logic [ 7:0] ack_rd_addr,  // upper bits zero in smaller builds
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [63:0] ack_rd_data,
 
@@ -36,7 +36,8 @@ module bnh_rxchk_bitmap
     output logic             busy
 );
 
-  localparam int unsigned WORDS = WINDOW / 64;
+  // Two windows of words, so that no word ever holds seqs of two laps
+  localparam int unsigned WORDS = 2 * WINDOW / 64;
   localparam int unsigned WORD_AW = $clog2(WORDS);
   localparam int unsigned WIN_W = $clog2(WINDOW);
   localparam int unsigned VQ_DEPTH = PEND_DEPTH;  // every queued verdict is still pending
@@ -107,7 +108,7 @@ module bnh_rxchk_bitmap
   word_t              base_word;
   logic   [      5:0] base_off;
 
-  assign base_word = base_q[WIN_W-1:6];
+  assign base_word = base_q[WIN_W:6];
   assign base_off  = base_q[5:0];
 
   // VERDICT QUEUE
@@ -169,7 +170,7 @@ module bnh_rxchk_bitmap
       r_kind = OP_BASE;
       r_seq  = '0;
     end
-    r_addr = (r_kind == OP_BASE) ? base_req_word : r_seq[WIN_W-1:6];
+    r_addr = (r_kind == OP_BASE) ? base_req_word : r_seq[WIN_W:6];
   end
 
   // BITMAP RAM
@@ -218,7 +219,6 @@ module bnh_rxchk_bitmap
   logic  [          63:0]            fwd_data;
   logic  [          63:0]            m_word;
   logic                              m_bit;
-  logic  [     SEQ_W-1:0]            m_dist;
   logic                              m_in_window;
   logic                              m_pending;
   logic                              m_fresh;
@@ -257,9 +257,7 @@ module bnh_rxchk_bitmap
                   (live[m_addr] ? ram_rd_data : '0);
   assign m_bit = m_word[m_seq[5:0]];
 
-  // Seqs of the base word's next lap are refused, so a word never holds two laps
-  assign m_dist = m_seq - {base_q[SEQ_W-1:6], 6'b0};
-  assign m_in_window = (m_dist[SEQ_W-1:WIN_W] == '0) && (m_dist[WIN_W-1:0] >= WIN_W'(base_off));
+  assign m_in_window = SEQ_W'(m_seq - base_q) < SEQ_W'(WINDOW);
 
   always_comb begin
     m_pending = 1'b0;
@@ -374,6 +372,7 @@ module bnh_rxchk_bitmap
   assign b_span = span_mask(base_word, b_addr);
 
   // SEARCH FOR THE NEXT WORD WITH A HOLE
+  // Words more than a window past base are never written, so a search always finds one
   logic               s1_valid;
   words_t             s1_upper;
   words_t             s1_lower;
@@ -381,7 +380,6 @@ module bnh_rxchk_bitmap
   logic   [WORD_AW:0] s1_first_lower;
   logic               s1_found;
   word_t              s1_pick;
-  logic               wrap;
   logic               search_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -401,7 +399,6 @@ module bnh_rxchk_bitmap
   assign s1_found = !s1_first_upper[WORD_AW] || !s1_first_lower[WORD_AW];
   assign s1_pick = !s1_first_upper[WORD_AW] ? s1_first_upper[WORD_AW-1:0] :
                    s1_first_lower[WORD_AW-1:0];
-  assign wrap = s1_valid && !s1_found;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -414,7 +411,7 @@ module bnh_rxchk_bitmap
     end else begin
       if (b_search) begin
         search_busy <= 1'b1;
-      end else if (b_move || wrap) begin
+      end else if (b_move) begin
         search_busy <= 1'b0;
       end
       if (s1_valid && s1_found) begin
@@ -442,26 +439,20 @@ module bnh_rxchk_bitmap
       if (ram_wr_en && !seq_lt(m_seq, end_q)) begin
         end_q <= m_seq + SEQ_W'(1);
       end
-      if (wrap) begin
-        base_q <= {base_q[SEQ_W-1:6], 6'b0} + SEQ_W'(WINDOW);
-        live   <= '0;
-        full   <= '0;
-      end else begin
-        if (b_move) begin
-          if (b_from_read) begin
-            base_q <= {base_q[SEQ_W-1:6] + (SEQ_W - 6)'(b_dist), b_zero[5:0]};
-          end else begin
-            base_q <= {base_q[SEQ_W-1:6], b_zero[5:0]};
-          end
+      if (b_move) begin
+        if (b_from_read) begin
+          base_q <= {base_q[SEQ_W-1:6] + (SEQ_W - 6)'(b_dist), b_zero[5:0]};
+        end else begin
+          base_q <= {base_q[SEQ_W-1:6], b_zero[5:0]};
         end
-        for (int w = 0; w < WORDS; w++) begin
-          if (ram_wr_en && (ram_wr_addr == word_t'(w))) begin
-            live[w] <= 1'b1;
-            full[w] <= &ram_wr_data;
-          end else if (b_move && b_from_read && b_span[w]) begin
-            live[w] <= 1'b0;
-            full[w] <= 1'b0;
-          end
+      end
+      for (int w = 0; w < WORDS; w++) begin
+        if (ram_wr_en && (ram_wr_addr == word_t'(w))) begin
+          live[w] <= 1'b1;
+          full[w] <= &ram_wr_data;
+        end else if (b_move && b_from_read && b_span[w]) begin
+          live[w] <= 1'b0;
+          full[w] <= 1'b0;
         end
       end
     end

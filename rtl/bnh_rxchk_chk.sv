@@ -19,7 +19,9 @@ module bnh_rxchk_chk
     input logic     [     SEQ_W-1:0] end_seq,
     input cnt_inc_t                  cnt,
     input logic     [PEND_DEPTH-1:0] pend_valid,
-    input logic                      pend_check,     // a fresh fragment meets the pending table
+    input logic                      pend_check,
+    input logic                      search_valid,
+    input logic                      search_found,   // a fresh fragment meets the pending table
     input logic     [     PEND_AW:0] vq_count,
     input logic                      vop_valid,
     input logic     [     PEND_AW:0] dq_count,
@@ -96,6 +98,10 @@ module bnh_rxchk_chk
   assert property (@(posedge clk) disable iff (!rst_n) 16'(end_seq - base) <= 16'(WINDOW));
 
   // The table is sized so that its refusal never fires on a legal stream
+  // Words more than a window past base are never set, so base always has somewhere to go
+  base_search_finds :
+  assert property (@(posedge clk) disable iff (!rst_n) search_valid |-> search_found);
+
   pending_room :
   assert property (@(posedge clk) disable iff (!rst_n) pend_check |-> !(&pend_valid));
 
@@ -138,6 +144,8 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .end_seq      (rxc_ack_end),
     .cnt          (rxc_csr_cnt),
     .pend_valid   (u_bitmap.pend_valid),
+    .search_valid (u_bitmap.s1_valid),
+    .search_found (u_bitmap.s1_found),
     .pend_check   (u_bitmap.m_valid && (u_bitmap.m_kind == 2'd0) && u_bitmap.m_fresh),
     .vq_count     (u_bitmap.vq_count),
     .vop_valid    (vop_valid),

@@ -203,7 +203,7 @@ module bnh_top
 
   // BITMAP AND ACK
   logic ack_rxc_bm_rd_en;
-  logic [6:0] ack_rxc_bm_rd_addr;
+  logic [7:0] ack_rxc_bm_rd_addr;
   logic [63:0] rxc_ack_bm_rd_data;
   logic [SEQ_W-1:0] rxc_ack_base;
   logic [SEQ_W-1:0] rxc_ack_end;
