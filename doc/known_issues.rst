@@ -104,9 +104,6 @@ Weaknesses found in the design
   ``TRIES``-th timeout still sends an ACK_REQ (the design sends ``TRIES`` - 1 and then goes down).
   It does not say which change raises the mode-change interrupt (bit 5), and both ends raise it with
   FEC fixed, so ``stats_exact`` leaves that bit out.
-- The receive check refuses up to 63 seqs just below ``base + WINDOW`` when base is not on a 64-seq
-  boundary, so that each bitmap word belongs to one lap. This is stricter than the specification.
-  The refused fragments are resent once base moves, at the cost of wasted retransmissions.
 - With the simulator the regression counts the design's bound assertions, but a Verilator run of
   ``dv/scripts/run_test.sh`` does not: its filter drops every line naming ``tb_top``, and every
   design assertion message names its instance under ``tb_top``. A Verilator run also reports
