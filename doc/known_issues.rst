@@ -11,12 +11,11 @@ Failing tests
 The receive tests below were run with the simulator at seed 1 (default build) and seed 2 (minimum
 build), as listed in the regression.
 
-- ``rx_region_after_cut`` fails at both builds. When the header of A's next burst cuts off a replayed
-  burst inside a fragment, B answers at ``TURNAROUND`` after the cut although the next burst is still
-  arriving, so B transmits while it receives (half-duplex check) and its ACK leaves out every
-  fragment of that burst, which A then resends. At the minimum build (seed 2) B also counts none of
-  the later burst's fragments received in two of six cases (cut 4 beats into block 3 with 5 idle
-  cycles, and 2 beats into block 1 with 95 idle cycles), so that region is not parsed at all.
+- ``rx_region_after_cut`` fails at the minimum build (seed 2) in the receive check. In three of six
+  cases (cut 4 beats into block 3 with 5 idle cycles, 6 beats into block 3 with 24, and 2 beats into
+  block 1 with 95) B counts none of the later burst's fragments received, so that region is not
+  parsed and B's ACK leaves out its 30 fragments, which A then resends. B answers only after the
+  later burst has ended, and the default build (seed 1) passes.
 - ``rx_burst_shapes`` fails at both builds on the bound assertion ``burst_while_idle_a`` of
   ``bnh_la_chk`` in B, each time a burst whose header fails follows a good burst within 40 cycles.
   The ACK latency of every shape is within 384 cycles (largest 108, with block 1 destroyed), and the
@@ -78,6 +77,10 @@ Weaknesses found in the design
   receive check does not parse its fragments (its ACK section is still parsed).
 - A good burst header with no region makes the receive check wait 4,095 cycles before it reports the
   burst done.
+- A burst that starts after our answer is decided but before our burst has gone out holds our
+  burst until a turnaround after its end, but our ACK section was read at the decision, so that
+  burst's fragments are acknowledged only in the next exchange. In strict alternation this can only
+  happen when the peer's timeout races our answer.
 - With the simulator the regression counts the design's bound assertions, but a Verilator run of
   ``dv/scripts/run_test.sh`` does not: its filter drops every line naming ``tb_top``, and every
   design assertion message names its instance under ``tb_top``. A Verilator run also reports

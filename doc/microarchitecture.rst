@@ -226,8 +226,12 @@ a 16-entry queue.
 bnh_burst
 ~~~~~~~~~
 
-The exchange state machine owns the link state, the epoch, the response timer and the tries. The
-planner starts when the answer is decided, usually during the turnaround, takes retransmissions
+The exchange state machine owns the link state, the epoch, the response timer and the tries. A
+burst counts as heard from ``hrx_rx_active`` until its ``hrx_rx_end``, which comes a few cycles after
+the last beat, and no answer is decided while one is heard. A cut-off burst therefore gets no answer
+of its own when the next burst follows at once: the answer covers both. A burst whose end is reported
+before our header has gone out restarts the turnaround, so we never transmit during a reception.
+The planner starts when the answer is decided, usually during the turnaround, takes retransmissions
 first and then new fragments under per-class credit, the window and ``BURST_MAX``, at most one take
 every two cycles, and queues slot headers for the assembler. The assembler builds the header beat
 with two header encoders and builds the coded region one full beat per cycle. It holds the next

@@ -69,6 +69,7 @@ module bnh_burst_fsm
   logic        [BURST_NUM_W-1:0] burst_num_q;
   logic                          linkup_q;
   logic                          linkdown_q;
+  logic                          rx_tail_q;  // burst over at the input, its end not yet reported
 
   // Record of the last burst heard
   logic                          rec_ok_q;
@@ -84,6 +85,7 @@ module bnh_burst_fsm
   logic                          ev_disable;
   logic                          ev_init;
   logic                          ev_rx_end;
+  logic                          hearing;
   logic                          sec_event;
   logic                          setup_good;
   logic                          setup_linkup;
@@ -114,6 +116,9 @@ module bnh_burst_fsm
   // Initiator opens a new epoch
   assign ev_init = link_en && !responder && (state_q == LINK_DOWN) && !tx_busy_q && !restart_q;
 
+  // A burst counts as heard from its first beat until its end is reported
+  assign hearing = hrx_rx_active || rx_tail_q;
+
   // Bursts heard while we transmit are not answered
   assign ev_rx_end = hrx_rx_end && link_en && !tx_busy_q;
 
@@ -136,14 +141,15 @@ module bnh_burst_fsm
   // The ACK section stays valid from the previous burst until bnh_ack starts
   // the rebuild for the burst just heard, so the answer waits for the valid to
   // drop and come back. A SETUP or SETUP_ACK is answered only once its section
-  // result is known, unless the turnaround has already run out.
+  // result is known, unless the turnaround has already run out. Nothing is
+  // decided while a burst arrives, so that the answer covers that burst too.
   assign turn_done = (turn_q >= cfg.turnaround);
   assign settled = (settle_q == '0) && !linkup_q && !linkdown_q && !restart_q;
   assign sec_fresh = ack_sec_valid && settled && (sec_low_q || turn_q[SEC_WAIT_BIT]);
   assign rec_settled = !(rec_ok_q && ((rec_type_q == BURST_SETUP) ||
                                       (rec_type_q == BURST_SETUP_ACK)) && !rec_sec_done_q);
   assign ev_decide = answer_q && sec_fresh && !tx_busy_q && !ack_peer_done &&
-      !restart_q && link_en && (rec_settled || turn_done);
+      !restart_q && link_en && !hearing && (rec_settled || turn_done);
 
   always_comb begin
     answer_yes  = 1'b0;
@@ -175,7 +181,8 @@ module bnh_burst_fsm
   assign tries_spent = ({1'b0, tries_q} + 9'd1) >= {1'b0, cfg.tries};
   assign ev_tries_down = ev_timeout && tries_spent;
 
-  assign ev_send = send_q && ack_sec_valid && settled && !tx_busy_q && !answer_q && link_en;
+  assign ev_send = send_q && ack_sec_valid && settled && !tx_busy_q && !answer_q && link_en &&
+      !hearing;
 
   // TRANSMIT REQUEST
   assign tx_start = (ev_decide && answer_yes) || ev_send;
@@ -297,7 +304,8 @@ module bnh_burst_fsm
         settle_q <= settle_q - 1'b1;
       end
 
-      if (ev_rx_end) begin
+      // A burst heard before ours has started moves the turnaround as well
+      if (hrx_rx_end && link_en) begin
         turn_q <= '0;
       end else begin
         if (turn_q != '1) begin
@@ -326,9 +334,27 @@ module bnh_burst_fsm
       if (tx_start) begin
         tx_busy_q   <= 1'b1;
         turn_need_q <= !ev_send;
-      end else if (tx_end) begin
-        tx_busy_q <= 1'b0;
+      end else begin
+        if (tx_end) begin
+          tx_busy_q <= 1'b0;
+        end
+        if (hrx_rx_end && link_en) begin
+          turn_need_q <= 1'b1;
+        end
       end
+    end
+  end
+
+  // RECEPTION
+  // The end of a burst is reported a few cycles after its last beat, and a
+  // cut-off end arrives while the next burst is already active.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_tail_q <= 1'b0;
+    end else if (hrx_rx_active) begin
+      rx_tail_q <= 1'b1;
+    end else if (hrx_rx_end) begin
+      rx_tail_q <= 1'b0;
     end
   end
 
@@ -353,7 +379,7 @@ module bnh_burst_fsm
   end
 
   // OUTPUTS
-  assign tx_turn_ok = !turn_need_q || turn_done;
+  assign tx_turn_ok = (!turn_need_q || turn_done) && !hearing;
   assign link_state = state_q;
   assign epoch = epoch_q;
   assign linked = (state_q == LINK_UP);
