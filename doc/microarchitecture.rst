@@ -116,6 +116,9 @@ bnh_burst and bnh_txbuf
      - No further candidate can appear in this burst: the walk is past the last queued seq, nothing
        is in flight, and no scan is running (or a link-down drop has left nothing). The planner takes
        new fragments only while it is high, so retransmissions always come first.
+   * - ``buf_bst_scan_start``
+     - Pulse: the scan of a newly accepted peer ACK starts. From the acceptance until this pulse the
+       planner reads no candidate.
    * - ``buf_bst_oldest_seq``, ``bst_buf_next_seq``
      - The oldest unresolved seq and the next seq to assign. The planner keeps
        ``next_seq - oldest < WINDOW``.
@@ -246,6 +249,17 @@ next takes two store beats. The intake takes one store beat per cycle, so only f
 that length to 0.925 region beats per cycle, above the 0.9 that FEC off needs at 90 % baseband
 duty. A 128-beat prefetch FIFO is filled before the header beat goes out, so the encoder input never
 runs dry between the header and the last region beat.
+
+A peer ACK is accepted at its section's CRC check, but bnh_txbuf scans it only once bnh_ack has
+expanded the peer bitmap, which takes up to about 420 cycles for a RANGES body with the most
+ranges. From the acceptance until ``buf_bst_scan_start`` the planner reads no candidate, and after
+it ``buf_bst_rtx_idle`` holds new fragments back until the scan and the candidate walk are done, so
+every retransmission of the ACK is queued ahead of the first new fragment. The wait ends without a
+scan after 1,024 cycles, so a burst whose expansion was abandoned still starts. At the shortest
+turnaround (384 cycles), after a section of 255 ranges over 8,191 seqs, the scan started 417 cycles
+after the acceptance and 376 cycles after the planner had started, and the next burst resent all
+255 missing seqs (``make test TEST=ack_scale_256 PARAMS=default``). That burst began 1,038 cycles
+after the start of the peer burst it answered, 351 cycles later than an answer that needs no wait.
 
 bnh_hdr
 ~~~~~~~

@@ -40,6 +40,7 @@ module bnh_burst_plan
     output bind_t                 buf_bind,
     input  logic                  buf_rtx_valid,
     input  logic                  buf_rtx_idle,
+    input  logic                  buf_scan_start,
     // Retransmissions need no credit, so the block count is not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  rtx_frag_t             buf_rtx,
@@ -73,6 +74,8 @@ module bnh_burst_plan
   localparam logic [IDLE_W-1:0] IDLE_NEXT = 7'd8;  // and after it
   localparam logic [12:0] SKIP_SLOT_BYTES = 13'(SLOT_MIN_BYTES);
   localparam logic [12:0] SLOT_OVERHEAD = 13'(CODE_BLOCK_BYTES + CRC32_BYTES);
+  localparam int unsigned ACK_WAIT_W = 10;
+  localparam logic [ACK_WAIT_W-1:0] ACK_WAIT_MAX = '1;  // cycles from an accepted ACK to its scan
 
   typedef enum logic [1:0] {
     P_IDLE = 2'd0,
@@ -94,6 +97,8 @@ module bnh_burst_plan
   logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] caps_q;
   logic [NUM_CLASSES_MAX-1:0][CREDIT_W:0] headroom_q;  // capacity minus blocks held
   logic window_ok_q;
+  logic ack_wait_q;  // accepted peer ACK whose scan has not started
+  logic [ACK_WAIT_W-1:0] ack_wait_age_q;
   fec_mode_e req_mode_q;
   logic [FRAG_UNITS_W-1:0] req_frag_q;
 
@@ -124,7 +129,7 @@ module bnh_burst_plan
   logic [BYTE_CNT_W-1:0] room_used;
   logic [SEQ_W-1:0] window_span;
 
-  assign can_take = (state_q == P_TAKE) && !cool_q && !fetch_valid_q &&
+  assign can_take = (state_q == P_TAKE) && !cool_q && !fetch_valid_q && !ack_wait_q &&
       (queue_count_q < (QUEUE_AW + 1)'(QUEUE_DEPTH));
 
   assign rtx_bytes = buf_rtx.expired ? SKIP_SLOT_BYTES : slot_bytes(buf_rtx.len_m1);
@@ -263,6 +268,30 @@ module bnh_burst_plan
         headroom_q[c] <= (CREDIT_W + 1)'(caps_q[c]) - {1'b0, reserved_q[c] - freed_q[c]};
       end
       window_ok_q <= ({1'b0, window_span} + 17'd1 < 17'(WINDOW));
+    end
+  end
+
+  // ACK WAIT
+  // The peer bitmap of an accepted ACK is expanded before the transmit store
+  // scans it, which takes up to about 420 cycles for a RANGES body. No
+  // candidate is read meanwhile, so that its retransmissions come first. The
+  // age bound ends the wait for an ACK whose expansion was abandoned.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_wait_q     <= 1'b0;
+      ack_wait_age_q <= '0;
+    end else begin
+      if (linkup || buf_scan_start) begin
+        ack_wait_q <= 1'b0;
+      end else if (freed_load) begin
+        ack_wait_q     <= 1'b1;
+        ack_wait_age_q <= '0;
+      end else if (ack_wait_q) begin
+        ack_wait_age_q <= ack_wait_age_q + 1'b1;
+        if (ack_wait_age_q == ACK_WAIT_MAX) begin
+          ack_wait_q <= 1'b0;
+        end
+      end
     end
   end
 

@@ -142,6 +142,7 @@ module bnh_top
   bind_t bst_buf_bind;
   logic buf_bst_rtx_valid;
   logic buf_bst_rtx_idle;
+  logic buf_bst_scan_start;
   rtx_frag_t buf_bst_rtx;
   logic bst_buf_rtx_take;
   logic bst_buf_burst_start;
@@ -333,6 +334,7 @@ module bnh_top
       .bst_buf_bind       (bst_buf_bind),
       .buf_bst_rtx_valid  (buf_bst_rtx_valid),
       .buf_bst_rtx_idle   (buf_bst_rtx_idle),
+      .buf_bst_scan_start (buf_bst_scan_start),
       .buf_bst_rtx        (buf_bst_rtx),
       .bst_buf_rtx_take   (bst_buf_rtx_take),
       .bst_buf_burst_start(bst_buf_burst_start),
@@ -380,6 +382,7 @@ module bnh_top
       .bst_buf_bind         (bst_buf_bind),
       .buf_bst_rtx_valid    (buf_bst_rtx_valid),
       .buf_bst_rtx_idle     (buf_bst_rtx_idle),
+      .buf_bst_scan_start   (buf_bst_scan_start),
       .buf_bst_rtx          (buf_bst_rtx),
       .bst_buf_rtx_take     (bst_buf_rtx_take),
       .bst_buf_burst_start  (bst_buf_burst_start),

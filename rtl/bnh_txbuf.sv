@@ -39,6 +39,7 @@ module bnh_txbuf
     input  bind_t                  bst_buf_bind,
     output logic                   buf_bst_rtx_valid,
     output logic                   buf_bst_rtx_idle,
+    output logic                   buf_bst_scan_start,
     output rtx_frag_t              buf_bst_rtx,
     input  logic                   bst_buf_rtx_take,
     input  logic                   bst_buf_burst_start,
@@ -524,15 +525,16 @@ module bnh_txbuf
 
   // No candidate can come before the next burst: a scan may still add some,
   // while a link-down drop leaves none
-  assign buf_bst_rtx_idle = (rtx_walk_idle && !scan_busy) || drain || linkdown_busy;
+  assign buf_bst_rtx_idle   = (rtx_walk_idle && !scan_busy) || drain || linkdown_busy;
+  assign buf_bst_scan_start = scan_start;
 
   // CHAIN RETURN
   // Expiry first (the candidate path waits on it), then unsent drops, then
   // the walker.
-  assign expire_ready     = splice_ready;
-  assign drop_ready       = splice_ready && !expire_valid;
-  assign walk_free_ready  = splice_ready && !expire_valid && !drop_hold;
-  assign splice_valid     = expire_valid || drop_hold || walk_free_valid;
+  assign expire_ready       = splice_ready;
+  assign drop_ready         = splice_ready && !expire_valid;
+  assign walk_free_ready    = splice_ready && !expire_valid && !drop_hold;
+  assign splice_valid       = expire_valid || drop_hold || walk_free_valid;
 
   always_comb begin
     if (expire_valid) begin
