@@ -110,12 +110,23 @@ module bnh_ingress_chk
   end
 
   // RESET
-  // From the second edge in reset: a simulation that starts with the reset
-  // already low sees no reset edge, and its flops clear at the first clock edge
+  // Checked from the second clock edge in reset. A two-state simulation whose
+  // synchronized reset starts low has no reset edge, so the flops clear only
+  // at the first clock edge. The flag needs its start value, because $past at
+  // that edge returns the random start state.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_clocked = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (chk_off) begin
+      reset_clocked <= 1'b1;
+    end
+  end
+
   ap_tready_reset :
-  assert property (@(posedge clk) disable iff (1'b0) chk_off && $past(
-      chk_off
-  ) |-> (s_axis_tready == '0));
+  assert property (@(posedge clk) disable iff (1'b0) chk_off && reset_clocked |->
+      (s_axis_tready == '0));
 
   // CLIENT HANDSHAKES
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_axis
