@@ -420,7 +420,11 @@ room or together with a pop, and a pop only when valid. Its bound checker assert
 the count bounds and a stable head. Four queues of the reorder unit are not plain FIFOs and stay
 hand-written: the receive side's pending verdicts and the slot maps' write queue take two pushes a
 cycle, delivery's completion queues clear a flag in every entry when a read finishes, and the
-egress output queue keeps the beat on the port through a flush, as AXI requires.
+egress output queue keeps the beat on the port through a flush, as AXI requires. Two queues of the
+burst intake pop two entries a cycle and stay hand-written as well: the payload beats, because a
+region beat can take the last beat of one fragment and the first of the next, and the CRCs, because
+two slots can end in one region beat. The two-entry output stage of the prefetch FIFO belongs to its
+RAM read pipeline.
 
 Budgets
 -------

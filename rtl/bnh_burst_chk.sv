@@ -259,7 +259,7 @@ bind bnh_burst bnh_burst_chk #(
     .buf_bst_oldest_seq (buf_bst_oldest_seq),
     .slot_push          (u_plan.queue_push),
     .slot_pop           (u_plan.queue_pop),
-    .slot_count         (u_plan.queue_count_q),
+    .slot_count         (u_plan.queue_count),
     .fifo_wr            (u_asm.fifo_wr),
     .fifo_level         (u_asm.fifo_level),
     .tx_start           (u_asm.tx_start),
@@ -276,6 +276,6 @@ bind bnh_burst bnh_burst_chk #(
     .slot_ahead         (u_asm.nxt_valid_q),
     .intake_beats       (u_asm.u_intake.beat_count_q),
     .intake_crcs        (u_asm.u_intake.crc_count_q),
-    .intake_lens        (u_asm.u_intake.len_count_q)
+    .intake_lens        (u_asm.u_intake.len_count)
 );
 `endif

@@ -34,52 +34,49 @@ module bnh_burst_intake
   localparam int unsigned BEAT_IDX_W = LEN_W - 6;
 
   // LENGTH QUEUE
-  logic [ LEN_DEPTH-1:0][LEN_W-1:0] len_q;
-  logic [           1:0]            len_count_q;
-  logic                             len_wr_q;
-  logic                             len_rd_q;
-  logic [     LEN_W-1:0]            len_head;
-  logic [BEAT_IDX_W-1:0]            beat_idx_q;
-  logic                             take;
-  logic                             take_last;
-  logic [           6:0]            last_bytes;
+  logic                  len_valid;
+  // Lengths are pushed only for slots the assembler has room for
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  len_room;
+  logic [           1:0] len_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [     LEN_W-1:0] len_head;
+  logic [BEAT_IDX_W-1:0] beat_idx_q;
+  logic                  take;
+  logic                  take_last;
+  logic [           6:0] last_bytes;
 
-  assign len_head   = len_q[len_rd_q];
   assign pay_last   = (beat_idx_q == len_head[LEN_W-1:6]);
   assign last_bytes = {1'b0, len_head[5:0]} + 7'd1;
-  assign data_ready = (len_count_q != '0) && (beat_count < 3'(BEAT_DEPTH));
+  assign data_ready = len_valid && (beat_count < 3'(BEAT_DEPTH));
   assign take       = data_valid && data_ready;
   assign take_last  = take && pay_last;
 
+  bnh_fifo #(
+      .WIDTH(LEN_W),
+      .DEPTH(LEN_DEPTH)
+  ) u_len (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (len_push),
+      .push_data (len_m1),
+      .push_ready(len_room),
+      .pop       (take_last),
+      .pop_data  (len_head),
+      .pop_valid (len_valid),
+      .count     (len_count)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      len_count_q <= '0;
-      len_wr_q    <= 1'b0;
-      len_rd_q    <= 1'b0;
-      beat_idx_q  <= '0;
+      beat_idx_q <= '0;
     end else begin
-      if (len_push) begin
-        len_wr_q <= !len_wr_q;
-      end
-      if (take_last) begin
-        len_rd_q <= !len_rd_q;
-      end
-      if (len_push && !take_last) begin
-        len_count_q <= len_count_q + 2'd1;
-      end else if (!len_push && take_last) begin
-        len_count_q <= len_count_q - 2'd1;
-      end
       if (take_last) begin
         beat_idx_q <= '0;
       end else if (take) begin
         beat_idx_q <= beat_idx_q + BEAT_IDX_W'(1);
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (len_push) begin
-      len_q[len_wr_q] <= len_m1;
     end
   end
 

@@ -68,7 +68,6 @@ module bnh_burst_plan
 
   localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
   localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned QUEUE_AW = $clog2(QUEUE_DEPTH);
   localparam int unsigned IDLE_W = 7;
   localparam logic [IDLE_W-1:0] IDLE_FIRST = 7'd64;  // cycles without a candidate before the first slot
   localparam logic [IDLE_W-1:0] IDLE_NEXT = 7'd8;  // and after it
@@ -103,12 +102,13 @@ module bnh_burst_plan
   logic [FRAG_UNITS_W-1:0] req_frag_q;
 
   // Slot queue
-  frag_hdr_t [QUEUE_DEPTH-1:0] queue_q;
-  logic [QUEUE_AW-1:0] queue_wr_q;
-  logic [QUEUE_AW-1:0] queue_rd_q;
-  logic [QUEUE_AW:0] queue_count_q;
   logic queue_push;
+  logic queue_room;
   logic queue_pop;
+  // The full flag is enough here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(QUEUE_DEPTH + 1)-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   frag_hdr_t push_hdr;
 
   // Fetch register
@@ -129,11 +129,10 @@ module bnh_burst_plan
   logic [BYTE_CNT_W-1:0] room_used;
   logic [SEQ_W-1:0] window_span;
 
-  assign can_take = (state_q == P_TAKE) && !cool_q && !fetch_valid_q && !ack_wait_q &&
-      (queue_count_q < (QUEUE_AW + 1)'(QUEUE_DEPTH));
+  assign can_take  = (state_q == P_TAKE) && !cool_q && !fetch_valid_q && !ack_wait_q && queue_room;
 
   assign rtx_bytes = buf_rtx.expired ? SKIP_SLOT_BYTES : slot_bytes(buf_rtx.len_m1);
-  assign rtx_fits = ({{(BYTE_CNT_W - 13) {1'b0}}, rtx_bytes} <= room_q);
+  assign rtx_fits  = ({{(BYTE_CNT_W - 13) {1'b0}}, rtx_bytes} <= room_q);
   assign new_bytes = slot_bytes(ing_new.len_m1);
 
   // Class check against registered headroom and room; a take is followed by
@@ -189,9 +188,8 @@ module bnh_burst_plan
     end
   end
 
-  assign queue_push = take_rtx || take_new ||
-      ((state_q == P_END) && (queue_count_q < (QUEUE_AW + 1)'(QUEUE_DEPTH)));
-  assign queue_pop = slot_valid && slot_ready;
+  assign queue_push = take_rtx || take_new || ((state_q == P_END) && queue_room);
+  assign queue_pop  = slot_valid && slot_ready;
 
   // PLAN STATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -312,31 +310,21 @@ module bnh_burst_plan
   end
 
   // SLOT QUEUE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-      queue_count_q <= '0;
-    end else begin
-      if (queue_push) begin
-        queue_wr_q <= queue_wr_q + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_rd_q <= queue_rd_q + 1'b1;
-      end
-      if (queue_push && !queue_pop) begin
-        queue_count_q <= queue_count_q + 1'b1;
-      end else if (!queue_push && queue_pop) begin
-        queue_count_q <= queue_count_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (queue_push) begin
-      queue_q[queue_wr_q] <= push_hdr;
-    end
-  end
+  bnh_fifo #(
+      .WIDTH($bits(frag_hdr_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (queue_push),
+      .push_data (push_hdr),
+      .push_ready(queue_room),
+      .pop       (queue_pop),
+      .pop_data  (slot_hdr),
+      .pop_valid (slot_valid),
+      .count     (queue_count)
+  );
 
   always_ff @(posedge clk) begin
     if (take_rtx) begin
@@ -386,8 +374,6 @@ module bnh_burst_plan
   assign buf_fetch          = fetch_q;
   assign buf_next_seq       = next_seq_q;
 
-  assign slot_valid         = (queue_count_q != '0);
-  assign slot_hdr           = queue_q[queue_rd_q];
   assign has_slot           = has_slot_q;
   assign data_mode          = cfg.fec_adaptive ? req_mode_q : cfg.fec_fixed;
 

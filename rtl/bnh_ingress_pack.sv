@@ -87,6 +87,18 @@ module bnh_ingress_pack
     logic [FID_W-1:0] fid;
   } parked_t;
 
+  typedef struct packed {
+    logic [BEAT_W-1:0] data;
+    logic [NB_W-1:0]   nbytes;
+    logic              last;
+    logic              user;
+  } in_beat_t;
+
+  typedef struct packed {
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [BEAT_W-1:0]      data;
+  } wr_beat_t;
+
   // Delimiter bytes written at a signed byte offset into a beat, clipped to the beat
   function automatic logic [BEAT_W-1:0] delim_patch(
       input logic [BEAT_W-1:0] beat, input logic [7:0] start, input logic [DLY_W-1:0] value);
@@ -101,25 +113,23 @@ module bnh_ingress_pack
   endfunction
 
   // INPUT BUFFER
-  logic [     1:0][BEAT_W-1:0] in_data_q;
-  logic [     1:0][  NB_W-1:0] in_nbytes_q;
-  logic [     1:0]             in_last_q;
-  logic [     1:0]             in_user_q;
-  logic                        in_wr_ptr_q;
-  logic                        in_rd_ptr_q;
-  logic [     1:0]             in_cnt_q;
-  logic [     1:0]             in_cnt_d;
-  logic                        in_ready_q;
-  logic                        in_push;
-  logic                        in_pop;
-  logic                        in_valid;
-  logic [NB_W-1:0]             in_nbytes;
+  // tready comes from flops only: the enable register and the FIFO count
+  logic                in_en_q;
+  logic                in_room;
+  logic                in_push;
+  logic                in_pop;
+  logic                in_valid;
+  logic     [NB_W-1:0] in_nbytes;
+  in_beat_t            in_beat;
+  in_beat_t            in_head;
+  // Room alone gives the ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [     1:0] in_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s_axis_tready = in_ready_q;
-  assign in_push       = s_axis_tvalid && in_ready_q;
-  assign in_valid      = in_cnt_q != 2'd0;
+  assign s_axis_tready = in_en_q && in_room;
+  assign in_push       = s_axis_tvalid && s_axis_tready;
   assign frame_in      = in_push && s_axis_tlast;
-  assign in_cnt_d      = in_cnt_q + 2'(in_push) - 2'(in_pop);
 
   // Valid bytes of the beat; keep is contiguous from byte 0
   always_comb begin
@@ -130,26 +140,34 @@ module bnh_ingress_pack
     if (!s_axis_tlast) in_nbytes = NB_W'(BEAT_BYTES);
   end
 
+  assign in_beat = '{
+          data: s_axis_tdata,
+          nbytes: in_nbytes,
+          last: s_axis_tlast,
+          user: s_axis_tuser
+      };
+
+  bnh_fifo #(
+      .WIDTH($bits(in_beat_t)),
+      .DEPTH(2)
+  ) u_in (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (in_push),
+      .push_data (in_beat),
+      .push_ready(in_room),
+      .pop       (in_pop),
+      .pop_data  (in_head),
+      .pop_valid (in_valid),
+      .count     (in_count)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_wr_ptr_q <= 1'b0;
-      in_rd_ptr_q <= 1'b0;
-      in_cnt_q    <= '0;
-      in_ready_q  <= 1'b0;
+      in_en_q <= 1'b0;
     end else begin
-      in_cnt_q   <= in_cnt_d;
-      in_ready_q <= class_en && (in_cnt_d != 2'd2);
-      if (in_push) in_wr_ptr_q <= !in_wr_ptr_q;
-      if (in_pop) in_rd_ptr_q <= !in_rd_ptr_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_push) begin
-      in_data_q[in_wr_ptr_q]   <= s_axis_tdata;
-      in_nbytes_q[in_wr_ptr_q] <= in_nbytes;
-      in_last_q[in_wr_ptr_q]   <= s_axis_tlast;
-      in_user_q[in_wr_ptr_q]   <= s_axis_tuser;
+      in_en_q <= class_en;
     end
   end
 
@@ -164,6 +182,7 @@ module bnh_ingress_pack
   logic   [FRAME_LEN_W-1:0] frm_bytes_q;
   logic                     frm_err_q;
   logic                     b_load;
+  logic                     flush_q;
   logic                     c_consume;
   logic                     a_sof;
   logic   [FRAME_LEN_W-1:0] a_base;
@@ -181,11 +200,11 @@ module bnh_ingress_pack
   always_comb begin
     a_sof  = !frm_open_q;
     a_base = a_sof ? '0 : frm_bytes_q;
-    a_sum  = {1'b0, a_base} + (FRAME_LEN_W + 1)'(in_nbytes_q[in_rd_ptr_q]);
+    a_sum  = {1'b0, a_base} + (FRAME_LEN_W + 1)'(in_head.nbytes);
     a_room = {1'b0, max_frame} - {1'b0, a_base};
     a_over = a_sum > {1'b0, max_frame};
     if (!a_over) begin
-      a_take  = in_nbytes_q[in_rd_ptr_q];
+      a_take  = in_head.nbytes;
       a_count = a_sum[FRAME_LEN_W-1:0];
     end else if (a_room[FRAME_LEN_W]) begin
       // max_frame lowered below the bytes already taken
@@ -195,7 +214,7 @@ module bnh_ingress_pack
       a_take  = a_room[NB_W-1:0];
       a_count = max_frame;
     end
-    a_err = (!a_sof && frm_err_q) || a_over || (in_last_q[in_rd_ptr_q] && in_user_q[in_rd_ptr_q]);
+    a_err = (!a_sof && frm_err_q) || a_over || (in_head.last && in_head.user);
     a_delim = '0;
     a_delim.err = a_err;
     a_delim.len = a_count;
@@ -210,7 +229,7 @@ module bnh_ingress_pack
     end else begin
       if (b_load) begin
         b_valid_q   <= 1'b1;
-        frm_open_q  <= !in_last_q[in_rd_ptr_q];
+        frm_open_q  <= !in_head.last;
         frm_bytes_q <= a_count;
         frm_err_q   <= a_err;
       end else if (c_consume) begin
@@ -221,10 +240,10 @@ module bnh_ingress_pack
 
   always_ff @(posedge clk) begin
     if (b_load) begin
-      b_data_q  <= in_data_q[in_rd_ptr_q];
+      b_data_q  <= in_head.data;
       b_take_q  <= a_take;
       b_sof_q   <= a_sof;
-      b_eof_q   <= in_last_q[in_rd_ptr_q];
+      b_eof_q   <= in_head.last;
       b_delim_q <= a_delim;
     end
   end
@@ -247,7 +266,6 @@ module bnh_ingress_pack
   logic                                          nxt_valid_q;
   logic      [       BLK_W-1:0]                  nxt_blk_q;
   logic      [   BLK_CNT_W-1:0]                  held_blks_q;
-  logic                                          flush_q;
   logic      [     CYCLE_W-1:0]                  idle_left_q;
   logic                                          idle_arm_q;
 
@@ -259,11 +277,9 @@ module bnh_ingress_pack
   logic      [             1:0][      FID_W-1:0] hold_fid_q;
 
   // Write FIFO
-  logic      [             1:0][BEAT_ADDR_W-1:0] wf_addr_q;
-  logic      [             1:0][     BEAT_W-1:0] wf_data_q;
-  logic                                          wf_wr_ptr_q;
-  logic                                          wf_rd_ptr_q;
-  logic      [             1:0]                  wf_cnt_q;
+  logic                                          wf_valid;
+  wr_beat_t                                      wf_beat;
+  wr_beat_t                                      wf_head;
   logic      [      MARK_W-1:0]                  wr_enq_q;
   logic      [      MARK_W-1:0]                  wr_done_q;
 
@@ -275,14 +291,16 @@ module bnh_ingress_pack
   logic      [      MARK_W-1:0]                  link_done_q;
 
   // Closed fragments and parked fragments
-  close_t    [ CLOSE_DEPTH-1:0]                  cf_q;
-  logic      [             1:0]                  cf_wr_ptr_q;
-  logic      [             1:0]                  cf_rd_ptr_q;
-  logic      [             2:0]                  cf_cnt_q;
-  parked_t   [             1:0]                  pk_q;
-  logic                                          pk_wr_ptr_q;
-  logic                                          pk_rd_ptr_q;
-  logic      [             1:0]                  pk_cnt_q;
+  logic                                          cf_valid;
+  logic                                          pk_valid;
+  logic                                          pk_room;
+  parked_t                                       pk_rec;
+  // The FIFOs' flags are enough here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [             1:0]                  wf_count;
+  logic      [             2:0]                  cf_count;
+  logic      [             1:0]                  pk_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [       FID_W-1:0]                  proc_id_q;
 
   // MERGE AND EMIT
@@ -328,9 +346,7 @@ module bnh_ingress_pack
   logic                                          cf_pop;
   logic                                          pk_pop;
 
-  assign wf_room   = wf_cnt_q != 2'd2;
   assign link_room = !link_valid_q || link_gnt;
-  assign cf_room   = cf_cnt_q != 3'(CLOSE_DEPTH);
 
   always_comb begin
     // Action of this cycle. A delimiter starting at byte 60 or later is placed alone, so that
@@ -580,32 +596,37 @@ module bnh_ingress_pack
   end
 
   // WRITE FIFO
-  assign wf_pop = wr_gnt && (wsel == 2'd2);
+  assign wf_pop  = wr_gnt && (wsel == 2'd2);
+
+  assign wf_beat = '{addr: {emit_blk, beat_idx[1:0]}, data: emit_data};
+
+  bnh_fifo #(
+      .WIDTH($bits(wr_beat_t)),
+      .DEPTH(2)
+  ) u_wf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (go && to_fifo),
+      .push_data (wf_beat),
+      .push_ready(wf_room),
+      .pop       (wf_pop),
+      .pop_data  (wf_head),
+      .pop_valid (wf_valid),
+      .count     (wf_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wf_wr_ptr_q <= 1'b0;
-      wf_rd_ptr_q <= 1'b0;
-      wf_cnt_q    <= '0;
-      wr_enq_q    <= '0;
-      wr_done_q   <= '0;
+      wr_enq_q  <= '0;
+      wr_done_q <= '0;
     end else begin
-      wf_cnt_q <= wf_cnt_q + 2'(go && to_fifo) - 2'(wf_pop);
       if (go && to_fifo) begin
-        wf_wr_ptr_q <= !wf_wr_ptr_q;
-        wr_enq_q    <= wr_enq_q + MARK_W'(1);
+        wr_enq_q <= wr_enq_q + MARK_W'(1);
       end
       if (wf_pop) begin
-        wf_rd_ptr_q <= !wf_rd_ptr_q;
-        wr_done_q   <= wr_done_q + MARK_W'(1);
+        wr_done_q <= wr_done_q + MARK_W'(1);
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (go && to_fifo) begin
-      wf_addr_q[wf_wr_ptr_q] <= {emit_blk, beat_idx[1:0]};
-      wf_data_q[wf_wr_ptr_q] <= emit_data;
     end
   end
 
@@ -632,9 +653,9 @@ module bnh_ingress_pack
         wr_data = hold_data_q[1];
       end
       default: begin
-        wr_req  = wf_cnt_q != 2'd0;
-        wr_addr = wf_addr_q[wf_rd_ptr_q];
-        wr_data = wf_data_q[wf_rd_ptr_q];
+        wr_req  = wf_valid;
+        wr_addr = wf_head.addr;
+        wr_data = wf_head.data;
       end
     endcase
   end
@@ -688,21 +709,19 @@ module bnh_ingress_pack
   logic [MARK_W-1:0] wr_lag;
   logic [MARK_W-1:0] link_lag;
 
-  assign cf_head = cf_q[cf_rd_ptr_q];
-  assign pk_head = pk_q[pk_rd_ptr_q];
 
   // Beats and links counted up to the fragment's marks are in the store
   assign wr_lag = wr_done_q - cf_head.wr_mark;
   assign link_lag = link_done_q - cf_head.link_mark;
-  assign cf_done = (cf_cnt_q != '0) && !wr_lag[MARK_W-1] && !link_lag[MARK_W-1];
+  assign cf_done = cf_valid && !wr_lag[MARK_W-1] && !link_lag[MARK_W-1];
   assign cf_held = (hold_valid_q[0] && (hold_fid_q[0] == cf_head.fid)) ||
       (hold_valid_q[1] && (hold_fid_q[1] == cf_head.fid));
-  assign pk_ok = (pk_cnt_q != '0) && !((hold_valid_q[0] && (hold_fid_q[0] == pk_head.fid)) ||
+  assign pk_ok = pk_valid && !((hold_valid_q[0] && (hold_fid_q[0] == pk_head.fid)) ||
                                        (hold_valid_q[1] && (hold_fid_q[1] == pk_head.fid)));
   assign cf_desc_ok = cf_done && !cf_held;
 
   // A fragment whose held beat is not yet written joins the queue ahead of its descriptor
-  assign park_req = cf_done && cf_held && (pk_cnt_q != 2'd2);
+  assign park_req = cf_done && cf_held && pk_room;
   assign app_desc = cf_head.desc;
 
   assign dsel = dlock_q ? dsel_q : pk_ok;
@@ -713,39 +732,53 @@ module bnh_ingress_pack
   assign pk_push = park_gnt;
   assign pk_pop = desc_gnt && dsel;
   assign cf_pop = (desc_gnt && !dsel) || park_gnt;
-  assign elig_end = (pk_cnt_q != '0) ? pk_head.fid : proc_id_q;
+  assign elig_end = pk_valid ? pk_head.fid : proc_id_q;
+
+  bnh_fifo #(
+      .WIDTH($bits(close_t)),
+      .DEPTH(CLOSE_DEPTH)
+  ) u_cf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (go && close),
+      .push_data (close_rec),
+      .push_ready(cf_room),
+      .pop       (cf_pop),
+      .pop_data  (cf_head),
+      .pop_valid (cf_valid),
+      .count     (cf_count)
+  );
+
+  assign pk_rec = '{desc: cf_head.desc, fid: cf_head.fid};
+
+  bnh_fifo #(
+      .WIDTH($bits(parked_t)),
+      .DEPTH(2)
+  ) u_pk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (pk_push),
+      .push_data (pk_rec),
+      .push_ready(pk_room),
+      .pop       (pk_pop),
+      .pop_data  (pk_head),
+      .pop_valid (pk_valid),
+      .count     (pk_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cf_wr_ptr_q <= '0;
-      cf_rd_ptr_q <= '0;
-      cf_cnt_q    <= '0;
-      pk_wr_ptr_q <= 1'b0;
-      pk_rd_ptr_q <= 1'b0;
-      pk_cnt_q    <= '0;
-      proc_id_q   <= '0;
-      dsel_q      <= 1'b0;
-      dlock_q     <= 1'b0;
+      proc_id_q <= '0;
+      dsel_q    <= 1'b0;
+      dlock_q   <= 1'b0;
     end else begin
-      cf_cnt_q <= cf_cnt_q + 3'(go && close) - 3'(cf_pop);
-      if (go && close) cf_wr_ptr_q <= cf_wr_ptr_q + 2'd1;
       if (cf_pop) begin
-        cf_rd_ptr_q <= cf_rd_ptr_q + 2'd1;
-        proc_id_q   <= proc_id_q + FID_W'(1);
+        proc_id_q <= proc_id_q + FID_W'(1);
       end
-      pk_cnt_q <= pk_cnt_q + 2'(pk_push) - 2'(pk_pop);
-      if (pk_push) pk_wr_ptr_q <= !pk_wr_ptr_q;
-      if (pk_pop) pk_rd_ptr_q <= !pk_rd_ptr_q;
       dsel_q  <= dsel;
       dlock_q <= desc_pres && !desc_gnt;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (go && close) cf_q[cf_wr_ptr_q] <= close_rec;
-    if (pk_push) begin
-      pk_q[pk_wr_ptr_q].desc <= cf_head.desc;
-      pk_q[pk_wr_ptr_q].fid  <= cf_head.fid;
     end
   end
 

@@ -1,4 +1,4 @@
-// Bound assertions for one class packer: buffer bounds, held beats and the block limit.
+// Bound assertions for one class packer: held beats and the block limit.
 module bnh_ingress_pack_chk
   import bnh_pkg::*;
 #(
@@ -7,23 +7,11 @@ module bnh_ingress_pack_chk
     input logic clk,
     input logic rst_n,
 
-    input logic [            1:0]            in_cnt_q,
-    input logic                              in_push,
-    input logic                              in_pop,
     input logic                              go,
-    input logic                              to_fifo,
     input logic                              to_hold0,
     input logic                              to_hold1,
     input logic                              hold0_patch,
     input logic                              hold1_patch,
-    input logic                              close,
-    input logic [            1:0]            wf_cnt_q,
-    input logic                              wf_pop,
-    input logic [            2:0]            cf_cnt_q,
-    input logic                              cf_pop,
-    input logic [            1:0]            pk_cnt_q,
-    input logic                              pk_push,
-    input logic                              pk_pop,
     input logic [            1:0]            hold_valid_q,
     input logic [            1:0]            hold_final_q,
     input logic [            1:0][FID_W-1:0] hold_fid_q,
@@ -47,24 +35,6 @@ module bnh_ingress_pack_chk
   assign chk_off = !rst_n;
 
   default disable iff (chk_off);
-
-  // BUFFER BOUNDS
-  ap_in_overflow :
-  assert property (in_push |-> (in_cnt_q != 2'd2) || in_pop);
-  ap_in_underflow :
-  assert property (in_pop |-> (in_cnt_q != 2'd0));
-  ap_wf_overflow :
-  assert property (go && to_fifo |-> (wf_cnt_q != 2'd2) || wf_pop);
-  ap_wf_underflow :
-  assert property (wf_pop |-> (wf_cnt_q != 2'd0));
-  ap_cf_overflow :
-  assert property (go && close |-> (cf_cnt_q != 3'd4));
-  ap_cf_underflow :
-  assert property (cf_pop |-> (cf_cnt_q != 3'd0));
-  ap_pk_overflow :
-  assert property (pk_push |-> (pk_cnt_q != 2'd2) || pk_pop);
-  ap_pk_underflow :
-  assert property (pk_pop |-> (pk_cnt_q != 2'd0));
 
   // HELD BEATS: filled once, patched once, written once
   ap_hold0_free :
@@ -100,23 +70,11 @@ bind bnh_ingress_pack bnh_ingress_pack_chk #(
 ) u_pack_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .in_cnt_q    (in_cnt_q),
-    .in_push     (in_push),
-    .in_pop      (in_pop),
     .go          (go),
-    .to_fifo     (to_fifo),
     .to_hold0    (to_hold0),
     .to_hold1    (to_hold1),
     .hold0_patch (hold0_patch),
     .hold1_patch (hold1_patch),
-    .close       (close),
-    .wf_cnt_q    (wf_cnt_q),
-    .wf_pop      (wf_pop),
-    .cf_cnt_q    (cf_cnt_q),
-    .cf_pop      (cf_pop),
-    .pk_cnt_q    (pk_cnt_q),
-    .pk_push     (pk_push),
-    .pk_pop      (pk_pop),
     .hold_valid_q(hold_valid_q),
     .hold_final_q(hold_final_q),
     .hold_fid_q  (hold_fid_q),
