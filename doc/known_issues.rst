@@ -87,8 +87,6 @@ Weaknesses found in the design
   ``ap_tready_reset`` of ``bnh_ingress_chk`` at cycle 1302, during the first reset.
 - The peer ACK expansion of a RANGES body can take about 420 cycles, slower than the 160-cycle scan
   figure of the plan, though still inside the time before our next burst's first fragment.
-- A flush of a class waits for a gap in that class's input, so a class streaming without gaps closes
-  fragments only at full length.
 - The one-read one-write tables pack up to eight entries into each word of the 128 x 64 register
   file, which takes 568 of these macros in the 2 MiB build (``make synth``). The reorder slot map
   entries hold 224 of them, because every class has a full window of 8,192 entries although the
