@@ -11,12 +11,11 @@ Failing tests
 The receive tests below were run with the simulator at seed 1 (default build) and seed 2 (minimum
 build), as listed in the regression.
 
-- ``rx_region_after_cut`` fails at both builds. When the header of A's next burst cuts off a replayed
-  burst inside a fragment, B answers at ``TURNAROUND`` after the cut although the next burst is still
-  arriving, so B transmits while it receives (half-duplex check) and its ACK leaves out every
-  fragment of that burst, which A then resends. At the minimum build (seed 2) B also counts none of
-  the later burst's fragments received in two of six cases (cut 4 beats into block 3 with 5 idle
-  cycles, and 2 beats into block 1 with 95 idle cycles), so that region is not parsed at all.
+- ``rx_region_after_cut`` fails at the minimum build (seed 2) in the receive check. In three of six
+  cases (cut 4 beats into block 3 with 5 idle cycles, 6 beats into block 3 with 24, and 2 beats into
+  block 1 with 95) B counts none of the later burst's fragments received, so that region is not
+  parsed and B's ACK leaves out its 30 fragments, which A then resends. B answers only after the
+  later burst has ended, and the default build (seed 1) passes.
 - ``rx_burst_shapes`` fails at both builds on the bound assertion ``burst_while_idle_a`` of
   ``bnh_la_chk`` in B, each time a burst whose header fails follows a good burst within 40 cycles.
   The ACK latency of every shape is within 384 cycles (largest 108, with block 1 destroyed), and the
@@ -104,14 +103,16 @@ Weaknesses found in the design
   ``TRIES``-th timeout still sends an ACK_REQ (the design sends ``TRIES`` - 1 and then goes down).
   It does not say which change raises the mode-change interrupt (bit 5), and both ends raise it with
   FEC fixed, so ``stats_exact`` leaves that bit out.
+- A burst that starts after our answer is decided but before our burst has gone out holds our
+  burst until a turnaround after its end, but our ACK section was read at the decision, so that
+  burst's fragments are acknowledged only in the next exchange. In strict alternation this can only
+  happen when the peer's timeout races our answer.
 - With the simulator the regression counts the design's bound assertions, but a Verilator run of
   ``dv/scripts/run_test.sh`` does not: its filter drops every line naming ``tb_top``, and every
   design assertion message names its instance under ``tb_top``. A Verilator run also reports
   ``ap_tready_reset`` of ``bnh_ingress_chk`` at cycle 1302, during the first reset.
 - The peer ACK expansion of a RANGES body can take about 420 cycles, slower than the 160-cycle scan
   figure of the plan, though still inside the time before our next burst's first fragment.
-- A flush of a class waits for a gap in that class's input, so a class streaming without gaps closes
-  fragments only at full length.
 - The one-read one-write tables pack up to eight entries into each word of the 128 x 64 register
   file, which takes 568 of these macros in the 2 MiB build (``make synth``). The reorder slot map
   entries hold 224 of them, because every class has a full window of 8,192 entries although the

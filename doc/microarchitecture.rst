@@ -116,6 +116,9 @@ bnh_burst and bnh_txbuf
      - No further candidate can appear in this burst: the walk is past the last queued seq, nothing
        is in flight, and no scan is running (or a link-down drop has left nothing). The planner takes
        new fragments only while it is high, so retransmissions always come first.
+   * - ``buf_bst_scan_start``
+     - Pulse: the scan of a newly accepted peer ACK starts. From the acceptance until this pulse the
+       planner reads no candidate.
    * - ``buf_bst_oldest_seq``, ``bst_buf_next_seq``
      - The oldest unresolved seq and the next seq to assign. The planner keeps
        ``next_seq - oldest < WINDOW``.
@@ -195,7 +198,9 @@ One packer per class takes AXI4-Stream beats, cuts frames at ``MAX_FRAME``, and 
 frame bytes into 64-byte store beats with one rotate and merge per cycle. A delimiter can straddle
 two beats, so up to two beats per class are held until the frame's tlast patches its length and
 error flag. Fragments are cut at the fragment length or closed by a flush, and each takes whole
-256-byte blocks from the free list. Completed fragments wait in per-class queues kept as linked
+256-byte blocks from the free list. A pending flush stops the packer loading input beats until it
+has closed the open fragment, so it acts within a few cycles on a class that streams without gaps.
+Completed fragments wait in per-class queues kept as linked
 lists in one RAM indexed by handle, and a fragment whose held beat is not yet written stays
 ineligible together with everything behind it. The scheduler picks among allowed class heads, class
 0 first and deficit round robin among the rest. When a visit ends, the pointer moves in one cycle to
@@ -226,8 +231,12 @@ a 16-entry queue.
 bnh_burst
 ~~~~~~~~~
 
-The exchange state machine owns the link state, the epoch, the response timer and the tries. The
-planner starts when the answer is decided, usually during the turnaround, takes retransmissions
+The exchange state machine owns the link state, the epoch, the response timer and the tries. A
+burst counts as heard from ``hrx_rx_active`` until its ``hrx_rx_end``, which comes a few cycles after
+the last beat, and no answer is decided while one is heard. A cut-off burst therefore gets no answer
+of its own when the next burst follows at once: the answer covers both. A burst whose end is reported
+before our header has gone out restarts the turnaround, so we never transmit during a reception.
+The planner starts when the answer is decided, usually during the turnaround, takes retransmissions
 first and then new fragments under per-class credit, the window and ``BURST_MAX``, at most one take
 every two cycles, and queues slot headers for the assembler. The assembler builds the header beat
 with two header encoders and builds the coded region one full beat per cycle. It holds the next
@@ -242,6 +251,17 @@ next takes two store beats. The intake takes one store beat per cycle, so only f
 that length to 0.925 region beats per cycle, above the 0.9 that FEC off needs at 90 % baseband
 duty. A 128-beat prefetch FIFO is filled before the header beat goes out, so the encoder input never
 runs dry between the header and the last region beat.
+
+A peer ACK is accepted at its section's CRC check, but bnh_txbuf scans it only once bnh_ack has
+expanded the peer bitmap, which takes up to about 420 cycles for a RANGES body with the most
+ranges. From the acceptance until ``buf_bst_scan_start`` the planner reads no candidate, and after
+it ``buf_bst_rtx_idle`` holds new fragments back until the scan and the candidate walk are done, so
+every retransmission of the ACK is queued ahead of the first new fragment. The wait ends without a
+scan after 1,024 cycles, so a burst whose expansion was abandoned still starts. At the shortest
+turnaround (384 cycles), after a section of 255 ranges over 8,191 seqs, the scan started 417 cycles
+after the acceptance and 376 cycles after the planner had started, and the next burst resent all
+255 missing seqs (``make test TEST=ack_scale_256 PARAMS=default``). That burst began 1,038 cycles
+after the start of the peer burst it answered, 351 cycles later than an answer that needs no wait.
 
 bnh_hdr
 ~~~~~~~
@@ -408,7 +428,11 @@ room or together with a pop, and a pop only when valid. Its bound checker assert
 the count bounds and a stable head. Four queues of the reorder unit are not plain FIFOs and stay
 hand-written: the receive side's pending verdicts and the slot maps' write queue take two pushes a
 cycle, delivery's completion queues clear a flag in every entry when a read finishes, and the
-egress output queue keeps the beat on the port through a flush, as AXI requires.
+egress output queue keeps the beat on the port through a flush, as AXI requires. Two queues of the
+burst intake pop two entries a cycle and stay hand-written as well: the payload beats, because a
+region beat can take the last beat of one fragment and the first of the next, and the CRCs, because
+two slots can end in one region beat. The two-entry output stage of the prefetch FIFO belongs to its
+RAM read pipeline.
 
 Budgets
 -------
