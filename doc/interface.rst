@@ -560,6 +560,13 @@ fraction exceeds ``LA_FAIL_LIMIT``. A move down is one row, after the smoothed m
 the current row's ``leave_below`` for ``hold_bursts`` bursts. After link-up the row is the initial
 mode. With adaptation off the fixed mode is used in both directions.
 
+Every burst heard with a good burst header is evaluated once, in the order heard, however closely
+bursts follow one another. A burst whose burst header failed is dropped whole here too: it carries
+no figures, moves no row and does not count toward ``hold_bursts``. A burst ends for adaptation when
+the receive check reports it done, and anything that arrives in that cycle counts toward the next
+burst. A burst that ends while one burst is being evaluated and another waits is added into the
+waiting one, and the two count as one burst. An evaluation takes 13 cycles.
+
 Resets
 ------
 

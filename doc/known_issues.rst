@@ -17,10 +17,6 @@ build), as listed in the regression.
   fragment of that burst, which A then resends. At the minimum build (seed 2) B also counts none of
   the later burst's fragments received in two of six cases (cut 4 beats into block 3 with 5 idle
   cycles, and 2 beats into block 1 with 95 idle cycles), so that region is not parsed at all.
-- ``rx_burst_shapes`` fails at both builds on the bound assertion ``burst_while_idle_a`` of
-  ``bnh_la_chk`` in B, each time a burst whose header fails follows a good burst within 40 cycles.
-  The ACK latency of every shape is within 384 cycles (largest 108, with block 1 destroyed), and the
-  4,095-cycle wait after a header without a region was not seen.
 - ``rx_window_unaligned`` fails at both builds. With base well above a 64-seq boundary the receive
   check refuses the fragments just below ``base + WINDOW`` that share base's bitmap word (62 of 8,190
   at the default build with base at 63 mod 64, 57 of 254 at the minimum build with base at 58 mod
@@ -92,5 +88,9 @@ Weaknesses found in the design
   maps) tile the 128 x 64 register-file macro, the only 1R1W macro of the kit: 848 of them in the
   2 MiB build, much of it unused width.
 - The reorder unit has the least timing margin: at a 9 % faster clock it missed by 48 ps.
+- Adaptation holds one burst header until the burst is closed. When a burst is cut off by the next
+  burst's header, the cut burst is evaluated with the later header's mode and corrected bits, and the
+  later burst finds no header at its close and is left out of adaptation. Telling the two apart needs
+  the failed-header event at the adaptation unit, which it does not receive.
 - With FEC off, adaptation moves up at most one row per burst, because one corrected header bit
   would otherwise jump straight to RS(255,223), which the reset table never leaves at 1e-3.

@@ -311,10 +311,15 @@ merge per cycle) and a 4-entry output FIFO.
 bnh_la and bnh_csr
 ~~~~~~~~~~~~~~~~~~
 
-Adaptation keeps smoothed sums with shift weights and compares by multiplication on two shared
-16-by-16 multipliers, one decision taking about 13 cycles. The register block sits in clk behind the
-APB bridge. Counters add their increment into the low half and carry into the high half a cycle
-later, so no adder is longer than 32 bits.
+Adaptation accumulates the decoder's per-block counts and holds the last good burst header's mode
+and corrected bits. When bnh_rxchk reports a burst done, the burst is closed: its figures (symbol
+errors, codewords, failed units and units) are computed in that cycle, so that bursts received in
+different modes can be added together. A burst closed without a good header is dropped. One closed
+burst waits while another is evaluated, and a burst closed while one already waits is added into it
+with saturating sums, so none is lost. An evaluation decays and updates the smoothed sums and then
+compares by multiplication on two shared 16-by-16 multipliers. The row changes 13 cycles after the
+close. The register block sits in clk behind the APB bridge. Counters add their increment into the
+low half and carry into the high half a cycle later, so no adder is longer than 32 bits.
 
 RAMs
 ----

@@ -1,4 +1,4 @@
-// Link adaptation: per-burst error metric, smoothing and the mode table.
+// Link adaptation: per-burst error figures, smoothing and the mode table.
 module bnh_la
   import bnh_pkg::*;
 (
@@ -28,7 +28,7 @@ module bnh_la
 
   localparam int unsigned CORR_W = 20;
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned FRACT_W = 17;  // failed units and unit count, up to 2^16
+  localparam int unsigned FRACT_W = 17;  // failed units and unit count, up to 2^16 + 1
   localparam int unsigned ERR_W = 22;  // corrected + (t+1) * failed for one burst
   localparam int unsigned SMOOTH_ERR_W = 40;
   localparam int unsigned SMOOTH_CW_W = 32;
@@ -46,19 +46,28 @@ module bnh_la
 
   // Comparison slots of the multiplier
   localparam logic [OP_W-1:0] OP_UP_249 = 3'd0;
+  localparam logic [OP_W-1:0] OP_UP_239 = 3'd1;
   localparam logic [OP_W-1:0] OP_UP_223 = 3'd2;
   localparam logic [OP_W-1:0] OP_FAIL = 3'd3;
   localparam logic [OP_W-1:0] OP_DOWN = 3'd4;
 
   typedef enum logic [2:0] {
     ST_IDLE,
-    ST_METRIC,
     ST_DECAY,
     ST_SMOOTH,
     ST_ISSUE,
     ST_DRAIN,
     ST_DECIDE
   } state_e;
+
+  // Figures of one closed burst, or of several merged
+  typedef struct packed {
+    logic               off;    // estimated from the burst header alone
+    logic [ERR_W-1:0]   err;    // symbol errors
+    logic [COUNT_W-1:0] cw;     // codewords
+    logic [FRACT_W-1:0] fail;   // failed units
+    logic [FRACT_W-1:0] total;  // units the failed fraction is taken over
+  } figures_t;
 
   la_row_t rows[NUM_MODES];
 
@@ -81,9 +90,29 @@ module bnh_la
     return wide[COUNT_W] ? '1 : wide[COUNT_W-1:0];
   endfunction
 
+  function automatic figures_t merge_figures(figures_t older, figures_t newer);
+    figures_t             sum;
+    logic     [  ERR_W:0] err;
+    logic     [COUNT_W:0] cw;
+    logic     [FRACT_W:0] fail;
+    logic     [FRACT_W:0] total;
+    err       = {1'b0, older.err} + {1'b0, newer.err};
+    cw        = {1'b0, older.cw} + {1'b0, newer.cw};
+    fail      = {1'b0, older.fail} + {1'b0, newer.fail};
+    total     = {1'b0, older.total} + {1'b0, newer.total};
+    sum.off   = older.off || newer.off;
+    sum.err   = err[ERR_W] ? '1 : err[ERR_W-1:0];
+    sum.cw    = cw[COUNT_W] ? '1 : cw[COUNT_W-1:0];
+    sum.fail  = fail[FRACT_W] ? '1 : fail[FRACT_W-1:0];
+    sum.total = total[FRACT_W] ? '1 : total[FRACT_W-1:0];
+    return sum;
+  endfunction
+
   // BURST ACCUMULATORS
-  state_e                  state;
-  logic                    take;  // burst complete and the evaluation is free
+  // A burst is closed in the cycle of its rxc_la_valid, and inputs of that
+  // same cycle count toward the next burst. A burst closed without a good
+  // header since the last close has no figures and is dropped here.
+  logic                    close;
   logic                    acc_hdr_seen;
   fec_mode_e               acc_mode;
   logic      [        5:0] acc_hdr_bits;
@@ -92,10 +121,8 @@ module bnh_la
   logic      [COUNT_W-1:0] acc_cw;
   logic                    acc_ack_fail;
 
-  assign take = rxc_la_valid && (state == ST_IDLE) && !bst_la_linkup;
+  assign close = rxc_la_valid && !bst_la_linkup;
 
-  // A burst is closed in the cycle of its rxc_la_valid, and inputs of that
-  // same cycle count toward the next burst.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_hdr_seen <= 1'b0;
@@ -117,94 +144,101 @@ module bnh_la
         acc_hdr_seen <= 1'b1;
         acc_mode     <= hrx_la_mode;
         acc_hdr_bits <= hrx_la_bits_corrected;
-      end else if (take) begin
+      end else if (close) begin
         acc_hdr_seen <= 1'b0;
       end
       if (dec_la_stat_valid) begin
-        acc_corr   <= add_corr(take ? '0 : acc_corr, dec_la_stat.corrected);
-        acc_failed <= add_count(take ? '0 : acc_failed, dec_la_stat.failed);
-        acc_cw     <= add_count(take ? '0 : acc_cw, dec_la_stat.codewords);
-      end else if (take) begin
+        acc_corr   <= add_corr(close ? '0 : acc_corr, dec_la_stat.corrected);
+        acc_failed <= add_count(close ? '0 : acc_failed, dec_la_stat.failed);
+        acc_cw     <= add_count(close ? '0 : acc_cw, dec_la_stat.codewords);
+      end else if (close) begin
         acc_corr   <= '0;
         acc_failed <= '0;
         acc_cw     <= '0;
       end
       if (ack_la_fail) begin
         acc_ack_fail <= 1'b1;
-      end else if (take) begin
+      end else if (close) begin
         acc_ack_fail <= 1'b0;
       end
     end
   end
 
-  // EVALUATED BURST
-  logic                    eval_hdr_seen;
-  fec_mode_e               eval_mode;
-  logic      [        5:0] eval_hdr_bits;
-  logic      [ CORR_W-1:0] eval_corr;
-  logic      [COUNT_W-1:0] eval_failed;
-  logic      [COUNT_W-1:0] eval_cw;
-  logic      [COUNT_W-1:0] eval_frags;
-  logic      [COUNT_W-1:0] eval_frags_failed;
-  logic                    eval_ack_fail;
-
-  always_ff @(posedge clk) begin
-    if (take) begin
-      eval_hdr_seen     <= acc_hdr_seen;
-      eval_mode         <= acc_mode;
-      eval_hdr_bits     <= acc_hdr_bits;
-      eval_corr         <= acc_corr;
-      eval_failed       <= acc_failed;
-      eval_cw           <= acc_cw;
-      eval_frags        <= rxc_la_frags;
-      eval_frags_failed <= rxc_la_frags_failed;
-      eval_ack_fail     <= acc_ack_fail || ack_la_fail;
-    end
-  end
-
-  // BURST METRIC
-  // Failed codewords count t+1 symbol errors in the mode received. A burst
-  // without a good header has no statistics and counts as one failure.
-  logic [  ERR_W-1:0] metric_err;
-  logic [COUNT_W-1:0] metric_cw;
-  logic [FRACT_W-1:0] metric_fail;
-  logic [FRACT_W-1:0] metric_units;
-  logic [  ERR_W-1:0] burst_err;
-  logic [COUNT_W-1:0] burst_cw;
-  logic [FRACT_W-1:0] burst_fail;
-  logic [FRACT_W-1:0] burst_units;
+  // BURST FIGURES
+  // Failed codewords count t+1 symbol errors in the mode received.
+  figures_t close_figures;
 
   always_comb begin
     logic [ERR_W-1:0] failed_weight;
-    case (eval_mode)
-      MODE_RS249: failed_weight = ERR_W'({eval_failed, 2'b00});
-      MODE_RS239: failed_weight = ERR_W'({eval_failed, 3'b000}) + ERR_W'(eval_failed);
-      default: failed_weight = ERR_W'({eval_failed, 4'b0000}) + ERR_W'(eval_failed);
+    case (acc_mode)
+      MODE_RS249: failed_weight = ERR_W'({acc_failed, 2'b00});
+      MODE_RS239: failed_weight = ERR_W'({acc_failed, 3'b000}) + ERR_W'(acc_failed);
+      default: failed_weight = ERR_W'({acc_failed, 4'b0000}) + ERR_W'(acc_failed);
     endcase
-    if (!eval_hdr_seen) begin
-      metric_err   = '0;
-      metric_cw    = '0;
-      metric_fail  = FRACT_W'(1);
-      metric_units = FRACT_W'(1);
-    end else if (eval_mode == MODE_OFF) begin
-      metric_err   = OFF_ERR_PER_BIT * ERR_W'(eval_hdr_bits);
-      metric_cw    = OFF_UNITS;
-      metric_fail  = FRACT_W'(eval_frags_failed) + FRACT_W'(eval_ack_fail);
-      metric_units = FRACT_W'(eval_frags) + FRACT_W'(1);
+    if (acc_mode == MODE_OFF) begin
+      close_figures.off   = 1'b1;
+      close_figures.err   = OFF_ERR_PER_BIT * ERR_W'(acc_hdr_bits);
+      close_figures.cw    = OFF_UNITS;
+      close_figures.fail  = FRACT_W'(rxc_la_frags_failed) + FRACT_W'(acc_ack_fail);
+      close_figures.total = FRACT_W'(rxc_la_frags) + FRACT_W'(1);
     end else begin
-      metric_err   = ERR_W'(eval_corr) + failed_weight;
-      metric_cw    = eval_cw;
-      metric_fail  = FRACT_W'(eval_failed) + FRACT_W'(eval_ack_fail);
-      metric_units = FRACT_W'(eval_cw) + FRACT_W'(1);
+      close_figures.off   = 1'b0;
+      close_figures.err   = ERR_W'(acc_corr) + failed_weight;
+      close_figures.cw    = acc_cw;
+      close_figures.fail  = FRACT_W'(acc_failed) + FRACT_W'(acc_ack_fail);
+      close_figures.total = FRACT_W'(acc_cw) + FRACT_W'(1);
+    end
+  end
+
+  logic     closed_valid;
+  figures_t closed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_valid <= 1'b0;
+    end else begin
+      closed_valid <= close && acc_hdr_seen;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == ST_METRIC) begin
-      burst_err   <= metric_err;
-      burst_cw    <= metric_cw;
-      burst_fail  <= metric_fail;
-      burst_units <= metric_units;
+    if (close) begin
+      closed <= close_figures;
+    end
+  end
+
+  // WAITING BURST
+  // Bursts can end a few cycles apart (a failed or cut-off burst right after
+  // a good one), well inside one evaluation. One closed burst waits, and
+  // later ones are merged into it rather than lost.
+  state_e   state;
+  logic     start;
+  logic     merge;
+  logic     wait_valid;
+  figures_t wait_figures;
+  figures_t burst;
+
+  assign start = (state == ST_IDLE) && (wait_valid || closed_valid);
+  assign merge = closed_valid && wait_valid && !start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid <= 1'b0;
+    end else if (bst_la_linkup) begin
+      wait_valid <= 1'b0;
+    end else if (start) begin
+      wait_valid <= wait_valid && closed_valid;
+    end else if (closed_valid) begin
+      wait_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (closed_valid && (wait_valid || !start)) begin
+      wait_figures <= merge ? merge_figures(wait_figures, closed) : closed;
+    end
+    if (start) begin
+      burst <= wait_valid ? wait_figures : closed;
     end
   end
 
@@ -228,9 +262,9 @@ module bnh_la
     end else if (bst_la_linkup) begin
       smooth_err <= '0;
       smooth_cw  <= '0;
-    end else if (state == ST_SMOOTH && eval_hdr_seen) begin
-      smooth_err <= decay_err + SMOOTH_ERR_W'(burst_err);
-      smooth_cw  <= decay_cw + SMOOTH_CW_W'(burst_cw);
+    end else if (state == ST_SMOOTH) begin
+      smooth_err <= decay_err + SMOOTH_ERR_W'(burst.err);
+      smooth_cw  <= decay_cw + SMOOTH_CW_W'(burst.cw);
     end
   end
 
@@ -249,8 +283,8 @@ module bnh_la
   always_comb begin
     case (issue_op)
       OP_FAIL: begin
-        issue_lhs = PROD_W'({burst_fail, 16'd0});
-        issue_a   = SMOOTH_CW_W'(burst_units);
+        issue_lhs = PROD_W'({burst.fail, 16'd0});
+        issue_a   = SMOOTH_CW_W'(burst.total);
         issue_b   = cfg.la_fail_limit;
       end
       OP_DOWN: begin
@@ -259,8 +293,8 @@ module bnh_la
         issue_b   = rows[row].leave_below;
       end
       default: begin
-        issue_lhs = PROD_W'({burst_err, 8'd0});
-        issue_a   = SMOOTH_CW_W'(burst_cw);
+        issue_lhs = PROD_W'({burst.err, 8'd0});
+        issue_a   = SMOOTH_CW_W'(burst.cw);
         issue_b   = rows[issue_op[1:0]+2'd1].enter_above;
       end
     endcase
@@ -319,12 +353,11 @@ module bnh_la
     end else begin
       case (state)
         ST_IDLE: begin
-          if (take) begin
-            state <= ST_METRIC;
+          if (start) begin
+            state <= ST_DECAY;
           end
         end
-        ST_METRIC: state <= ST_DECAY;
-        ST_DECAY:  state <= ST_SMOOTH;
+        ST_DECAY: state <= ST_SMOOTH;
         ST_SMOOTH: begin
           state    <= ST_ISSUE;
           issue_op <= OP_UP_249;
@@ -343,7 +376,7 @@ module bnh_la
             state <= ST_DECIDE;
           end
         end
-        default:   state <= ST_IDLE;
+        default:  state <= ST_IDLE;
       endcase
     end
   end
@@ -352,30 +385,30 @@ module bnh_la
   // Moves up use this burst alone, moves down the smoothed sums. A burst
   // received with FEC off has only the header sample, so its metric moves
   // the row up by one at most.
-  logic [   1:0] row_up_one;
-  logic [   1:0] target_metric;
-  logic [   1:0] target_fail;
-  logic [   1:0] target_up;
+  logic [       1:0] row_up_one;
+  logic [       1:0] target_metric;
+  logic [       1:0] target_fail;
+  logic [       1:0] target;
   logic [HOLD_W-1:0] hold;
-  logic [HOLD_W:0] hold_next;
+  logic [  HOLD_W:0] hold_next;
 
   assign row_up_one = (row == MODE_RS223) ? 2'(MODE_RS223) : 2'(row) + 2'd1;
 
   always_comb begin
     if (above[OP_UP_223]) begin
       target_metric = 2'(MODE_RS223);
-    end else if (above[OP_UP_249+OP_W'(1)]) begin
+    end else if (above[OP_UP_239]) begin
       target_metric = 2'(MODE_RS239);
     end else if (above[OP_UP_249]) begin
       target_metric = 2'(MODE_RS249);
     end else begin
       target_metric = 2'(MODE_OFF);
     end
-    if (eval_mode == MODE_OFF && target_metric > row_up_one) begin
+    if (burst.off && target_metric > row_up_one) begin
       target_metric = row_up_one;
     end
     target_fail = above[OP_FAIL] ? row_up_one : 2'(row);
-    target_up   = (target_metric > target_fail) ? target_metric : target_fail;
+    target      = (target_metric > target_fail) ? target_metric : target_fail;
   end
 
   assign hold_next = {1'b0, hold} + (HOLD_W + 1)'(1);
@@ -388,8 +421,8 @@ module bnh_la
       row  <= cfg.fec_initial;
       hold <= '0;
     end else if (state == ST_DECIDE) begin
-      if (target_up > 2'(row)) begin
-        row  <= fec_mode_e'(target_up);
+      if (target > 2'(row)) begin
+        row  <= fec_mode_e'(target);
         hold <= '0;
       end else if (row != MODE_OFF && below[OP_DOWN]) begin
         if (hold_next >= (HOLD_W + 1)'(rows[row].hold_bursts)) begin

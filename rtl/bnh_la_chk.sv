@@ -10,12 +10,20 @@ module bnh_la_chk
     input logic      [FRAG_UNITS_W-1:0] frag_units_m1,
     input logic                         bst_la_linkup,
     input logic                         rxc_la_valid,
+    input logic                         hdr_seen,
     input fec_mode_e                    row,
+    input logic      [             1:0] target,
     input logic                         idle,
+    input logic                         closed_valid,
+    input logic                         wait_valid,
+    input logic                         merge,
     input logic                         decide,
     input fec_mode_e                    la_bst_req_mode,
     input logic      [FRAG_UNITS_W-1:0] la_bst_req_frag
 );
+
+  // Close to start, decay, smooth, five issues, three drain cycles, decide
+  localparam int unsigned EVAL_CYCLES = 13;
 
   // The checks key off a flop rather than rst_n, so that rst_n stays a pure
   // asynchronous reset for lint. They start once every $past reaches past
@@ -78,9 +86,55 @@ module bnh_la_chk
       row
   )) - 2'd1);
 
-  // One evaluation at a time; bursts are far longer than the evaluation
-  burst_while_idle_a :
-  assert property (@(posedge clk) disable iff (!armed) rxc_la_valid |-> idle || bst_la_linkup);
+  up_to_target_a :
+  assert property (@(posedge clk) disable iff (!armed) $past(
+      decide
+  ) && !$past(
+      bst_la_linkup
+  ) && 2'($past(
+      row
+  )) < $past(
+      target
+  ) |-> 2'(row) == $past(
+      target
+  ));
+
+  // EVERY BURST EVALUATED
+  // Each burst closed with a good header is owed one decision until it is
+  // decided or merged into the waiting one. Nothing may stay owed once the
+  // unit is idle, and a decision is never further off than two evaluations.
+  logic [2:0] owed;
+  logic [4:0] stalled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed <= '0;
+    end else if (bst_la_linkup) begin
+      owed <= '0;
+    end else begin
+      owed <= owed + 3'(rxc_la_valid && hdr_seen) - 3'(decide) - 3'(merge);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled <= '0;
+    end else if (bst_la_linkup || decide || owed == '0) begin
+      stalled <= '0;
+    end else if (stalled != '1) begin
+      stalled <= stalled + 5'd1;
+    end
+  end
+
+  owed_bounded_a :
+  assert property (@(posedge clk) disable iff (!armed) owed <= 3'd3);
+
+  idle_owes_nothing_a :
+  assert property (@(posedge clk) disable iff (!armed) idle && !closed_valid && !wait_valid &&
+                   !bst_la_linkup |-> owed == '0);
+
+  decision_in_time_a :
+  assert property (@(posedge clk) disable iff (!armed) stalled <= 5'(EVAL_CYCLES + 1));
 
 endmodule
 
@@ -94,8 +148,13 @@ bind bnh_la bnh_la_chk u_la_chk (
     .frag_units_m1  (cfg.frag_units_m1),
     .bst_la_linkup  (bst_la_linkup),
     .rxc_la_valid   (rxc_la_valid),
+    .hdr_seen       (acc_hdr_seen),
     .row            (row),
+    .target         (target),
     .idle           (state == ST_IDLE),
+    .closed_valid   (closed_valid),
+    .wait_valid     (wait_valid),
+    .merge          (merge),
     .decide         (state == ST_DECIDE),
     .la_bst_req_mode(la_bst_req_mode),
     .la_bst_req_frag(la_bst_req_frag)
