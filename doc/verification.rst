@@ -194,7 +194,7 @@ bound outside ``SYNTHESIS``.
    * - ``reorder_lookup``
      - ``bnh_reorder_lookup_chk`` (``formal/reorder/``): ``ap_job_in_order``,
        ``ap_job_queue_bound``
-     - no, the checker is not in the file lists of the full design
+     - yes, bound through the simulation file list ``rtl/bnh_sim.f``
    * - ``hdr``
      - ``bnh_hdr_code_chk`` (``formal/hdr/``): ``correct_a``, ``detect_a``;
        ``bnh_hdr_dec_chk``: ``good_is_near_a``, ``latency_a``
