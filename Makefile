@@ -2,17 +2,28 @@
 
 TEST   ?=
 SEED   ?= 1
-BER    ?= 0
+BER    ?=
 PARAMS ?= default
 SIM    ?= sim
 
 BUILD  := build
 
-PARAMS_min     := BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=1
-PARAMS_default := BUF_BYTES=2097152 IRS_DEPTH=16 NUM_CLASSES=4
-PARAMS_max     := BUF_BYTES=2097152 IRS_DEPTH=16 NUM_CLASSES=4
-# The default build is also the largest, so max is checked as default
-PARAM_SETS     := min default
+# Builds across the specified ranges: buffers of 64 KiB to 2 MiB, depth 8 or 16, 1 to 4 classes.
+# The largest legal build (max) is also the default, so it is linted and tested as default.
+PARAMS_min           := BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=1
+PARAMS_default       := BUF_BYTES=2097152 IRS_DEPTH=16 NUM_CLASSES=4
+PARAMS_max           := BUF_BYTES=2097152 IRS_DEPTH=16 NUM_CLASSES=4
+PARAMS_small_deep    := BUF_BYTES=65536 IRS_DEPTH=16 NUM_CLASSES=4
+PARAMS_large_shallow := BUF_BYTES=2097152 IRS_DEPTH=8 NUM_CLASSES=2
+PARAMS_mid_three     := BUF_BYTES=262144 IRS_DEPTH=8 NUM_CLASSES=3
+PARAM_SETS           := min default small_deep large_shallow mid_three
+
+# PARAMS=name on the command line narrows lint and elab to that set
+ifeq ($(origin PARAMS),command line)
+CHECK_SETS := $(PARAMS)
+else
+CHECK_SETS := $(PARAM_SETS)
+endif
 
 RTL_F    := rtl/bnh.f
 MODELS_F := rtl/models.f
@@ -20,27 +31,33 @@ TB_F     := dv/tb.f
 
 include tools/flow.mk
 
-.PHONY: all lint test elab coverage formal mutants model synth pnr clean $(addprefix lint-,$(PARAM_SETS))
+ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
+
+.PHONY: all lint test elab adapt coverage formal mutants model synth pnr clean $(addprefix lint-,$(ALL_SETS))
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(PARAM_SETS))
+lint: $(addprefix lint-,$(CHECK_SETS))
 
-$(addprefix lint-,$(PARAM_SETS)): lint-%:
+$(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
 	@{ $(call verilator_lint,$(PARAMS_$*)); } > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
 	@{ $(call slang_lint,$(PARAMS_$*)); } > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 	@echo "lint: $* clean"
 
-# Regression, or one test with TEST=name
+# Regression, or one test with TEST=name; PARAMS=name alone runs the rows of that set
 test:
-	@dv/scripts/regress.sh "$(TEST)" "$(SEED)" "$(BER)" "$(PARAMS)"
+	@dv/scripts/regress.sh "$(TEST)" "$(SEED)" "$(BER)" "$(if $(filter command line,$(origin PARAMS)),$(PARAMS))"
+
+# Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
+adapt:
+	@dv/scripts/adapt.sh
 
 # Elaboration rules: no latch, loop, undriven or multiply driven net
 elab:
-	@set -e; for p in $(PARAM_SETS); do echo "elab: $$p"; $(call elab_rules,$$p); done
+	@set -e; for p in $(CHECK_SETS); do echo "elab: $$p"; $(call elab_rules,$$p); done
 
 # Protocol models, outside CI: the message model with and without link-downs,
 # then the transmit-store pipeline model

@@ -1,16 +1,18 @@
 #!/usr/bin/env bash
 # Runs one test, or the regression list side by side, and fails on any failure not listed as a known issue.
-# Usage: dv/scripts/regress.sh TEST SEED BER PARAMS    (JOBS=n sets the runs at a time)
+# Usage: dv/scripts/regress.sh TEST SEED BER PARAMS    (JOBS=n sets the runs at a time; without
+# TEST, a PARAMS name runs only the rows of that set)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 test_name="${1:-}"
 seed="${2:-1}"
-ber="${3:-0}"
-params="${4:-default}"
+ber="${3:-}"
+[ -z "$ber" ] && ber="-"
+params="${4:-}"
 list=dv/tests/regress.list
 known=doc/known_issues.rst
-jobs="${JOBS:-$(( $(nproc) * 3 / 4 > 2 ? $(nproc) * 3 / 4 : 2 ))}"
+jobs="${JOBS:-$(nproc)}"
 out=build/regress
 mkdir -p "$out"
 
@@ -22,7 +24,10 @@ run_one() {
   local start rc
   start=$(date +%s)
   [ "$b" = "-" ] && b=""
-  if [ "$name" = reg_offsets ]; then
+  if [ "$name" = verilator_build ]; then
+    # The shared Verilator model of one parameter set, built before its tests start
+    SIM=verilator BUILD_ONLY=1 JOBS=2 PARAMS="$p" dv/scripts/run_test.sh > "$log" 2>&1
+  elif [ "$name" = reg_offsets ]; then
     # The testbench's register offsets against the C register header
     python3 dv/scripts/check_reg_offsets.py > "$log" 2>&1 && echo "PASS reg_offsets" >> "$log"
   elif [[ "$name" == irs_d* ]]; then
@@ -44,12 +49,24 @@ run_one() {
 export -f run_one
 export out
 
-# Known failing tests: lines "- ``name`` ..." of the known-issues list
+# Known failing tests: lines "- ``name`` ..." of the known-issues list. A line that names builds
+# or simulators as ``PARAMS=set`` or ``SIM=name`` covers only those runs.
 is_known() {
-  grep -qE "^- \`\`$1\`\`" "$known" 2>/dev/null
+  local line
+  while read -r line; do
+    if echo "$line" | grep -q 'PARAMS=' && ! echo "$line" | grep -q "PARAMS=$2\b"; then
+      continue
+    fi
+    if echo "$line" | grep -q 'SIM=' && ! echo "$line" | grep -q "SIM=$3\b"; then
+      continue
+    fi
+    return 0
+  done < <(grep -E "^- \`\`$1\`\`" "$known" 2>/dev/null)
+  return 1
 }
 
 if [ -n "$test_name" ]; then
+  params="${params:-default}"
   run_one "$test_name" "$seed" "$ber" "$params" "${SIM:-sim}"
   tag="${test_name}_${params}_${seed}_${SIM:-sim}"
   tail -n 5 "$out/$tag.log"
@@ -57,13 +74,25 @@ if [ -n "$test_name" ]; then
   exit "$rc"
 fi
 
-entries=$(grep -vE '^\s*(#|$)' "$list")
+entries=$(grep -vE '^\s*(#|$)' "$list" | awk -v p="$params" 'p == "" || $4 == p')
+if [ -z "$entries" ]; then
+  echo "regression: no rows for params $params"
+  exit 1
+fi
 rm -f "$out"/*.result
-echo "$entries" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+
+# Verilator models first, then the simulator's runs, then the Verilator runs, so that no run waits
+# for a model while others could go
+builds=$(echo "$entries" | awk '$5 == "verilator" && $1 !~ /^irs_d/ { print $4 }' | sort -u |
+  awk '{ print "verilator_build 1 - " $1 " verilator" }')
+order=$( { [ -n "$builds" ] && echo "$builds"; echo "$entries" | awk '$5 != "verilator"';
+  echo "$entries" | awk '$5 == "verilator"'; } )
+echo "$order" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 fail=0
 total=0
 while read -r name s b p sim; do
+  [ -n "$name" ] || continue
   total=$((total + 1))
   tag="${name}_${p}_${s}_${sim}"
   rc=9
@@ -71,14 +100,14 @@ while read -r name s b p sim; do
   [ -f "$out/$tag.result" ] && read -r rc took < "$out/$tag.result"
   if [ "$rc" -eq 0 ]; then
     printf 'PASS  %-14s seed=%-3s ber=%-6s params=%-8s %-9s %4ss\n' "$name" "$s" "$b" "$p" "$sim" "$took"
-  elif is_known "$name"; then
+  elif is_known "$name" "$p" "$sim"; then
     printf 'KNOWN %-14s seed=%-3s ber=%-6s params=%-8s %-9s %4ss (listed known issue)\n' "$name" "$s" "$b" "$p" "$sim" "$took"
   else
     printf 'FAIL  %-14s seed=%-3s ber=%-6s params=%-8s %-9s %4ss rc=%s\n' "$name" "$s" "$b" "$p" "$sim" "$took" "$rc"
     tail -n 20 "$out/$tag.log"
     fail=$((fail + 1))
   fi
-done <<< "$entries"
+done <<< "$( { [ -n "$builds" ] && echo "$builds"; echo "$entries"; } )"
 
 echo "regression: $total run, $fail unexpected failures"
 [ "$fail" -eq 0 ]

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs one top-level test: SIM=sim|verilator TEST=name SEED=n BER=x PARAMS=min|default|max
+# Runs one top-level test: SIM=sim|verilator TEST=name SEED=n BER=x PARAMS=set (PARAMS_set of the Makefile)
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -14,11 +14,16 @@ RTL_F=${RTL_F:-rtl/bnh_sim.f}
 PLUSARGS=${PLUSARGS:-}
 JOBS=${JOBS:-$(nproc)}
 
-case "$PARAMS" in
-  min) BUF=65536; DEPTH=8; CLASSES=1 ;;
-  default | max) BUF=2097152; DEPTH=16; CLASSES=4 ;;
-  *) echo "FAIL $TEST seed $SEED: unknown PARAMS=$PARAMS"; exit 2 ;;
-esac
+# Parameter sets are those of the Makefile
+PARAM_SET=$(sed -n "s/^PARAMS_${PARAMS}[[:space:]]*:=[[:space:]]*//p" Makefile)
+if [ -z "$PARAM_SET" ]; then
+  echo "FAIL $TEST seed $SEED: unknown PARAMS=$PARAMS"
+  exit 2
+fi
+PARAM_ARGS=""
+for assignment in $PARAM_SET; do
+  PARAM_ARGS="$PARAM_ARGS -G$assignment"
+done
 
 if [ ! -f "$RTL_F" ]; then
   echo "FAIL $TEST seed $SEED: $RTL_F missing"
@@ -27,12 +32,11 @@ fi
 
 BUILD=build/dv/$SIM-$PARAMS
 mkdir -p "$BUILD"
-LOG=$BUILD/$TEST-$SEED.log
+LOG=$BUILD/$TEST-$SEED${LOG_TAG:-}.log
 ARGS="+TEST=$TEST +SEED=$SEED +CRC_VECTORS=$PWD/dv/tests/cases/crc32_vectors.txt $PLUSARGS"
 [ -n "$BER" ] && ARGS="$ARGS +BER=$BER"
 [ -n "$FEC" ] && ARGS="$ARGS +FEC=$FEC"
 [ -n "$FRAMES" ] && ARGS="$ARGS +FRAMES=$FRAMES"
-PARAM_ARGS="-GBUF_BYTES=$BUF -GIRS_DEPTH=$DEPTH -GNUM_CLASSES=$CLASSES"
 
 # Every file named by a list, nested lists included
 sources() {
@@ -51,23 +55,37 @@ sources() {
 
 case "$SIM" in
   verilator)
+    # One build per parameter set, shared by every test; a failed build is not retried until a
+    # source changes
     STAMP=$BUILD/Vtb_top
+    FAILED=$BUILD/build.failed
+    BUILD_KEY="$RTL_F$PARAM_ARGS"
     exec 9> "$BUILD/.lock"
     flock 9
-    if [ ! -x "$STAMP" ] || [ "$(cat "$BUILD/rtl_list" 2>/dev/null)" != "$RTL_F" ] ||
+    if [ -f "$FAILED" ] && [ "$(cat "$BUILD/rtl_list" 2>/dev/null)" = "$BUILD_KEY" ] &&
+      [ -z "$(find $(sources "$RTL_F" dv/tb.f) dv/tb dv/tests -newer "$FAILED" 2>/dev/null | head -1)" ]; then
+      echo "FAIL $TEST seed $SEED params $PARAMS: build failed earlier, see $BUILD/build.log"
+      exit 1
+    fi
+    if [ ! -x "$STAMP" ] || [ "$(cat "$BUILD/rtl_list" 2>/dev/null)" != "$BUILD_KEY" ] ||
       [ -n "$(find $(sources "$RTL_F" dv/tb.f) dv/tb dv/tests -newer "$STAMP" 2>/dev/null | head -1)" ]; then
-      rm -f "$STAMP"
-      echo "$RTL_F" > "$BUILD/rtl_list"
+      rm -f "$STAMP" "$FAILED"
+      echo "$BUILD_KEY" > "$BUILD/rtl_list"
       verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
         $PARAM_ARGS --top-module tb_top dv/tb/bnh_tb.vlt -f "$RTL_F" -f dv/tb.f -Mdir "$BUILD" -j "$JOBS" \
         -CFLAGS -O1 > "$BUILD/build.log" 2>&1
       if [ $? -ne 0 ] || [ ! -x "$STAMP" ]; then
+        touch "$FAILED"
         grep -E '%Error' "$BUILD/build.log" | head -20
         echo "FAIL $TEST seed $SEED params $PARAMS: build failed, see $BUILD/build.log"
         exit 1
       fi
     fi
     flock -u 9
+    if [ -n "${BUILD_ONLY:-}" ]; then
+      echo "PASS build params $PARAMS ($SIM, $STAMP)"
+      exit 0
+    fi
     "$STAMP" +verilator+seed+$SEED +verilator+rand+reset+2 +verilator+error+limit+1000 $ARGS > "$LOG" 2>&1
     RC=$?
     ;;
