@@ -44,7 +44,10 @@ run_one() {
   if [ $rc -eq 0 ] && ! tail -n 5 "$log" | grep -q "PASS"; then
     rc=3
   fi
-  echo "$rc $(( $(date +%s) - start ))" > "$out/$tag.result"
+  # Wall seconds, then the CPU seconds of everything the run started
+  times > "$out/$tag.times"
+  echo "$rc $(( $(date +%s) - start )) $(tail -n 1 "$out/$tag.times" | sed 's/m/ /g; s/s//g' |
+    awk '{ printf "%d", $1 * 60 + $2 + $3 * 60 + $4 }')" > "$out/$tag.result"
 }
 export -f run_one
 export out
@@ -70,34 +73,48 @@ if [ -n "$test_name" ]; then
   run_one "$test_name" "$seed" "$ber" "$params" "${SIM:-sim}"
   tag="${test_name}_${params}_${seed}_${SIM:-sim}"
   tail -n 5 "$out/$tag.log"
-  read -r rc took < "$out/$tag.result"
+  read -r rc took _ < "$out/$tag.result"
   exit "$rc"
 fi
 
+began=$(date +%s)
 entries=$(grep -vE '^\s*(#|$)' "$list" | awk -v p="$params" 'p == "" || $4 == p')
 if [ -z "$entries" ]; then
   echo "regression: no rows for params $params"
   exit 1
 fi
-rm -f "$out"/*.result
+
+# Longest runs first, by the time each took last (a run not seen before counts as long)
+by_time() {
+  local name s b p sim took rc
+  while read -r name s b p sim; do
+    took=100000
+    [ -f "$out/${name}_${p}_${s}_${sim}.result" ] && read -r rc took _ < "$out/${name}_${p}_${s}_${sim}.result"
+    echo "$took $name $s $b $p $sim"
+  done | sort -s -k1,1nr | cut -d' ' -f2-
+}
 
 # Verilator models first, then the simulator's runs, then the Verilator runs, so that no run waits
 # for a model while others could go
 builds=$(echo "$entries" | awk '$5 == "verilator" && $1 !~ /^irs_d/ { print $4 }' | sort -u |
   awk '{ print "verilator_build 1 - " $1 " verilator" }')
-order=$( { [ -n "$builds" ] && echo "$builds"; echo "$entries" | awk '$5 != "verilator"';
-  echo "$entries" | awk '$5 == "verilator"'; } )
+order=$( { [ -n "$builds" ] && echo "$builds"; echo "$entries" | awk '$5 != "verilator"' | by_time;
+  echo "$entries" | awk '$5 == "verilator"' | by_time; } )
+rm -f "$out"/*.result
 echo "$order" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 fail=0
 total=0
+cpu=0
 while read -r name s b p sim; do
   [ -n "$name" ] || continue
   total=$((total + 1))
   tag="${name}_${p}_${s}_${sim}"
   rc=9
   took=0
-  [ -f "$out/$tag.result" ] && read -r rc took < "$out/$tag.result"
+  used=0
+  [ -f "$out/$tag.result" ] && read -r rc took used < "$out/$tag.result"
+  cpu=$((cpu + ${used:-0}))
   if [ "$rc" -eq 0 ]; then
     printf 'PASS  %-14s seed=%-3s ber=%-6s params=%-8s %-9s %4ss\n' "$name" "$s" "$b" "$p" "$sim" "$took"
   elif is_known "$name" "$p" "$sim"; then
@@ -109,5 +126,5 @@ while read -r name s b p sim; do
   fi
 done <<< "$( { [ -n "$builds" ] && echo "$builds"; echo "$entries"; } )"
 
-echo "regression: $total run, $fail unexpected failures"
+echo "regression: $total run, $fail unexpected failures, $(( $(date +%s) - began )) s, $cpu CPU seconds"
 [ "$fail" -eq 0 ]
