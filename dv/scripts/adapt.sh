@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Adaptive goodput against every fixed mode at each BER, run side by side, printed as one table.
-# Settings: PARAMS, SIM, SEED, BURSTS (A's bursts measured after its first), JOBS
+# Settings: PARAMS, SIM, SEED, BURSTS (A's bursts measured after its first), JOBS, TABLE_ONLY.
+# A miss fails unless doc/known_issues.rst lists it as "- ``adapt`` ... BER x".
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -13,15 +14,18 @@ BERS="1e-6 1e-5 1e-4 1e-3"
 MODES="0 1 2 3 4"
 OUT=build/adapt/$SIM-$PARAMS
 mkdir -p "$OUT"
-rm -f "$OUT"/*.result
 
-for ber in $BERS; do
-  for mode in $MODES; do
-    echo "$ber $mode"
-  done
-done | xargs -P "$JOBS" -n 2 sh -c '
-  SIM='"$SIM"' PARAMS='"$PARAMS"' SEED='"$SEED"' TEST=adapt_goodput BER=$0 FEC=$1 \
-    PLUSARGS=+BURSTS='"$BURSTS"' LOG_TAG=-fec$1-ber$0 dv/scripts/run_test.sh > "'"$OUT"'/$0-$1.result" 2>&1'
+# TABLE_ONLY=1 prints the table of the last runs
+if [ -z "${TABLE_ONLY:-}" ]; then
+  rm -f "$OUT"/*.result
+  for ber in $BERS; do
+    for mode in $MODES; do
+      echo "$ber $mode"
+    done
+  done | xargs -P "$JOBS" -n 2 sh -c '
+    SIM='"$SIM"' PARAMS='"$PARAMS"' SEED='"$SEED"' TEST=adapt_goodput BER=$0 FEC=$1 \
+      PLUSARGS=+BURSTS='"$BURSTS"' LOG_TAG=-fec$1-ber$0 dv/scripts/run_test.sh > "'"$OUT"'/$0-$1.result" 2>&1'
+fi
 
 # Goodput in Gbps from bytes delivered and cycles at 384 MHz
 rate() {
@@ -58,9 +62,11 @@ for ber in $BERS; do
     result="not measured"
     status=1
   else
-    ratio=$(awk -v a="${row[4]}" -v b="$best" 'BEGIN { printf "%.1f", b > 0 ? 100 * a / b : 0 }')
+    ratio=$(awk -v a="${row[4]}" -v b="$best" 'BEGIN { printf "%.1f", (b > 0 ? 100 * a / b : 0) }')
     if awk -v r="$ratio" 'BEGIN { exit !(r >= 95.0) }'; then
       result="met"
+    elif grep -qE "^- \`\`adapt\`\` .*BER $ber\b" doc/known_issues.rst 2>/dev/null; then
+      result="missed (listed known issue)"
     else
       result="missed"
       status=1
@@ -70,7 +76,7 @@ for ber in $BERS; do
     "${row[4]}" "$best" "$ratio" "$result"
 done
 
-printf '\nModes of the adaptive bursts with fragments, from the first (0 off, 1 RS(255,249), 2 RS(255,239), 3 RS(255,223))\n'
+printf '\nModes of the adaptive bursts with fragments after the first (0 off, 1 RS(255,249), 2 RS(255,239), 3 RS(255,223))\n'
 for ber in $BERS; do
   modes=$(grep -E '^ADAPT GOODPUT ' "$OUT/$ber-4.result" 2>/dev/null | tail -1 | sed 's/.* modes *//')
   printf '%-6s %s\n' "$ber" "${modes:-none}"

@@ -19,6 +19,9 @@
     env.ch.set_ber(ber_given ? ber : 1e-4);
     egress_ready(100);
     traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    // The model cannot follow a class stream past an unsent fragment that expired, which a 500 us
+    // lifetime allows, so only the scoreboard checks the bytes here
+    env.arq[SIDE_A].stream_check = 0;
     fork
       mark_lossy();
     join_none
