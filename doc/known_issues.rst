@@ -3,14 +3,27 @@ Known issues
 
 Each entry is a test that fails, a missed target or a feature not yet built, with its reason. The
 regression runner reads the test names at the start of the entries: a failing test listed here does
-not fail ``make test``, and any other failure does. No test in ``dv/tests/regress.list`` fails at
-present.
+not fail ``make test``, and any other failure does. An entry that names builds or simulators
+(``PARAMS=set``, ``SIM=name``) covers only those runs.
+
+Failing tests
+-------------
+
+- ``ber`` (``PARAMS=small_deep``): with 64 KiB buffers, depth 16 and four classes, FEC off at BER
+  1e-4, the ACK unit's bound checker reports ``bitmap_read_in_window`` 38 times at seed 1 (first at
+  about cycle 77,000, in both instances) and 25 times at seed 2. The scoreboard and the model find
+  nothing wrong, and every frame is delivered once and in order. The same test passes at the
+  ``min`` build (64 KiB, depth 8, one class) and at the default build.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
-- Adaptation goodput against the best fixed mode at BER 1e-6, 1e-5, 1e-4 and 1e-3 (at least 95 %) has
-  not been measured. ``adapt_step`` checks only the settling after a step from 1e-6 to 1e-3.
+- Adaptation goodput (``make adapt``, default build, seed 1, A's bursts 2 to 21) is measured at BER
+  1e-6 and 1e-5, where it meets the target: 109.73 Gbps against 111.60 Gbps with FEC off (98.3 %),
+  and 106.53 Gbps against 109.83 Gbps in RS(255,249) (97.0 %). The runs at 1e-4 and 1e-3 have not
+  finished yet, so the target is not yet shown there.
+- ``drr_min_quantum`` is not written yet: it needs the lower bound of ``DRR_QUANTUM`` in the
+  specification.
 - ``make coverage`` is not built, so line and branch coverage of the RTL is unmeasured and the 90 %
   target is not checked.
 - ``make pnr`` (layout at 64 KiB and depth 8, routed-netlist equivalence, gate-level test) is not
@@ -22,8 +35,8 @@ Targets and checks not yet met or not yet run
   (``formal/hdr/tb_golay_word.sv``), run by hand and not in CI.
 - The ACK latency target is measured only with short bursts (``ack_latency``), not with a full
   8,192-seq span at the top level.
-- Only the top-level tests run in the regression with the simulator. The same testbench builds in
-  Verilator but is not run there in CI.
+- In Verilator only ``smoke``, ``ber``, ``reset_clk``, ``ack_loss`` and ``expiry`` run in the
+  regression, at ``min`` and default. The other top-level tests run in the simulator only.
 - Mutants: the IRS codec's five are killed and run in ``make mutants``. Of the other 25, one is
   killed (m10) and four survive, each showing a test that does not look far enough: m01 (the ACK
   latency counter stuck at one passes ``ack_latency``, which checks only the range 1 to 384), m02 (a
@@ -41,6 +54,11 @@ Targets and checks not yet met or not yet run
 
 Weaknesses found in the design
 ------------------------------
+
+- At BER 1e-6 and 1e-5 adaptation with the driver's example table does not settle on FEC off. It
+  reaches off after about ten bursts, returns to RS(255,249) after one or two bursts and comes back
+  four bursts later (``adapt_goodput``, modes printed by ``make adapt``). The specification does not
+  say what the metric of a burst sent with FEC off is, so we cannot tell which move is wrong.
 
 - The receive check refuses up to 63 seqs just below ``base + WINDOW`` when base is not on a 64-seq
   boundary, so that each bitmap word belongs to one lap. This is stricter than the specification.
