@@ -1,3 +1,5 @@
+typedef class bnh_beat_hook;
+
 // ONE BURST ON AIR
 class bnh_burst_rec;
   int side;  // transmitter
@@ -13,6 +15,7 @@ class bnh_burst_rec;
   bit hdr_corrupted;
   int killed_block;  // -1 none
   int mode;  // FEC mode named in the header
+  int hdr_copies_spoilt;  // directed: header copies spoilt by a hook
 endclass
 
 typedef struct {
@@ -50,6 +53,7 @@ class bnh_channel;
   int kill_block_min_blocks = 4;  // only bursts of at least this many blocks
   int quiet_bursts[2];  // directed: the next n bursts of a side carry no errors
   int cw_errors = 0;  // symbol errors put in every lane codeword of coded bursts
+  bnh_beat_hook hook[2];  // directed: spoils chosen slots or picks the block to destroy
   bit cw_hit[2][16][256];
 
   // State per transmitting side
@@ -114,6 +118,7 @@ class bnh_channel;
     bit quiet;
     e = d;
     quiet = quiet_bursts[s] > 0;
+    if (hook[s] != null) hook[s].on_beat(r, beat_no, d, e);
 
     if (beat_no == 0 && r.hdr_corrupted) begin
       // Four flips in each of three words of each copy: every Golay word so hit is rejected

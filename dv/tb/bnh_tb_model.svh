@@ -449,6 +449,14 @@ class bnh_sent_frag;
   frag_hdr_t h;
   bit [31:0] crc;
   bit skipped;
+  longint stream_start;  // class stream offset of the payload, -1 unknown
+endclass
+
+// Class stream extent of one client frame, delimiter included
+class bnh_frame_span;
+  longint first;
+  longint last;  // one past
+  bnh_frame frame;
 endclass
 
 class bnh_arq_dir;
@@ -516,6 +524,41 @@ class bnh_arq_dir;
   longint sure_checked;
   longint obligations_checked;
 
+  // Directed checks, off unless a test sets them
+  bnh_scoreboard sb;  // frames of doomed or skipped fragments are marked as allowed to be lost
+  bit doomed[int];  // seqs the channel will never let through
+  bit strict_resend;  // every resend follows an ACK that may have shown it missing
+  bit room_check;  // every missing seq goes in the next burst that has room for it
+  int burst_max = 'h100000;
+  bit may_owe[int];
+  bnh_frame_span spans[4][$];
+  longint room_checked;
+  longint resends_justified;
+
+  // COVER POINTS
+  longint cov_form[3];  // ACK sections by form
+  int cov_ranges_max;  // most ranges in one section
+  int last_ranges;
+  int last_form = -1;
+  longint cov_ack_burst_lost;  // receiver bursts with an ACK section lost whole
+  longint cov_wrap_hole;  // accepted ACK missing seqs on both sides of 65535 to 0
+  longint cov_wrap_skip;  // SKIP of a seq before the wrap sent after next_seq wrapped
+  longint cov_wrap_base;  // ACK base moved across the wrap
+  longint cov_mode_hdr[2];  // new mode announced by a header with one or both copies spoilt
+  longint cov_req_hdr[2];  // new request carried by a header with one or both copies spoilt
+  longint cov_span_kill;  // fragment crossing into a destroyed IRS block
+  longint cov_store_full;  // hole with its class's receive capacity used up behind it
+  longint cov_skip_full;  // SKIP of such a hole
+  longint cov_credit_resumed;  // new fragment of that class after the SKIP
+  longint cov_skip_resent;  // SKIP of one seq sent more than once
+  longint cov_carried;  // missing seqs left for a later burst for lack of room
+  int resend_count[int];
+  int last_data_mode = -1;
+  int last_req = -1;
+  bit full_behind[int];
+  bit resume_due[4];
+  int skip_count[int];
+
   function new(int dir, int window, int num_classes);
     this.dir = dir;
     this.window = window;
@@ -547,6 +590,31 @@ class bnh_arq_dir;
     req_mode_heard = -1;
     la_floor = -1;
     la_prev_req = -1;
+    may_owe.delete();
+    full_behind.delete();
+    skip_count.delete();
+    last_data_mode = -1;
+    last_req = -1;
+    resend_count.delete();
+    for (int c = 0; c < 4; c++) resume_due[c] = 0;
+  endfunction
+
+  function string cover_line();
+    return $sformatf(
+        "cover %s: ACK forms ALL %0d BITMAP %0d RANGES %0d (most ranges %0d), ACK bursts lost whole %0d, wrap holes %0d, wrap SKIPs %0d, base wraps %0d, mode headers spoilt %0d/%0d, request headers spoilt %0d/%0d, spanning fragments under a dead block %0d, store full behind a hole %0d, its SKIPs %0d, credit resumed %0d, SKIPs resent %0d, resends carried over %0d",
+        name, cov_form[0], cov_form[1], cov_form[2], cov_ranges_max, cov_ack_burst_lost, cov_wrap_hole,
+        cov_wrap_skip, cov_wrap_base, cov_mode_hdr[0], cov_mode_hdr[1], cov_req_hdr[0], cov_req_hdr[1],
+        cov_span_kill, cov_store_full, cov_skip_full, cov_credit_resumed, cov_skip_resent, cov_carried);
+  endfunction
+
+  // Frames with a byte in [first, first + len) of a class stream may be lost
+  function void mark_lossy(int c, longint first, int len);
+    if (sb == null || first < 0) return;
+    for (int i = 0; i < spans[c].size(); i++)
+      if (spans[c][i].first < first + len && spans[c][i].last > first) begin
+        spans[c][i].frame.may_lose = 1;
+        sb.lossy[dir] = 1;
+      end
   endfunction
 
   function void stream_add(bnh_frame f);
@@ -554,6 +622,15 @@ class bnh_arq_dir;
     bit err;
     n = (f.data.size() > max_frame) ? max_frame : f.data.size();
     err = f.bad || f.data.size() > max_frame;
+    begin
+      bnh_frame_span sp;
+      sp = new();
+      sp.first = stream_pos[f.cls] + exp_stream[f.cls].size();
+      sp.last = sp.first + 4 + n;
+      sp.frame = f;
+      spans[f.cls].push_back(sp);
+      if (spans[f.cls].size() > 20000) void'(spans[f.cls].pop_front());
+    end
     delim_at[f.cls].push_back(stream_pos[f.cls] + exp_stream[f.cls].size());
     exp_stream[f.cls].push_back(8'(n));
     exp_stream[f.cls].push_back(8'(n >> 8));
@@ -632,6 +709,19 @@ class bnh_arq_dir;
         bnh_log::error({tag, " mode"}, $sformatf("requested mode %0d", req_mode_heard), $sformatf("%0d", p.mode));
     end
 
+    if (p.rec.killed_block > 0 && p.mode != 0)
+      foreach (p.frags[i]) begin
+        int border;
+        border = p.rec.killed_block * p.block_bytes;
+        if (p.frags[i].h.ftype == FRAG_DATA && p.frags[i].off < border && p.frags[i].slot_end > border)
+          cov_span_kill++;
+      end
+    if (p.has_frags()) begin
+      if (p.rec.hdr_copies_spoilt > 0 && last_data_mode >= 0 && p.mode != last_data_mode)
+        cov_mode_hdr[p.rec.hdr_copies_spoilt-1]++;
+      last_data_mode = p.mode;
+    end
+
     new_seen = 0;
     foreach (p.frags[i]) begin
       bnh_frag fr;
@@ -672,13 +762,20 @@ class bnh_arq_dir;
           bnh_log::error({tag, " credit"}, $sformatf("class %0d within %0d blocks", c, cap[c]),
                          $sformatf("reserved %0d + %0d - freed %0d", reserved[c], nblk, freed_abs[c]));
         reserved[c] += nblk;
+        s = new();
+        s.stream_start = stream_check ? stream_pos[c] : -1;
         stream_take(p, fr, tag);
         class_seq_next[c] = (class_seq_next[c] + 1) & 'hFFFF;
         brk_due[c] = 0;
-        s = new();
         s.h = fr.h;
         s.crc = fr.crc;
         sent[seq] = s;
+        may_owe.delete(seq);
+        if (doomed.exists(seq)) mark_lossy(c, s.stream_start, int'(fr.h.len_m1) + 1);
+        if (resume_due[c]) begin
+          cov_credit_resumed++;
+          resume_due[c] = 0;
+        end
         next_seq = (next_seq + 1) & 'hFFFF;
       end else if (sent.exists(seq)) begin
         bnh_sent_frag s;
@@ -690,15 +787,34 @@ class bnh_arq_dir;
           bnh_log::error({tag, " resend"}, $sformatf("seq %0d as first sent", seq), "fields differ");
         if (proc_valid && proc.is_resolved(seq))
           bnh_log::error({tag, " resend"}, "no resend of an acknowledged seq", $sformatf("seq %0d", seq));
+        if (strict_resend) begin
+          if (!may_owe.exists(seq))
+            bnh_log::error({tag, " resend"}, $sformatf("seq %0d resent only after an ACK that showed it missing", seq),
+                           "no such ACK since its last send");
+          else resends_justified++;
+        end
+        may_owe.delete(seq);
         if (fr.h.ftype == FRAG_DATA) begin
           resent++;
+          if (!resend_count.exists(seq)) resend_count[seq] = 0;
+          resend_count[seq]++;
           if (s.skipped)
             bnh_log::error({tag, " resend"}, "no data after a SKIP", $sformatf("seq %0d", seq));
           if (fr.crc != s.crc || fr.h.ffo != s.h.ffo || fr.h.ffo_valid != s.h.ffo_valid || fr.h.brk != s.h.brk)
             bnh_log::error({tag, " resend"}, $sformatf("seq %0d unchanged", seq), "payload or header changed");
         end else begin
           skips++;
+          if (!s.skipped) mark_lossy(c, s.stream_start, int'(fr.h.len_m1) + 1);
           s.skipped = 1;
+          if (!skip_count.exists(seq)) skip_count[seq] = 0;
+          skip_count[seq]++;
+          if (skip_count[seq] == 2) cov_skip_resent++;
+          if (seq >= 'hE000 && next_seq < 'h2000) cov_wrap_skip++;
+          if (full_behind.exists(seq)) begin
+            full_behind.delete(seq);
+            cov_skip_full++;
+            resume_due[c] = 1;
+          end
         end
       end else begin
         bnh_log::error({tag, " seq"}, $sformatf("new seq %0d or a sent one", next_seq),
@@ -714,6 +830,31 @@ class bnh_arq_dir;
           list = {list, $sformatf(" %s%0d/c%0d", p.frags[i].h.ftype == FRAG_SKIP ? "S" : "", p.frags[i].h.seq,
                                   p.frags[i].h.cls)};
       $display("[%0d] %s: seqs%s; owed %0d, next %0d", bnh_log::cycle, tag, list, missing.size(), next_seq);
+    end
+
+    // A missing seq may stay out only when even the largest one left out would not fit
+    if (room_check && p.hdr.btype == BURST_DATA && missing.size() != 0) begin
+      int widest;
+      int left;
+      widest = 0;
+      left = 0;
+      foreach (missing[seq])
+        if (!seen.exists(seq)) begin
+          int w;
+          left++;
+          w = 288;
+          if (sent.exists(seq) && !sent[seq].skipped) begin
+            int len;
+            len = int'(sent[seq].h.len_m1) + 1;
+            if (36 + ((len + 3) & ~3) > w) w = 36 + ((len + 3) & ~3);
+          end
+          if (w > widest) widest = w;
+        end
+      room_checked++;
+      if (left != 0 && p.used + 32 + widest <= burst_max)
+        bnh_log::error({tag, " room"}, $sformatf("%0d missing seqs in a burst with room for them", left),
+                       $sformatf("left out with %0d of %0d bytes used", p.used + 32, burst_max));
+      else if (left != 0) cov_carried++;
     end
 
     // Every seq missing in the last ACK heard goes before new fragments
@@ -771,10 +912,26 @@ class bnh_arq_dir;
     end
     if (active && p.ok && int'(p.hdr.epoch) == epoch)
       req_mode_heard = (p.hdr_sure && p.hdr.btype != BURST_SETUP) ? int'(p.hdr.req_mode) : -1;
+    if (active && p.ok && int'(p.hdr.epoch) == epoch &&
+        (p.hdr.btype == BURST_DATA || p.hdr.btype == BURST_ACK_REQ)) begin
+      if (p.rec.hdr_copies_spoilt > 0 && last_req >= 0 && int'(p.hdr.req_mode) != last_req)
+        cov_req_hdr[p.rec.hdr_copies_spoilt-1]++;
+      last_req = int'(p.hdr.req_mode);
+    end
     if (!active || !p.ok || !p.ack_ok || int'(p.hdr.epoch) != epoch) return;
     if (p.hdr.btype == BURST_SETUP) return;
     peer_joined = 1;
     acks_checked++;
+    if (p.hdr.btype == BURST_DATA || p.hdr.btype == BURST_ACK_REQ) begin
+      int runs;
+      runs = 0;
+      for (int i = 0; i < p.ack_bits.size(); i++) if (!p.ack_bits[i] && (i == 0 || p.ack_bits[i-1])) runs++;
+      if (p.ack_form >= 0 && p.ack_form < 3) cov_form[p.ack_form]++;
+      if (p.ack_form == 2 && runs > cov_ranges_max) cov_ranges_max = runs;
+      last_ranges = runs;
+      last_form = p.ack_form;
+      if (p.rec.dropped) cov_ack_burst_lost++;
+    end
 
     span = seq_diff(p.ack_end, p.ack_base);
     if (seq_before(p.ack_base, base))
@@ -794,6 +951,8 @@ class bnh_arq_dir;
       if (p.ack_bits[i] && !resolved.exists(x) && !possibly.exists(x))
         bnh_log::error({tag, " bitmap"}, $sformatf("seq %0d unresolved", x), "resolved");
     end
+
+    if (old_base >= 'hE000 && p.ack_base < 'h2000) cov_wrap_base++;
 
     // Update the resolved set
     for (int x = old_base; seq_before(x & 'hFFFF, p.ack_base); x++) begin
@@ -827,14 +986,244 @@ class bnh_arq_dir;
                        $sformatf("%0d", freed_abs[c]));
     end
 
+    // Holes of a class whose receive capacity is used up behind them
+    if (cap_epoch == epoch)
+      for (int c = 0; c < num_classes; c++)
+        if (longint'(cap[c]) - (reserved[c] - freed_abs[c]) < longint'((frag_max + 255) / 256))
+          for (int x = base; seq_before(x & 'hFFFF, next_seq); x++)
+            if (sent.exists(x & 'hFFFF) && int'(sent[x&'hFFFF].h.cls) == c && !is_resolved(x & 'hFFFF) &&
+                !full_behind.exists(x & 'hFFFF) && !sent[x&'hFFFF].skipped) begin
+              full_behind[x&'hFFFF] = 1;
+              cov_store_full++;
+            end
+
+    // The sender may have accepted this section: any seq it shows missing may be resent
+    if (sender_hears && p.ack_possible && (p.hdr.btype == BURST_DATA || p.hdr.btype == BURST_ACK_REQ))
+      for (int x = base; seq_before(x & 'hFFFF, next_seq); x++)
+        if (!is_resolved(x & 'hFFFF)) may_owe[x&'hFFFF] = 1;
+
     // The sender accepted this section: it owes every missing seq
     if (sender_hears && p.sure_upto(int'(p.hdr.ack_len)) &&
         (p.hdr.btype == BURST_DATA || p.hdr.btype == BURST_ACK_REQ)) begin
+      bit lower;
+      bit upper;
       proc = p;
       proc_valid = 1;
       missing.delete();
+      lower = 0;
+      upper = 0;
       for (int x = base; seq_before(x & 'hFFFF, next_seq); x++)
-        if (!is_resolved(x & 'hFFFF)) missing[x&'hFFFF] = 1;
+        if (!is_resolved(x & 'hFFFF)) begin
+          missing[x&'hFFFF] = 1;
+          if ((x & 'hFFFF) >= 'hE000) upper = 1;
+          if ((x & 'hFFFF) < 'h2000) lower = 1;
+        end
+      if (upper && lower) cov_wrap_hole++;
+    end
+  endfunction
+endclass
+
+// DIRECTED SPOILS ON ONE SIDE'S TRANSMIT PATH
+// The hook follows the region of each DATA burst as it goes on air, from the beats as sent, and
+// spoils chosen slots or picks the IRS block to destroy before that block is sent.
+class bnh_beat_hook;
+  int irs_depth;
+
+  // Knobs
+  bit spoil_once[int];  // DATA payload of these seqs spoilt at their next send (FEC off)
+  bit spoil_always[int];  // DATA payload of these seqs spoilt at every send (FEC off)
+  int skip_spoil[int];  // SKIP headers of these seqs spoilt this many more times (FEC off)
+  int span_kill_left;  // bursts still to get a destroyed block under a spanning fragment
+  bit span_inside;  // the block lies wholly inside one payload, else a fragment crosses into it
+  int hdr_spoil_left;  // headers still to spoil that change mode (sender) or request (receiver)
+  bit spoil_mode_change;
+  bit spoil_req_change;
+
+  // What was done
+  int payload_spoils;
+  int skip_spoils;
+  int span_seq[$];  // fragment over the destroyed block
+  int span_prev[$];  // the fragment before it, -1 none
+  int span_next[$];  // the fragment after the destroyed block (inside variant), -1 none
+  int hdr_spoils[2];  // one copy, both copies
+  int last_mode = -1;
+  int last_req = -1;
+
+  // Region walk of the burst on air
+  bit walking;
+  int mode;
+  int k;
+  int sym;
+  int block_bytes;
+  int pos;
+  int slot_start;
+  byte unsigned hbuf[32];
+  int spoil_off;
+  int flip_from;
+  int prev_seq;
+  bit want_next;
+
+  function new(int irs_depth);
+    this.irs_depth = irs_depth;
+  endfunction
+
+  // Field bit n of a header code block whose first 26 bytes are in
+  function bit early_bit(int n);
+    int b;
+    b = 10 * (12 + n % 12) + n / 12;
+    return hbuf[b/8][b%8];
+  endfunction
+
+  function void spoil_header(bnh_burst_rec r, inout bit [511:0] e);
+    if (hdr_spoil_left <= 0) return;
+    hdr_spoil_left--;
+    if ((hdr_spoils[0] + hdr_spoils[1]) % 2 == 0) begin
+      // Copy 0 only: four flips in each of three Golay words
+      int first_word;
+      first_word = $urandom_range(7);
+      for (int w = first_word; w < first_word + 3; w++)
+        for (int j = 0; j < 4; j++) e[10*(6*j+$urandom_range(5))+w] ^= 1'b1;
+      r.hdr_copies_spoilt = 1;
+      hdr_spoils[0]++;
+    end else begin
+      r.hdr_corrupted = 1;
+      r.hdr_copies_spoilt = 2;
+      hdr_spoils[1]++;
+    end
+  endfunction
+
+  function void start(bnh_burst_rec r, bit [511:0] d, inout bit [511:0] e);
+    bit [103:0] f;
+    burst_hdr_t h;
+    walking = 0;
+    if (!bnh_codec::hdr_decode_clean(d[255:0], f)) return;
+    h = burst_hdr_t'(f);
+    if (spoil_mode_change && h.btype == BURST_DATA) begin
+      if (last_mode >= 0 && int'(h.mode) != last_mode) spoil_header(r, e);
+      last_mode = int'(h.mode);
+    end
+    if (spoil_req_change && (h.btype == BURST_DATA || h.btype == BURST_ACK_REQ)) begin
+      if (last_req >= 0 && int'(h.req_mode) != last_req) spoil_header(r, e);
+      last_req = int'(h.req_mode);
+    end
+    if (h.btype != BURST_DATA) return;
+    mode = int'(h.mode);
+    k = bnh_codec::mode_k_int(mode);
+    sym = 64 / irs_depth;
+    block_bytes = (mode == 0) ? 4096 : irs_depth * k;
+    pos = 0;
+    slot_start = int'(h.ack_len);
+    spoil_off = -1;
+    flip_from = -1;
+    prev_seq = -1;
+    want_next = 0;
+    walking = 1;
+  endfunction
+
+  // Type and seq are known after byte 25 of a fragment header, before its last Golay bits go out
+  function void early_header();
+    int seq;
+    seq = 0;
+    for (int j = 0; j < 16; j++) seq |= int'(early_bit(5 + j)) << j;
+    if ({early_bit(1), early_bit(0)} == 2'(FRAG_SKIP) && mode == 0 && skip_spoil.exists(seq) &&
+        skip_spoil[seq] > 0) begin
+      // Bytes 26 to 29 hold four bits of Golay words 8 and 9, which the code then rejects
+      flip_from = slot_start + 26;
+      skip_spoil[seq]--;
+      skip_spoils++;
+    end
+  endfunction
+
+  function bit header_done(bnh_burst_rec r);
+    bit [255:0] blk;
+    bit [103:0] f;
+    frag_hdr_t fh;
+    int seq;
+    int slot_end;
+    int crc_end;
+    for (int i = 0; i < 32; i++) blk[8*i+:8] = hbuf[i];
+    if (!bnh_codec::hdr_decode_clean(blk, f)) return 0;
+    fh = frag_hdr_t'(f);
+    if (fh.ftype == FRAG_END) begin
+      if (want_next) span_next.push_back(-1);
+      return 0;
+    end
+    seq = int'(fh.seq);
+    if (want_next) begin
+      span_next.push_back(seq);
+      want_next = 0;
+    end
+    if (fh.ftype == FRAG_SKIP) begin
+      slot_end = slot_start + 288;
+      crc_end = slot_start + 32;
+    end else begin
+      int padded;
+      padded = (int'(fh.len_m1) + 4) & ~3;
+      crc_end = slot_start + 36 + padded;
+      slot_end = (crc_end - slot_start < 288) ? slot_start + 288 : crc_end;
+      if (mode == 0 && (spoil_always.exists(seq) || spoil_once.exists(seq))) begin
+        spoil_off = slot_start + 32;
+        spoil_once.delete(seq);
+        payload_spoils++;
+      end
+    end
+
+    // Destroyed block under a fragment that spans blocks
+    if (fh.ftype == FRAG_DATA && span_kill_left > 0 && mode != 0 && r.killed_block < 0 && prev_seq >= 0) begin
+      int j;
+      j = -1;
+      if (span_inside) begin
+        int first_full;
+        first_full = (slot_start + 32 + block_bytes - 1) / block_bytes;
+        if ((first_full + 1) * block_bytes <= crc_end) j = first_full;
+      end else begin
+        int last_blk;
+        last_blk = (crc_end - 1) / block_bytes;
+        if (last_blk >= 1 && slot_start / block_bytes == last_blk - 1 && slot_start + 32 <= last_blk * block_bytes)
+          j = last_blk;
+      end
+      if (j >= 1) begin
+        r.killed_block = j;
+        span_kill_left--;
+        span_seq.push_back(seq);
+        span_prev.push_back(prev_seq);
+        if (span_inside) want_next = 1;
+        else span_next.push_back(-1);
+      end
+    end
+    prev_seq = seq;
+    slot_start = slot_end;
+    return 1;
+  endfunction
+
+  function void on_beat(bnh_burst_rec r, int beat_no, bit [511:0] d, inout bit [511:0] e);
+    if (beat_no == 0) begin
+      start(r, d, e);
+      return;
+    end
+    if (!walking) return;
+    for (int i = 0; i < 64; i++) begin
+      int x;
+      if (mode != 0) begin
+        int slot;
+        slot = ((beat_no - 1) % (4 * irs_depth)) * sym + i % sym;
+        if (slot < 1 || slot > k) continue;
+      end
+      x = pos++;
+      if (x < slot_start) begin
+        if (x == spoil_off) e[8*i+:8] = e[8*i+:8] ^ 8'h5A;
+        continue;
+      end
+      hbuf[x-slot_start] = d[8*i+:8];
+      if (flip_from >= 0 && x >= flip_from && x < flip_from + 4) e[8*i+:8] = e[8*i+:8] ^ 8'hFF;
+      if (x == slot_start + 25) early_header();
+      if (x == slot_start + 31) begin
+        flip_from = -1;
+        if (!header_done(r)) begin
+          walking = 0;
+          return;
+        end
+      end
     end
   endfunction
 endclass

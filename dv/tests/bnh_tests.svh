@@ -248,6 +248,7 @@ class bnh_tests;
                     "model %s: new %0d, resent %0d, skips %0d, acks checked %0d, sure frags checked %0d, resend duties %0d",
                     env.arq[d].name, env.arq[d].new_frags, env.arq[d].resent, env.arq[d].skips,
                     env.arq[d].acks_checked, env.arq[d].sure_checked, env.arq[d].obligations_checked));
+    for (int d = 0; d < 2; d++) bnh_log::info(env.arq[d].cover_line());
     bnh_log::info(env.sb.summary(0));
     bnh_log::info(env.sb.summary(1));
   endfunction
