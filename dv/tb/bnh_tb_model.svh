@@ -1051,6 +1051,8 @@ class bnh_beat_hook;
 
   // Region walk of the burst on air
   bit walking;
+  bit had_frags;  // the burst on air carries a fragment
+  int burst_mode = -1;
   int mode;
   int k;
   int sym;
@@ -1096,12 +1098,15 @@ class bnh_beat_hook;
     bit [103:0] f;
     burst_hdr_t h;
     walking = 0;
+    // The mode of a burst counts once it showed a fragment, because bursts without any use RS(255,223)
+    if (had_frags) last_mode = burst_mode;
+    had_frags = 0;
+    burst_mode = -1;
     if (!bnh_codec::hdr_decode_clean(d[255:0], f)) return;
     h = burst_hdr_t'(f);
-    if (spoil_mode_change && h.btype == BURST_DATA) begin
-      if (last_mode >= 0 && int'(h.mode) != last_mode) spoil_header(r, e);
-      last_mode = int'(h.mode);
-    end
+    if (spoil_mode_change && h.btype == BURST_DATA && last_mode >= 0 && int'(h.mode) != last_mode)
+      spoil_header(r, e);
+    burst_mode = int'(h.mode);
     if (spoil_req_change && (h.btype == BURST_DATA || h.btype == BURST_ACK_REQ)) begin
       if (last_req >= 0 && int'(h.req_mode) != last_req) spoil_header(r, e);
       last_req = int'(h.req_mode);
@@ -1149,6 +1154,7 @@ class bnh_beat_hook;
       return 0;
     end
     seq = int'(fh.seq);
+    had_frags = 1;
     if (want_next) begin
       span_next.push_back(seq);
       want_next = 0;

@@ -193,9 +193,9 @@
     link_up_both();
     corner_checks();
     hooks[SIDE_A].spoil_mode_change = 1;
-    hooks[SIDE_A].hdr_spoil_left = 6;
+    hooks[SIDE_A].hdr_spoil_left = 12;
     hooks[SIDE_B].spoil_req_change = 1;
-    hooks[SIDE_B].hdr_spoil_left = 6;
+    hooks[SIDE_B].hdr_spoil_left = 12;
     egress_ready(100);
     traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
     foreach (phases[i]) begin
