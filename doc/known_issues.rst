@@ -41,6 +41,11 @@ Failing tests
   resolved, the assertion ``bitmap_read_in_window`` of B's ACK checker fails on every section built
   from about cycle 794,160 until the SKIP of 65535 closes the hole (191 times at ``PARAMS=min`` seed
   1). The sections on air are still what the model expects, and every frame is delivered.
+- ``newer_scan`` fails on the same assertion of B's ACK checker, once, at about cycle 39,740 of
+  ``PARAMS=min`` seed 2, after single fragments were lost with FEC off. Every model and scoreboard
+  check passes.
+- ``scan_after_ack`` fails on the same assertion, once, at about cycle 28,810 of ``PARAMS=min``
+  seed 2, after one fragment was lost with FEC off. Every model and scoreboard check passes.
 
 Weaknesses found in the design
 ------------------------------

@@ -468,18 +468,23 @@
     env.src[SIDE_A][cls].frames_to_send++;
   endfunction
 
-  // 1 MiB bursts in RS(255,223) with exactly 16 symbol errors in every codeword. Whole bursts are
-  // lost by spoiling both copies of their headers, and B's answers are hidden the same way, so that
-  // A keeps sending new fragments past the holes. With 256 B fragments, alternating lost bursts of
-  // 14 and kept bursts of 18 fragments build 255 missing runs over the 8,192-seq window: every
-  // section on the way is BITMAP (a run every 32 seqs ties the two forms), and the last one, once
-  // the window is full, is RANGES with 255 ranges. A accepts that section at the shortest
-  // turnaround and must resend every missing seq in its next burst.
+  function void set_fixed_mode_a(int mode);
+    env.arq[SIDE_A].fixed_mode = mode;
+  endfunction
+
+  // 1 MiB bursts in RS(255,223) with exactly 16 symbol errors in every codeword. A whole burst is
+  // lost by spoiling both copies of its header, and B's answer is hidden the same way, so that A
+  // sends new fragments past the hole and B's next section is RANGES. Single fragments are then lost
+  // in 1 MiB bursts with FEC off (BITMAP), and with 256 B fragments B's answers are hidden while 255
+  // lost fragments, one in every 28 seqs, are followed by an RS(255,223) burst that fills the
+  // 8,192-seq window: its section is RANGES with 255 ranges, which A accepts at the shortest
+  // turnaround and must answer with every missing seq in its next burst.
   task t_ack_scale(int frag_bytes);
     int runs;
-    int pairs;
     int missing_before;
     int resent_next;
+    int first;
+    int lost_seqs;
     bit missing_snap[int];
     bit [31:0] worst;
     exp_timeouts = '{0, 0};
@@ -499,19 +504,16 @@
 
     // Full bursts: ALL, then one whole burst lost behind a hidden answer, then RANGES
     traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
-    for (int i = 0; i < 2; i++) begin
-      wait_burst_end(SIDE_A);
-      cycles(450);
-      sample_latency();
-    end
     wait_burst_end(SIDE_A);
+    cycles(450);
+    sample_latency();
     env.ch.target_btype[SIDE_A] = int'(BURST_DATA);
     env.ch.hdr_corrupt_next[SIDE_A] = 1;
     while (env.ch.hdr_corrupt_next[SIDE_A] != 0 && !env.stop_requested) cycles(10);
     env.ch.hdr_corrupt_next[SIDE_B] = 1;
     hdr_corrupted_heard[SIDE_B]++;
     hdr_corrupted_heard[SIDE_A]++;
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 3; i++) begin
       wait_burst_end(SIDE_A);
       cycles(450);
       sample_latency();
@@ -525,39 +527,51 @@
     require_cover(env.arq[SIDE_A].cov_form[0], "ALL sections after 1 MiB bursts");
     require_cover(env.arq[SIDE_A].cov_form[2], "RANGES sections after 1 MiB bursts");
 
-    // Shaped runs: lost and kept bursts by turns, B's answers hidden until the last one
-    env.parser.check_parity = 0;
-    pairs = (frag_bytes == 256) ? 255 : 4;
-    env.ch.target_btype[SIDE_A] = int'(BURST_DATA);
-    env.ch.target_btype[SIDE_B] = -1;
-    env.ch.hdr_corrupt_next[SIDE_B] = 1000000;
-    wait_burst_end(SIDE_A);
-    push_frame(0, frag_bytes == 256 ? 14 : 1);
-    env.ch.hdr_corrupt_next[SIDE_A] = 1;
-    for (int j = 0; j <= 2 * pairs && !env.stop_requested; j++) begin
-      int heard_b;
-      heard_b = env.ch.bursts[SIDE_B];
-      wait_burst_end(SIDE_A);
-      if (j % 2 == 0) hdr_corrupted_heard[SIDE_B]++;
-      if (j < 2 * pairs) begin
-        int nxt;
-        nxt = j + 1;
-        if (nxt == 2 * pairs) push_frame(3, frag_bytes == 256 ? 31 : 1);
-        else push_frame((nxt / 2) % num_classes, frag_bytes == 256 ? (nxt % 2 == 0 ? 14 : 18) : 1);
-        env.ch.hdr_corrupt_next[SIDE_A] = (nxt % 2 == 0) ? 1 : 0;
+    // Single fragments lost in 1 MiB bursts with FEC off
+    env.apb[SIDE_A].write(REG_FEC, 32'h00);
+    set_fixed_mode_a(0);
+    first = env.arq[SIDE_A].next_seq;
+    lost_seqs = (frag_bytes == 256) ? 255 : 16;
+    for (int i = 0; i < lost_seqs; i++)
+      hooks[SIDE_A].spoil_once[(first+((frag_bytes == 256) ? 28 : 4)*i)&'hFFFF] = 1;
+    if (frag_bytes == 256) begin
+      env.ch.target_btype[SIDE_B] = -1;
+      env.ch.hdr_corrupt_next[SIDE_B] = 1000000;
+    end
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    if (frag_bytes == 256) begin
+      // Bursts with FEC off carry the losses; the next one, in RS(255,223), fills the window
+      int hidden;
+      longint t0;
+      t0 = bnh_log::cycle;
+      while (!env.stop_requested && bnh_log::cycle - t0 < 2000000) begin
+        wait_burst_end(SIDE_A);
+        if (seq_diff(env.arq[SIDE_A].next_seq, first) > 28 * (lost_seqs - 1)) break;
+        cycles(450);
+        sample_latency();
       end
-      // B's answer to the next-to-last burst is the last one hidden
-      if (j == 2 * pairs - 1) env.ch.hdr_corrupt_next[SIDE_B] = 1;
+      env.apb[SIDE_A].write(REG_FEC, 32'h3C);
+      set_fixed_mode_a(3);
+      hidden = 1000000 - env.ch.hdr_corrupt_next[SIDE_B] + 1;
+      env.ch.hdr_corrupt_next[SIDE_B] = 1;
+      hdr_corrupted_heard[SIDE_A] += hidden;
       cycles(450);
       sample_latency();
+      wait_burst_end(SIDE_A);
+      expect_true(env.ch.hdr_corrupt_next[SIDE_B] == 0, "hidden answers", "B's answer to the last FEC-off burst hidden",
+                  "not consumed");
+      env.ch.hdr_corrupt_next[SIDE_B] = 0;
+      bnh_log::info($sformatf("window filled at next seq %0d from %0d, %0d payloads spoilt, %0d answers hidden",
+                              env.arq[SIDE_A].next_seq, first, hooks[SIDE_A].payload_spoils, hidden));
+    end else begin
+      wait_burst_end(SIDE_A);
+      env.apb[SIDE_A].write(REG_FEC, 32'h3C);
+      set_fixed_mode_a(3);
     end
-    // Answers hidden: one per A burst of the shaping but the last
-    hdr_corrupted_heard[SIDE_A] += 2 * pairs;
-    env.ch.hdr_corrupt_next[SIDE_B] = 0;
-    env.ch.hdr_corrupt_next[SIDE_A] = 0;
-    env.ch.target_btype[SIDE_A] = -1;
+    cycles(450);
+    sample_latency();
 
-    // B's clean answer carries the shaped section; A must resend every missing seq in its next burst
+    // B's answer to the last burst carries the shaped section; A resends every missing seq next
     while (env.ch.state[SIDE_B] == 0 && !env.stop_requested) cycles(1);
     wait_burst_end(SIDE_B);
     runs = env.arq[SIDE_A].last_ranges;
@@ -576,7 +590,8 @@
     if (frag_bytes == 256)
       expect_true(env.arq[SIDE_A].last_form == 2 && runs == 255, "shaped section", "RANGES with 255 ranges",
                   $sformatf("form %0d with %0d runs", env.arq[SIDE_A].last_form, runs));
-    env.parser.check_parity = 1;
+    stop_traffic();
+    t_wait_quiet();
     drain();
     env.apb[SIDE_B].read(REG_ACK_LAT_WORST, worst);
     $display("ACK latency at full scale, %0d B fragments: worst %0d cycles (ACK_LAT_WORST), worst of %0d samples %0d, limit 384",
@@ -607,8 +622,8 @@
       "seq_wrap": t_seq_wrap();
       "mode_hdr": t_mode_hdr();
       "span_kill": t_span_kill();
-      "store_full": t_hole_expiry(0);
-      "store_full_skip_lost": t_hole_expiry(1);
+      "full_hole": t_hole_expiry(0);
+      "full_hole_skip_lost": t_hole_expiry(1);
       "skip_lost": t_hole_expiry(2);
       "newer_scan": t_scan(1);
       "scan_after_ack": t_scan(0);
