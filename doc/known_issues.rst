@@ -80,5 +80,11 @@ Weaknesses found in the design
   maps) tile the 128 x 64 register-file macro, the only 1R1W macro of the kit: 848 of them in the
   2 MiB build, much of it unused width.
 - The reorder unit has the least timing margin: at a 9 % faster clock it missed by 48 ps.
+- After a burst of A without fragments, sent in RS(255,223) with exactly 2 symbol errors in every
+  codeword (metric 2.0, above the 1.0 ``enter_above`` of RS(255,239)), B requested RS(255,249), one
+  row below its previous request. The move-up rule requires at least RS(255,239). It was seen twice
+  (cycles 23,053 and 29,269 of ``PARAMS=min`` seed 1) in a run of ``mode_hdr`` whose hook then
+  also spoilt the headers of bursts without fragments, each time after B's previous request header
+  had been lost. No test in the list holds this case yet.
 - With FEC off, adaptation moves up at most one row per burst, because one corrected header bit
   would otherwise jump straight to RS(255,223), which the reset table never leaves at 1e-3.
