@@ -20,8 +20,10 @@ Targets and checks not yet met or not yet run
   and ``make formal`` fails on it. The four other proofs pass in ``make formal``.
   The Golay word decoder is instead checked by an exhaustive simulation of all 2^24 received words
   (``formal/hdr/tb_golay_word.sv``), run by hand and not in CI.
-- The ACK latency target is measured only with short bursts (``ack_latency``), not with a full
-  8,192-seq span at the top level.
+- The ACK latency target is met with 1 MiB bursts and 16 errors in every codeword (worst
+  ``ACK_LAT_WORST`` 254 cycles with 256 B fragments, 163 with 1 KiB, ``make test TEST=ack_scale_256``
+  and ``ack_scale_1k``), but not yet with a section spanning the whole 8,192-seq window with 255
+  ranges, which ``ack_scale_256`` did not reach.
 - Only the top-level tests run in the regression with the simulator. The same testbench builds in
   Verilator but is not run there in CI.
 - Mutants: the IRS codec's five are killed and run in ``make mutants``. Of the other 25, one is
@@ -46,6 +48,18 @@ Failing tests
   check passes.
 - ``scan_after_ack`` fails on the same assertion, once, at about cycle 28,810 of ``PARAMS=min``
   seed 2, after one fragment was lost with FEC off. Every model and scoreboard check passes.
+- ``ack_scale_256`` fails (default build, seed 1). A's first burst after it accepted a RANGES
+  section reporting a whole lost 1 MiB burst (3,590 missing seqs) sent new fragments before 3,578
+  of the retransmissions and left 12 missing seqs out although the burst had room, which breaks
+  the rule that candidates are taken only after the scan and before new fragments (burst ending at
+  cycle 123,040). The later shaped section came out as BITMAP with 255 runs, because A stopped at
+  8,159 seqs past the oldest unresolved one, short of the 8,161 that make RANGES the shorter form,
+  and the test then counted none of the 255 missing seqs in A's next burst, which is not yet
+  explained. ``ACK_LAT_WORST`` was 254 cycles, within the 384-cycle target.
+- ``ack_scale_1k`` failed its BITMAP cover point (default build, seed 1), because 16 losses in a
+  990-seq span make RANGES the shorter form. The loss pattern now spoils one fragment in four of
+  1,024 seqs and has not been run since. That run met the latency target: ``ACK_LAT_WORST`` 163
+  cycles, and every missing seq was resent in the next burst.
 
 Weaknesses found in the design
 ------------------------------

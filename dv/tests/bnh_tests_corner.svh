@@ -531,7 +531,8 @@
     env.apb[SIDE_A].write(REG_FEC, 32'h00);
     set_fixed_mode_a(0);
     first = env.arq[SIDE_A].next_seq;
-    lost_seqs = (frag_bytes == 256) ? 255 : 16;
+    // At 1 KiB one fragment in four of a whole burst, so that BITMAP is the shorter form
+    lost_seqs = (frag_bytes == 256) ? 255 : 256;
     for (int i = 0; i < lost_seqs; i++)
       hooks[SIDE_A].spoil_once[(first+((frag_bytes == 256) ? 28 : 4)*i)&'hFFFF] = 1;
     if (frag_bytes == 256) begin
