@@ -71,14 +71,17 @@
     int lost_with_frags;
     bring_up(fec_given ? fec : 2);
     corner_checks();
-    traffic(SIDE_A, frames_given ? frames : 30, 64, 9000, 0, 0);
-    traffic(SIDE_B, frames_given ? frames : 30, 64, 9000, 0, 0);
+    // Both sides stream until the third loss, so that every lost burst can carry fragments
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    traffic(SIDE_B, 1000000, 64, 9000, 0, 0);
     for (int i = 0; i < 3 && !env.stop_requested; i++) begin
       int s;
       longint n;
+      longint t0;
       s = (i < 2) ? SIDE_B : SIDE_A;
       n = env.bursts_with_frags[s];
-      while (env.bursts_with_frags[s] == n && !env.stop_requested) cycles(50);
+      t0 = bnh_log::cycle;
+      while (env.bursts_with_frags[s] == n && !env.stop_requested && bnh_log::cycle - t0 < 1000000) cycles(50);
       env.ch.target_btype[s] = int'(BURST_DATA);
       env.ch.drop_next[s] = 1;
       while (env.ch.drop_next[s] != 0 && !env.stop_requested) cycles(20);
@@ -89,6 +92,7 @@
         lost_with_frags++;
       env.ch.target_btype[s] = -1;
     end
+    stop_traffic();
     exp_timeouts = '{lost[SIDE_A] + lost[SIDE_B], 0};
     drain();
     check_counters();
@@ -450,43 +454,53 @@
   longint lat_worst_seen;
   longint lat_samples;
 
-  task sample_latency();
-    bit [31:0] v;
-    env.apb[SIDE_B].read(REG_ACK_LAT_LAST, v);
+  task sample_latency(output longint v);
+    bit [31:0] r;
+    env.apb[SIDE_B].read(REG_ACK_LAT_LAST, r);
+    v = longint'(r[15:0]);
     lat_samples++;
-    if (v[15:0] > lat_worst_seen) lat_worst_seen = v[15:0];
-    if (v[15:0] > 384)
-      bnh_log::error("ACK latency", "ACK_LAT_LAST at most 384 cycles", $sformatf("%0d", v[15:0]));
+    if (v > lat_worst_seen) lat_worst_seen = v;
+    if (v > 384) bnh_log::error("ACK latency", "ACK_LAT_LAST at most 384 cycles", $sformatf("%0d", v));
   endtask
-
-  function void push_frame(int cls, int fragments);
-    bnh_frame f;
-    f = new();
-    f.fill(fragments * 256 - 4, 0);
-    env.src[SIDE_A][cls].directed.push_back(f);
-    env.src[SIDE_A][cls].idle_pct = 0;
-    env.src[SIDE_A][cls].frames_to_send++;
-  endfunction
 
   function void set_fixed_mode_a(int mode);
     env.arq[SIDE_A].fixed_mode = mode;
   endfunction
 
+  // Waits until the next burst of A that carries fragments has ended and been parsed
+  task wait_data_burst_end();
+    longint n;
+    longint t0;
+    n = env.bursts_with_frags[SIDE_A];
+    t0 = bnh_log::cycle;
+    while (env.bursts_with_frags[SIDE_A] == n && !env.stop_requested && bnh_log::cycle - t0 < 2000000) cycles(1);
+  endtask
+
   // 1 MiB bursts in RS(255,223) with exactly 16 symbol errors in every codeword. A whole burst is
   // lost by spoiling both copies of its header, and B's answer is hidden the same way, so that A
-  // sends new fragments past the hole and B's next section is RANGES. Single fragments are then lost
-  // in 1 MiB bursts with FEC off (BITMAP), and with 256 B fragments B's answers are hidden while 255
-  // lost fragments, one in every 28 seqs, are followed by an RS(255,223) burst that fills the
-  // 8,192-seq window: its section is RANGES with 255 ranges, which A accepts at the shortest
-  // turnaround and must answer with every missing seq in its next burst.
+  // sends new fragments past the hole and B's next section is RANGES. Then single fragments are lost
+  // with FEC off. At 1 KiB one fragment in four of one burst is lost (BITMAP). At 256 B one class
+  // holds the whole store, 255 fragments one every 28 seqs are lost on every send, B's answer to the
+  // last lossy burst is hidden, and an RS(255,223) burst fills the 8,192-seq window: its section is
+  // RANGES with 255 ranges, which A accepts at the shortest turnaround and must answer with every
+  // missing seq in its next burst.
   task t_ack_scale(int frag_bytes);
+    int mask;
+    int blocks;
+    int first;
+    int lossy;
     int runs;
+    int form;
+    int span;
     int missing_before;
     int resent_next;
-    int first;
-    int lost_seqs;
+    bit last;
     bit missing_snap[int];
-    bit [31:0] worst;
+    longint lat;
+    longint lat_fill;
+    longint t0;
+    bit [31:0] worst_b;
+    bit [31:0] worst_a;
     exp_timeouts = '{0, 0};
     if (env.buf_bytes < 2 * 1024 * 1024 || num_classes < 4) begin
       bnh_log::error("ack scale build", "the default build (1 MiB bursts, 8,192-seq window, 4 classes)",
@@ -497,16 +511,32 @@
     frag = frag_bytes;
     lifetime_us = 65000;
     preamble_ns = 500;
-    bring_up(3);
+    blocks = env.buf_bytes / 256;
+    mask = 'hF;
+    lat_fill = -1;
+    reset_all();
+    configure_both(3);
+    if (frag_bytes == 256) begin
+      // One class with the whole store at both ends, so that credit never stops A short of the window
+      mask = 'h1;
+      for (int s = 0; s < 2; s++) begin
+        env.apb[s].write(REG_CLASSES, 32'h1);
+        for (int c = 0; c < 4; c++) begin
+          env.apb[s].write(REG_TX_LIMIT + 12'(4 * c), c == 0 ? 32'(blocks) : 32'h0);
+          env.apb[s].write(REG_RX_CAP + 12'(4 * c), c == 0 ? 32'(blocks) : 32'h0);
+        end
+      end
+    end
+    link_up_both();
     corner_checks();
     env.ch.cw_errors = 16;
     egress_ready(100);
 
     // Full bursts: ALL, then one whole burst lost behind a hidden answer, then RANGES
-    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
-    wait_burst_end(SIDE_A);
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0, mask);
+    wait_data_burst_end();
     cycles(450);
-    sample_latency();
+    sample_latency(lat);
     env.ch.target_btype[SIDE_A] = int'(BURST_DATA);
     env.ch.hdr_corrupt_next[SIDE_A] = 1;
     while (env.ch.hdr_corrupt_next[SIDE_A] != 0 && !env.stop_requested) cycles(10);
@@ -516,7 +546,7 @@
     for (int i = 0; i < 3; i++) begin
       wait_burst_end(SIDE_A);
       cycles(450);
-      sample_latency();
+      sample_latency(lat);
     end
     env.ch.target_btype[SIDE_A] = -1;
     stop_traffic();
@@ -524,62 +554,69 @@
     bnh_log::info($sformatf("full bursts done: forms ALL %0d BITMAP %0d RANGES %0d, worst ACK_LAT_LAST %0d",
                             env.arq[SIDE_A].cov_form[0], env.arq[SIDE_A].cov_form[1], env.arq[SIDE_A].cov_form[2],
                             lat_worst_seen));
-    require_cover(env.arq[SIDE_A].cov_form[0], "ALL sections after 1 MiB bursts");
-    require_cover(env.arq[SIDE_A].cov_form[2], "RANGES sections after 1 MiB bursts");
 
-    // Single fragments lost in 1 MiB bursts with FEC off
+    // Single fragments lost with FEC off
     env.apb[SIDE_A].write(REG_FEC, 32'h00);
     set_fixed_mode_a(0);
     first = env.arq[SIDE_A].next_seq;
-    // At 1 KiB one fragment in four of a whole burst, so that BITMAP is the shorter form
-    lost_seqs = (frag_bytes == 256) ? 255 : 256;
-    for (int i = 0; i < lost_seqs; i++)
-      hooks[SIDE_A].spoil_once[(first+((frag_bytes == 256) ? 28 : 4)*i)&'hFFFF] = 1;
     if (frag_bytes == 256) begin
-      env.ch.target_btype[SIDE_B] = -1;
-      env.ch.hdr_corrupt_next[SIDE_B] = 1000000;
-    end
-    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
-    if (frag_bytes == 256) begin
-      // Bursts with FEC off carry the losses; the next one, in RS(255,223), fills the window
-      int hidden;
-      longint t0;
+      // Frames of at most 2 KiB, so that a held delimiter never keeps A's last free blocks
+      for (int i = 0; i < 255; i++) hooks[SIDE_A].spoil_always[(first+28*i)&'hFFFF] = 1;
+      traffic(SIDE_A, 1000000, 64, 2048, 0, 0, mask);
       t0 = bnh_log::cycle;
-      while (!env.stop_requested && bnh_log::cycle - t0 < 2000000) begin
-        wait_burst_end(SIDE_A);
-        if (seq_diff(env.arq[SIDE_A].next_seq, first) > 28 * (lost_seqs - 1)) break;
+      last = 0;
+      while (!last && !env.stop_requested && bnh_log::cycle - t0 < 2000000) begin
+        wait_data_burst_end();
+        lossy++;
+        last = seq_diff(env.arq[SIDE_A].next_seq, first) > 28 * 254;
+        if (last) begin
+          // B's answer to the last lossy burst is hidden, so A's next burst holds only new fragments
+          env.ch.hdr_corrupt_next[SIDE_B] = 1;
+          hdr_corrupted_heard[SIDE_A]++;
+          env.apb[SIDE_A].write(REG_FEC, 32'h3C);
+          set_fixed_mode_a(3);
+        end
         cycles(450);
-        sample_latency();
+        sample_latency(lat);
       end
-      env.apb[SIDE_A].write(REG_FEC, 32'h3C);
-      set_fixed_mode_a(3);
-      hidden = 1000000 - env.ch.hdr_corrupt_next[SIDE_B] + 1;
-      env.ch.hdr_corrupt_next[SIDE_B] = 1;
-      hdr_corrupted_heard[SIDE_A] += hidden;
-      cycles(450);
-      sample_latency();
-      wait_burst_end(SIDE_A);
-      expect_true(env.ch.hdr_corrupt_next[SIDE_B] == 0, "hidden answers", "B's answer to the last FEC-off burst hidden",
+
+      // The RS(255,223) burst that fills the window, and B's answer to it
+      wait_data_burst_end();
+      expect_true(env.ch.hdr_corrupt_next[SIDE_B] == 0, "hidden answer", "B's answer to the last lossy burst hidden",
                   "not consumed");
       env.ch.hdr_corrupt_next[SIDE_B] = 0;
-      bnh_log::info($sformatf("window filled at next seq %0d from %0d, %0d payloads spoilt, %0d answers hidden",
-                              env.arq[SIDE_A].next_seq, first, hooks[SIDE_A].payload_spoils, hidden));
+      hooks[SIDE_A].spoil_always.delete();
+      bnh_log::info($sformatf("window filled at next seq %0d from %0d (%0d seqs) after %0d lossy bursts, %0d payloads spoilt",
+                              env.arq[SIDE_A].next_seq, first, seq_diff(env.arq[SIDE_A].next_seq, first), lossy,
+                              hooks[SIDE_A].payload_spoils));
+      cycles(450);
+      sample_latency(lat_fill);
+      wait_burst_end(SIDE_B);
     end else begin
-      wait_burst_end(SIDE_A);
+      // One fragment in four of a single burst
+      for (int i = 0; i < 256; i++) hooks[SIDE_A].spoil_once[(first+4*i)&'hFFFF] = 1;
+      traffic(SIDE_A, 1000000, 64, 9000, 0, 0, mask);
+      wait_data_burst_end();
+      hooks[SIDE_A].spoil_once.delete();
       env.apb[SIDE_A].write(REG_FEC, 32'h3C);
       set_fixed_mode_a(3);
+      bnh_log::info($sformatf("lossy burst ended at next seq %0d from %0d, %0d payloads spoilt",
+                              env.arq[SIDE_A].next_seq, first, hooks[SIDE_A].payload_spoils));
+      cycles(450);
+      sample_latency(lat);
+      wait_burst_end(SIDE_B);
     end
-    cycles(450);
-    sample_latency();
 
-    // B's answer to the last burst carries the shaped section; A resends every missing seq next
-    while (env.ch.state[SIDE_B] == 0 && !env.stop_requested) cycles(1);
-    wait_burst_end(SIDE_B);
+    // The shaped section; A resends every missing seq in its next burst
     runs = env.arq[SIDE_A].last_ranges;
+    form = env.arq[SIDE_A].last_form;
+    span = -1;
+    if (env.last_parsed[SIDE_B] != null)
+      span = seq_diff(env.last_parsed[SIDE_B].ack_end, env.last_parsed[SIDE_B].ack_base);
     missing_snap = env.arq[SIDE_A].missing;
     missing_before = missing_snap.size();
-    bnh_log::info($sformatf("shaped section: form %0d, %0d runs, %0d missing seqs",
-                            env.arq[SIDE_A].last_form, runs, missing_before));
+    bnh_log::info($sformatf("shaped section: form %0d, %0d runs, span %0d, %0d missing seqs", form, runs, span,
+                            missing_before));
     wait_burst_end(SIDE_A);
     resent_next = 0;
     if (env.last_parsed[SIDE_A] != null)
@@ -589,18 +626,26 @@
     expect_true(missing_before > 0 && resent_next >= missing_before, "resends after the shaped section",
                 $sformatf("all %0d missing seqs in the next burst", missing_before), $sformatf("%0d", resent_next));
     if (frag_bytes == 256)
-      expect_true(env.arq[SIDE_A].last_form == 2 && runs == 255, "shaped section", "RANGES with 255 ranges",
-                  $sformatf("form %0d with %0d runs", env.arq[SIDE_A].last_form, runs));
+      expect_true(form == 2 && runs == 255 && span >= 8161, "shaped section",
+                  "RANGES with 255 ranges over at least 8,161 seqs",
+                  $sformatf("form %0d with %0d runs over %0d seqs", form, runs, span));
+    else
+      expect_true(form == 1, "shaped section", "BITMAP", $sformatf("form %0d with %0d runs", form, runs));
     stop_traffic();
     t_wait_quiet();
     drain();
-    env.apb[SIDE_B].read(REG_ACK_LAT_WORST, worst);
-    $display("ACK latency at full scale, %0d B fragments: worst %0d cycles (ACK_LAT_WORST), worst of %0d samples %0d, limit 384",
-             frag_bytes, worst[15:0], lat_samples, lat_worst_seen);
-    expect_true(worst[15:0] <= 384 && worst[15:0] >= lat_worst_seen && worst[15:0] >= 32, "ACK_LAT_WORST",
-                $sformatf("%0d to 384 cycles", lat_worst_seen > 32 ? lat_worst_seen : 32), $sformatf("%0d", worst[15:0]));
+    env.apb[SIDE_B].read(REG_ACK_LAT_WORST, worst_b);
+    env.apb[SIDE_A].read(REG_ACK_LAT_WORST, worst_a);
+    $display("ACK latency at full scale, %0d B fragments: worst %0d cycles (ACK_LAT_WORST of B), %0d of A, worst of %0d samples %0d, after the window-filling burst %0d, limit 384",
+             frag_bytes, worst_b[15:0], worst_a[15:0], lat_samples, lat_worst_seen, lat_fill);
+    expect_true(worst_b[15:0] <= 384 && worst_b[15:0] >= lat_worst_seen && worst_b[15:0] >= 32, "ACK_LAT_WORST of B",
+                $sformatf("%0d to 384 cycles", lat_worst_seen > 32 ? lat_worst_seen : 32), $sformatf("%0d", worst_b[15:0]));
+    expect_true(worst_a[15:0] <= 384 && worst_a[15:0] >= 1, "ACK_LAT_WORST of A", "1 to 384 cycles",
+                $sformatf("%0d", worst_a[15:0]));
     check_counters();
+    require_cover(env.arq[SIDE_A].cov_form[0], "ALL sections");
     require_cover(env.arq[SIDE_A].cov_form[1], "BITMAP sections");
+    require_cover(env.arq[SIDE_A].cov_form[2], "RANGES sections");
     if (frag_bytes == 256) require_cover(env.arq[SIDE_A].cov_ranges_max >= 255, "RANGES section with 255 ranges");
   endtask
 
@@ -609,9 +654,10 @@
     longint t0;
     t0 = bnh_log::cycle;
     while ((sources_busy() || pending_strict(SIDE_A) != 0) && !env.stop_requested && bnh_log::cycle - t0 < 3000000) begin
+      longint lat;
       wait_burst_end(SIDE_A);
       cycles(450);
-      sample_latency();
+      sample_latency(lat);
     end
   endtask
 
