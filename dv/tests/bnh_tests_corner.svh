@@ -476,6 +476,16 @@
     while (env.bursts_with_frags[SIDE_A] == n && !env.stop_requested && bnh_log::cycle - t0 < 2000000) cycles(1);
   endtask
 
+  // Waits until burst idx of a side, counted from link-up of the channel, has ended
+  task wait_burst_index_end(int side, int idx);
+    longint t0;
+    t0 = bnh_log::cycle;
+    while ((env.ch.bursts[side] <= idx || (env.ch.bursts[side] == idx + 1 && env.ch.state[side] != 0)) &&
+           !env.stop_requested && bnh_log::cycle - t0 < 2000000)
+      cycles(1);
+    cycles(2);
+  endtask
+
   // 1 MiB bursts in RS(255,223) with exactly 16 symbol errors in every codeword. A whole burst is
   // lost by spoiling both copies of its header, and B's answer is hidden the same way, so that A
   // sends new fragments past the hole and B's next section is RANGES. Then single fragments are lost
@@ -494,6 +504,8 @@
     int span;
     int missing_before;
     int resent_next;
+    int answer;
+    int next_a;
     bit last;
     bit missing_snap[int];
     longint lat;
@@ -529,6 +541,8 @@
     end
     link_up_both();
     corner_checks();
+    env.trace = 1;
+    env.arq[SIDE_A].trace = 1;
     env.ch.cw_errors = 16;
     egress_ready(100);
 
@@ -589,9 +603,6 @@
       bnh_log::info($sformatf("window filled at next seq %0d from %0d (%0d seqs) after %0d lossy bursts, %0d payloads spoilt",
                               env.arq[SIDE_A].next_seq, first, seq_diff(env.arq[SIDE_A].next_seq, first), lossy,
                               hooks[SIDE_A].payload_spoils));
-      cycles(450);
-      sample_latency(lat_fill);
-      wait_burst_end(SIDE_B);
     end else begin
       // One fragment in four of a single burst
       for (int i = 0; i < 256; i++) hooks[SIDE_A].spoil_once[(first+4*i)&'hFFFF] = 1;
@@ -602,24 +613,25 @@
       set_fixed_mode_a(3);
       bnh_log::info($sformatf("lossy burst ended at next seq %0d from %0d, %0d payloads spoilt",
                               env.arq[SIDE_A].next_seq, first, hooks[SIDE_A].payload_spoils));
-      cycles(450);
-      sample_latency(lat);
-      wait_burst_end(SIDE_B);
     end
 
-    // The shaped section; A resends every missing seq in its next burst
+    // The shaped section in B's answer to the last burst; A resends every missing seq in its next burst
+    answer = env.ch.bursts[SIDE_B];
+    next_a = env.ch.bursts[SIDE_A];
+    wait_burst_index_end(SIDE_B, answer);
     runs = env.arq[SIDE_A].last_ranges;
     form = env.arq[SIDE_A].last_form;
     span = -1;
-    if (env.last_parsed[SIDE_B] != null)
+    if (env.last_parsed[SIDE_B] != null && env.last_parsed[SIDE_B].rec.index == answer)
       span = seq_diff(env.last_parsed[SIDE_B].ack_end, env.last_parsed[SIDE_B].ack_base);
     missing_snap = env.arq[SIDE_A].missing;
     missing_before = missing_snap.size();
-    bnh_log::info($sformatf("shaped section: form %0d, %0d runs, span %0d, %0d missing seqs", form, runs, span,
-                            missing_before));
-    wait_burst_end(SIDE_A);
+    bnh_log::info($sformatf("shaped section in burst %0d of B: form %0d, %0d runs, span %0d, %0d missing seqs",
+                            answer, form, runs, span, missing_before));
+    sample_latency(lat_fill);
+    wait_burst_index_end(SIDE_A, next_a);
     resent_next = 0;
-    if (env.last_parsed[SIDE_A] != null)
+    if (env.last_parsed[SIDE_A] != null && env.last_parsed[SIDE_A].rec.index == next_a)
       foreach (env.last_parsed[SIDE_A].frags[i])
         if (missing_snap.exists(int'(env.last_parsed[SIDE_A].frags[i].h.seq))) resent_next++;
     bnh_log::info($sformatf("next burst of A resent %0d of %0d missing seqs", resent_next, missing_before));
@@ -636,7 +648,7 @@
     drain();
     env.apb[SIDE_B].read(REG_ACK_LAT_WORST, worst_b);
     env.apb[SIDE_A].read(REG_ACK_LAT_WORST, worst_a);
-    $display("ACK latency at full scale, %0d B fragments: worst %0d cycles (ACK_LAT_WORST of B), %0d of A, worst of %0d samples %0d, after the window-filling burst %0d, limit 384",
+    $display("ACK latency at full scale, %0d B fragments: worst %0d cycles (ACK_LAT_WORST of B), %0d of A, worst of %0d samples %0d, after the last shaped burst %0d, limit 384",
              frag_bytes, worst_b[15:0], worst_a[15:0], lat_samples, lat_worst_seen, lat_fill);
     expect_true(worst_b[15:0] <= 384 && worst_b[15:0] >= lat_worst_seen && worst_b[15:0] >= 32, "ACK_LAT_WORST of B",
                 $sformatf("%0d to 384 cycles", lat_worst_seen > 32 ? lat_worst_seen : 32), $sformatf("%0d", worst_b[15:0]));
