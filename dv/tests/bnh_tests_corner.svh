@@ -490,7 +490,7 @@
   // lost by spoiling both copies of its header, and B's answer is hidden the same way, so that A
   // sends new fragments past the hole and B's next section is RANGES. Then single fragments are lost
   // with FEC off. At 1 KiB one fragment in four of one burst is lost (BITMAP). At 256 B one class
-  // holds the whole store, 255 fragments one every 28 seqs are lost on every send, B's answer to the
+  // holds the whole store, 255 fragments one every 27 seqs are lost on every send, B's answer to the
   // last lossy burst is hidden, and an RS(255,223) burst fills the 8,192-seq window: its section is
   // RANGES with 255 ranges, which A accepts at the shortest turnaround and must answer with every
   // missing seq in its next burst.
@@ -574,15 +574,18 @@
     set_fixed_mode_a(0);
     first = env.arq[SIDE_A].next_seq;
     if (frag_bytes == 256) begin
-      // Frames of at most 2 KiB, so that a held delimiter never keeps A's last free blocks
-      for (int i = 0; i < 255; i++) hooks[SIDE_A].spoil_always[(first+28*i)&'hFFFF] = 1;
+      // The first hole on a 64-seq boundary, because the receive check refuses seqs just below
+      // base + WINDOW otherwise. Frames of at most 2 KiB, so that a held delimiter never keeps A's
+      // last free blocks.
+      first = (first + 63) & 'hFFC0;
+      for (int i = 0; i < 255; i++) hooks[SIDE_A].spoil_always[(first+27*i)&'hFFFF] = 1;
       traffic(SIDE_A, 1000000, 64, 2048, 0, 0, mask);
       t0 = bnh_log::cycle;
       last = 0;
       while (!last && !env.stop_requested && bnh_log::cycle - t0 < 2000000) begin
         wait_data_burst_end();
         lossy++;
-        last = seq_diff(env.arq[SIDE_A].next_seq, first) > 28 * 254;
+        last = seq_diff(env.arq[SIDE_A].next_seq, first) > 27 * 254;
         if (last) begin
           // B's answer to the last lossy burst is hidden, so A's next burst holds only new fragments
           env.ch.hdr_corrupt_next[SIDE_B] = 1;
@@ -600,6 +603,10 @@
                   "not consumed");
       env.ch.hdr_corrupt_next[SIDE_B] = 0;
       hooks[SIDE_A].spoil_always.delete();
+      expect_true(env.last_parsed[SIDE_A] != null && env.last_parsed[SIDE_A].mode == 3 &&
+                  seq_diff(env.arq[SIDE_A].next_seq, first) == 8191, "window-filling burst",
+                  "RS(255,223) burst ending at the window, 8,191 seqs from the first hole",
+                  $sformatf("%0d seqs", seq_diff(env.arq[SIDE_A].next_seq, first)));
       bnh_log::info($sformatf("window filled at next seq %0d from %0d (%0d seqs) after %0d lossy bursts, %0d payloads spoilt",
                               env.arq[SIDE_A].next_seq, first, seq_diff(env.arq[SIDE_A].next_seq, first), lossy,
                               hooks[SIDE_A].payload_spoils));
