@@ -689,6 +689,9 @@ class bnh_arq_dir;
   function void on_send(bnh_parsed p);
     bit seen[int];
     bit new_seen;
+    int new_before;
+    int late_resends;
+    int first_late;
     string tag;
     tag = $sformatf("%s burst %0d", name, p.rec.index);
     if (!active || !p.ok || int'(p.hdr.epoch) != epoch) return;
@@ -723,6 +726,8 @@ class bnh_arq_dir;
     end
 
     new_seen = 0;
+    new_before = 0;
+    late_resends = 0;
     foreach (p.frags[i]) begin
       bnh_frag fr;
       int seq;
@@ -740,6 +745,7 @@ class bnh_arq_dir;
         bnh_sent_frag s;
         int nblk;
         new_seen = 1;
+        if (late_resends == 0) new_before++;
         new_frags++;
         new_bytes[c] += int'(fr.h.len_m1) + 1;
         nblk = int'(len_blocks(fr.h.len_m1));
@@ -780,9 +786,10 @@ class bnh_arq_dir;
       end else if (sent.exists(seq)) begin
         bnh_sent_frag s;
         s = sent[seq];
-        if (new_seen)
-          bnh_log::error({tag, " order"}, "retransmissions before new fragments",
-                         $sformatf("seq %0d after a new one", seq));
+        if (new_seen) begin
+          if (late_resends == 0) first_late = seq;
+          late_resends++;
+        end
         if (fr.h.cls != s.h.cls || fr.h.class_seq != s.h.class_seq || fr.h.len_m1 != s.h.len_m1)
           bnh_log::error({tag, " resend"}, $sformatf("seq %0d as first sent", seq), "fields differ");
         if (proc_valid && proc.is_resolved(seq))
@@ -822,6 +829,12 @@ class bnh_arq_dir;
       end
     end
 
+    // One report per burst for retransmissions taken after new fragments
+    if (late_resends != 0)
+      bnh_log::error({tag, " order"}, "retransmissions before new fragments",
+                     $sformatf("%0d resends from seq %0d after the first %0d new fragments", late_resends, first_late,
+                               new_before));
+
     if (trace && p.has_frags()) begin
       string list;
       list = "";
@@ -859,12 +872,19 @@ class bnh_arq_dir;
 
     // Every seq missing in the last ACK heard goes before new fragments
     if (new_seen) begin
+      int left_out;
+      int first_left;
+      left_out = 0;
       foreach (missing[seq]) begin
         obligations_checked++;
-        if (!seen.exists(seq))
-          bnh_log::error({tag, " retransmission"}, $sformatf("seq %0d resent before new fragments", seq),
-                         "left out");
+        if (!seen.exists(seq)) begin
+          if (left_out == 0) first_left = seq;
+          left_out++;
+        end
       end
+      if (left_out != 0)
+        bnh_log::error({tag, " retransmission"}, $sformatf("all %0d missing seqs resent before new fragments",
+                       missing.size()), $sformatf("%0d left out, the first seq %0d", left_out, first_left));
       missing.delete();
     end else begin
       foreach (seen[seq])

@@ -642,6 +642,15 @@
       foreach (env.last_parsed[SIDE_A].frags[i])
         if (missing_snap.exists(int'(env.last_parsed[SIDE_A].frags[i].h.seq))) resent_next++;
     bnh_log::info($sformatf("next burst of A resent %0d of %0d missing seqs", resent_next, missing_before));
+    if (resent_next < missing_before) begin
+      int later;
+      later = 0;
+      wait_burst_index_end(SIDE_A, next_a + 1);
+      if (env.last_parsed[SIDE_A] != null && env.last_parsed[SIDE_A].rec.index == next_a + 1)
+        foreach (env.last_parsed[SIDE_A].frags[i])
+          if (missing_snap.exists(int'(env.last_parsed[SIDE_A].frags[i].h.seq))) later++;
+      bnh_log::info($sformatf("the burst after it resent %0d of them", later));
+    end
     expect_true(missing_before > 0 && resent_next >= missing_before, "resends after the shaped section",
                 $sformatf("all %0d missing seqs in the next burst", missing_before), $sformatf("%0d", resent_next));
     if (frag_bytes == 256)
