@@ -20,10 +20,11 @@ Targets and checks not yet met or not yet run
   and ``make formal`` fails on it. The four other proofs pass in ``make formal``.
   The Golay word decoder is instead checked by an exhaustive simulation of all 2^24 received words
   (``formal/hdr/tb_golay_word.sv``), run by hand and not in CI.
-- The ACK latency target is met with 1 MiB bursts and 16 errors in every codeword (worst
-  ``ACK_LAT_WORST`` 254 cycles with 256 B fragments, 163 with 1 KiB, ``make test TEST=ack_scale_256``
-  and ``ack_scale_1k``), but not yet with a section spanning the whole 8,192-seq window with 255
-  ranges, which ``ack_scale_256`` did not reach.
+- The ACK latency target is met at full scale: with 1 MiB bursts and 16 symbol errors in every
+  codeword, the worst ``ACK_LAT_WORST`` of B was 277 cycles with 256 B fragments, after the
+  RS(255,223) burst that filled the 8,192-seq window and whose section was RANGES with 255 ranges
+  (``make test TEST=ack_scale_256 PARAMS=default``), and 163 cycles with 1 KiB fragments
+  (``ack_scale_1k``). ``ack_scale_256`` still fails for the reasons under Failing tests.
 - Only the top-level tests run in the regression with the simulator. The same testbench builds in
   Verilator but is not run there in CI.
 - Mutants: the IRS codec's five are killed and run in ``make mutants``. Of the other 25, one is
@@ -39,27 +40,28 @@ Targets and checks not yet met or not yet run
 Failing tests
 -------------
 
-- ``seq_wrap`` fails on the design's own ACK checker. With a hole at seq 65535 and seqs past 0
-  resolved, the assertion ``bitmap_read_in_window`` of B's ACK checker fails on every section built
-  from about cycle 794,160 until the SKIP of 65535 closes the hole (191 times at ``PARAMS=min`` seed
-  1). The sections on air are still what the model expects, and every frame is delivered.
-- ``newer_scan`` fails on the same assertion of B's ACK checker, once, at about cycle 39,740 of
-  ``PARAMS=min`` seed 2, after single fragments were lost with FEC off. Every model and scoreboard
-  check passes.
-- ``scan_after_ack`` fails on the same assertion, once, at about cycle 28,810 of ``PARAMS=min``
-  seed 2, after one fragment was lost with FEC off. Every model and scoreboard check passes.
-- ``ack_scale_256`` fails (default build, seed 1). A's first burst after it accepted a RANGES
-  section reporting a whole lost 1 MiB burst (3,590 missing seqs) sent new fragments before 3,578
-  of the retransmissions and left 12 missing seqs out although the burst had room, which breaks
-  the rule that candidates are taken only after the scan and before new fragments (burst ending at
-  cycle 123,040). The later shaped section came out as BITMAP with 255 runs, because A stopped at
-  8,159 seqs past the oldest unresolved one, short of the 8,161 that make RANGES the shorter form,
-  and the test then counted none of the 255 missing seqs in A's next burst, which is not yet
-  explained. ``ACK_LAT_WORST`` was 254 cycles, within the 384-cycle target.
-- ``ack_scale_1k`` failed its BITMAP cover point (default build, seed 1), because 16 losses in a
-  990-seq span make RANGES the shorter form. The loss pattern now spoils one fragment in four of
-  1,024 seqs and has not been run since. That run met the latency target: ``ACK_LAT_WORST`` 163
-  cycles, and every missing seq was resent in the next burst.
+- ``seq_wrap`` fails at ``PARAMS=min`` (seed 2) on the design's own ACK checker. With a hole at seq
+  65535 and seqs past 0 resolved, the assertion ``bitmap_read_in_window`` of B's ACK checker fails
+  193 times, from cycle 781,775 to cycle 972,620, about once for every RANGES section built while the
+  hole stands, until the SKIP of 65535 closes it. The sections on air are what the model expects,
+  and every frame is delivered. The default build (seed 1) passes.
+- ``newer_scan`` fails at ``PARAMS=min`` (seed 2) on the same assertion of B's ACK checker, once, at
+  cycle 39,742, after single fragments were lost with FEC off. Every model and scoreboard check
+  passes, and the default build (seed 1) passes.
+- ``scan_after_ack`` fails at ``PARAMS=min`` (seed 2) on the same assertion, once, at cycle 28,808,
+  after one fragment was lost with FEC off. Every model and scoreboard check passes, and the default
+  build (seed 1) passes.
+- ``ack_scale_256`` fails (default build, seed 1) because A does not take retransmissions first at
+  the shortest turnaround (384 cycles). After the RANGES section that reported a whole lost 1 MiB
+  burst (3,590 missing seqs), A's next burst (ending at cycle 123,532) began with 12 new fragments,
+  then resent 3,578 seqs and left the last 12 for the burst after. After a BITMAP section with 132
+  missing seqs over 3,553, the next burst (ending at cycle 216,739) began with new seqs 18977 to
+  18979, then resent the 132, and sent 18977 to 18979 again later in the same burst. After the
+  RANGES section with 255 ranges over 8,191 seqs, A's next burst (ending at cycle 228,925) carried
+  none of the 255 missing seqs, although its window was full and the burst held only 76 bytes, and
+  the burst after it carried all 255. The specification requires the retransmission queue of a full
+  window within 160 cycles of the section's CRC check, candidates before new fragments, and no
+  fragment twice in one burst.
 
 Weaknesses found in the design
 ------------------------------
