@@ -48,6 +48,8 @@ build), as listed in the regression.
   about cycle 77,000, in both instances) and 25 times at seed 2. The scoreboard and the model find
   nothing wrong, and every frame is delivered once and in order. The same test passes at the
   ``min`` build (64 KiB, depth 8, one class) and at the default build.
+not fail ``make test``, and any other failure does. The failing tests of ``dv/tests/regress.list``
+are listed under Failing tests.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
@@ -88,6 +90,13 @@ Targets and checks not yet met or not yet run
   8,192-seq span at the top level.
 - In Verilator only ``smoke``, ``ber``, ``reset_clk``, ``ack_loss`` and ``expiry`` run in the
   regression, at ``min`` and default. The other top-level tests run in the simulator only.
+- The ACK latency target is met at full scale: with 1 MiB bursts and 16 symbol errors in every
+  codeword, the worst ``ACK_LAT_WORST`` of B was 277 cycles with 256 B fragments, after the
+  RS(255,223) burst that filled the 8,192-seq window and whose section was RANGES with 255 ranges
+  (``make test TEST=ack_scale_256 PARAMS=default``), and 163 cycles with 1 KiB fragments
+  (``ack_scale_1k``). ``ack_scale_256`` still fails for the reasons under Failing tests.
+- Only the top-level tests run in the regression with the simulator. The same testbench builds in
+  Verilator but is not run there in CI.
 - Mutants: the IRS codec's five are killed and run in ``make mutants``. Of the other 25, one is
   killed (m10) and four survive, each showing a test that does not look far enough: m01 (the ACK
   latency counter stuck at one passes ``ack_latency``, which checks only the range 1 to 384), m02 (a
@@ -97,11 +106,32 @@ Targets and checks not yet met or not yet run
   held at zero passes ``ber``, which never fills the reorder store). The other 20 rows are not run
   yet. None of these units' rows is in ``make mutants``, and ``make mutants``, ``make formal`` and
   ``make coverage`` are not in CI.
-- Four corner cases of the requirements have no directed test yet, and the model does not count
-  them as cover points: a hole that straddles sequence wrap, a corrupted header that announces a mode
-  change, an error burst that kills every codeword under a fragment spanning two IRS blocks, and the
-  reorder store filling behind a hole whose fragment expires. The model also does not count whether
-  the RANGES form of the ACK was seen.
+
+Failing tests
+-------------
+
+- ``seq_wrap`` fails at ``PARAMS=min`` (seed 2) on the design's own ACK checker. With a hole at seq
+  65535 and seqs past 0 resolved, the assertion ``bitmap_read_in_window`` of B's ACK checker fails
+  193 times, from cycle 781,775 to cycle 972,620, about once for every RANGES section built while the
+  hole stands, until the SKIP of 65535 closes it. The sections on air are what the model expects,
+  and every frame is delivered. The default build (seed 1) passes.
+- ``newer_scan`` fails at ``PARAMS=min`` (seed 2) on the same assertion of B's ACK checker, once, at
+  cycle 39,742, after single fragments were lost with FEC off. Every model and scoreboard check
+  passes, and the default build (seed 1) passes.
+- ``scan_after_ack`` fails at ``PARAMS=min`` (seed 2) on the same assertion, once, at cycle 28,808,
+  after one fragment was lost with FEC off. Every model and scoreboard check passes, and the default
+  build (seed 1) passes.
+- ``ack_scale_256`` fails (default build, seed 1) because A does not take retransmissions first at
+  the shortest turnaround (384 cycles). After the RANGES section that reported a whole lost 1 MiB
+  burst (3,590 missing seqs), A's next burst (ending at cycle 123,532) began with 12 new fragments,
+  then resent 3,578 seqs and left the last 12 for the burst after. After a BITMAP section with 132
+  missing seqs over 3,553, the next burst (ending at cycle 216,739) began with new seqs 18977 to
+  18979, then resent the 132, and sent 18977 to 18979 again later in the same burst. After the
+  RANGES section with 255 ranges over 8,191 seqs, A's next burst (ending at cycle 228,925) carried
+  none of the 255 missing seqs, although its window was full and the burst held only 76 bytes, and
+  the burst after it carried all 255. The specification requires the retransmission queue of a full
+  window within 160 cycles of the section's CRC check, candidates before new fragments, and no
+  fragment twice in one burst.
 
 Weaknesses found in the design
 ------------------------------
@@ -138,5 +168,11 @@ Weaknesses found in the design
   burst's header, the cut burst is evaluated with the later header's mode and corrected bits, and the
   later burst finds no header at its close and is left out of adaptation. Telling the two apart needs
   the failed-header event at the adaptation unit, which it does not receive.
+- After a burst of A without fragments, sent in RS(255,223) with exactly 2 symbol errors in every
+  codeword (metric 2.0, above the 1.0 ``enter_above`` of RS(255,239)), B requested RS(255,249), one
+  row below its previous request. The move-up rule requires at least RS(255,239). It was seen twice
+  (cycles 23,053 and 29,269 of ``PARAMS=min`` seed 1) in a run of ``mode_hdr`` whose hook then
+  also spoilt the headers of bursts without fragments, each time after B's previous request header
+  had been lost. No test in the list holds this case yet.
 - With FEC off, adaptation moves up at most one row per burst, because one corrected header bit
   would otherwise jump straight to RS(255,223), which the reset table never leaves at 1e-3.
