@@ -50,8 +50,6 @@ Weaknesses found in the design
   lower latency bound in ``ack_latency`` that kill mutants m01 and m02, is not yet in the committed
   testbench.
 
-- The peer ACK expansion of a RANGES body can take about 420 cycles, slower than the 160-cycle scan
-  figure of the plan, though still inside the time before our next burst's first fragment.
 - A flush of a class waits for a gap in that class's input, so a class streaming without gaps closes
   fragments only at full length.
 - The ingress DRR scheduler visits one class per cycle, so with a quantum much smaller than a

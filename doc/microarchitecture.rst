@@ -297,7 +297,14 @@ report either event.
 
 The ACK builder scans the bitmap from base to end one word per cycle and builds the BITMAP body and
 the RANGES body at once, several range edges per cycle, and keeps the shorter. The parser checks the
-peer's section and expands it into the peer bitmap for the transmit store.
+peer's section and expands it into the peer bitmap for the transmit store. A BITMAP body is copied
+one word per cycle. A RANGES body is read ahead two beats at a time, and each cycle either takes a
+beat whose ranges all end in the current word, merging its 16 ranges into that word, or writes the
+word. The expansion therefore takes one cycle per word plus one per beat. A full window from an
+unaligned base is 129 words, and a RANGES body shorter than the BITMAP body has at most 255 ranges in
+17 beats, so the peer ACK is handed on at most 149 cycles after the section's CRC check (129 + 17
+and 3 cycles to start). A RANGES body whose ranges are empty, out of order or past end is not
+applied.
 
 bnh_reorder
 ~~~~~~~~~~~
@@ -364,6 +371,9 @@ Budgets
    * - ACK section ready after ``bb_rx_last``
      - 384 cycles
      - header 4, decode up to 128, verdict and done about 11, build up to 163
+   * - Peer ACK expansion after the section's CRC check, RANGES body
+     - 160 cycles
+     - at most 149 (129 words, 17 beats, 3 to start)
    * - Retransmission queue complete after the ACK's CRC check
      - 160 cycles
      - full-window scan of 128 words
