@@ -42,6 +42,13 @@ Targets and checks not yet met or not yet run
 Weaknesses found in the design
 ------------------------------
 
+- The receive check and the ACK parser each latch the last burst header heard, with identical code,
+  and apply it to the next region that leaves the decoder. A burst cut off by a new header before
+  its region has left the decoder (a short region under FEC) is therefore parsed with the newer
+  header's ACK length, type and epoch. Its fragments and ACK section are then misread and dropped,
+  not delivered wrong, because every fragment header and the section carry their own checks. A
+  queue of good headers, taken at each region start and handed from the receive check to the ACK
+  parser, would fix both.
 - Some bursts carry a whole empty IRS block of fill after the IRS block that holds END (3,832 to
   3,852 bytes seen), where the specification allows fill only to the end of the block holding END.
   No data is lost, but the block costs airtime. A stricter fill check in the testbench shows it on
