@@ -155,14 +155,19 @@ Weaknesses found in the design
   reaches off after about ten bursts, returns to RS(255,249) after one or two bursts and comes back
   four bursts later (``adapt_goodput``, modes printed by ``make adapt``). The specification does not
   say what the metric of a burst sent with FEC off is, so we cannot tell which move is wrong.
-- The peer ACK expansion of a RANGES body can take about 420 cycles, slower than the 160-cycle scan
-  figure of the plan, though still inside the time before our next burst's first fragment.
 - The one-read one-write tables pack up to eight entries into each word of the 128 x 64 register
   file, which takes 568 of these macros in the 2 MiB build (``make synth``). The reorder slot map
   entries hold 224 of them, because every class has a full window of 8,192 entries although the
   store holds at most 8,192 fragments in all. Slot maps of handles into one shared slot table would
   need about 100 fewer macros but add a second dependent read to the lookup. The synthesis area
   does not count the placement halo of each macro, which weighs more on many small macros.
+- The receive check and the ACK parser each latch the last burst header heard, with identical code,
+  and apply it to the next region that leaves the decoder. A burst cut off by a new header before
+  its region has left the decoder (a short region under FEC) is therefore parsed with the newer
+  header's ACK length, type and epoch. Its fragments and ACK section are then misread and dropped,
+  not delivered wrong, because every fragment header and the section carry their own checks. A
+  queue of good headers, taken at each region start and handed from the receive check to the ACK
+  parser, would fix both.
 - The reorder unit has the least timing margin: at a 9 % faster clock it missed by 48 ps.
 - Adaptation holds one burst header until the burst is closed. When a burst is cut off by the next
   burst's header, the cut burst is evaluated with the later header's mode and corrected bits, and the
