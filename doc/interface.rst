@@ -596,8 +596,10 @@ Concurrent requests
      - ``CNT_LO[i]`` returns the value before that cycle's increment, and ``CNT_HI[i]`` the matching
        high half. Later increments show at the next ``CNT_LO[i]`` read.
    * - A configuration write while linked
-     - Takes effect in the next cycle. ``RX_CAP`` is sent only at SETUP and SETUP_ACK, so a change takes
-       effect at the next link-up. ``FRAG`` applies to the next fragment started, ``FEC`` to the next
+     - Takes effect in the next cycle. ``RX_CAP`` is sent only at SETUP and SETUP_ACK, so the
+       capacities in use (sent and enforced by the reorder store) follow it only while the link is
+       down. A change made while linked takes effect at the next link-up, and one made during setup
+       at the link-up after the next link-down. A read returns the value last written. ``FRAG`` applies to the next fragment started, ``FEC`` to the next
        burst, and timers to the next time they start.
    * - ``CTRL`` write of ``LINK_EN = 0`` during a burst
      - The burst on air is completed, then the link goes down.

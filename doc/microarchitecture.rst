@@ -321,6 +321,11 @@ the others round robin. A class requests a read only when its own FIFO has room,
 never holds the read port. Each class has a frame extractor (one rotate and merge per cycle) and a
 4-entry output FIFO.
 
+The room reported to the receive check is the class's capacity less its used blocks. The capacities
+come from a copy in bnh_csr that follows ``RX_CAP`` only while the link is down, so the store
+enforces exactly what the last SETUP or SETUP_ACK carried, and a write while linked cannot drop
+fragments that the peer's credit allows. A bound assertion checks that the copy holds while linked.
+
 bnh_la and bnh_csr
 ~~~~~~~~~~~~~~~~~~
 

@@ -203,7 +203,26 @@ module bnh_csr
     end
   end
 
-  assign csr_all_cfg = cfg_q;
+  // APPLIED RECEIVE CAPACITIES
+  // The peer hears RX_CAP only at SETUP and SETUP_ACK, so the copy used by the
+  // reorder store and the ACK section follows the register only while the
+  // link is down.
+  logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] rx_cap_applied_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+        rx_cap_applied_q[c] <= (c < NUM_CLASSES) ? CLASS_BLOCKS : '0;
+      end
+    end else if (all_csr_status.link_state == LINK_DOWN) begin
+      rx_cap_applied_q <= cfg_q.rx_cap;
+    end
+  end
+
+  always_comb begin
+    csr_all_cfg        = cfg_q;
+    csr_all_cfg.rx_cap = rx_cap_applied_q;
+  end
 
   // MICROSECOND TIME BASE
   logic [15:0] prescale_q;

@@ -79,9 +79,6 @@ module bnh_reorder_chk
             )))) begin
           rx_kept_room[c] <= 1'b0;
         end
-        if ($past(cfg_rx_cap[c]) > cfg_rx_cap[c]) begin
-          rx_kept_room[c] <= 1'b0;
-        end
       end
     end
   end
@@ -186,6 +183,14 @@ module bnh_reorder_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         rx_kept_room[c] |-> used[c] <= cfg_rx_cap[c]);
   end
+
+  // The capacities heard by the peer at SETUP hold until link-down
+  a_capacity_held_while_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) link_up && $past(
+      link_up
+  ) |-> $stable(
+      cfg_rx_cap
+  ));
 
   for (genvar c = NC; c < NUM_CLASSES_MAX; c++) begin : g_unused
     a_unused_class_idle :
