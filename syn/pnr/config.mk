@@ -13,10 +13,11 @@ export SDC_FILE      = $(abspath $(PNR_DIR)constraints.sdc)
 MACRO_VIEWS = fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(MACRO_VIEWS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACRO_VIEWS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-# The macros' pins crowd one edge between power rails on the same layer, so
-# facing edges of macros placed 2 or 6 um apart left the router short of room
 export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY  = fake.*
+
+# The platform's grid, with M5 kept off the macros' pin columns
+export PDN_TCL = $(abspath $(PNR_DIR)pdn.tcl)
 
 # CORNERS
 export CORNER       = WC
