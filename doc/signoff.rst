@@ -59,6 +59,27 @@ modules and output packer. The reorder unit (149,869 cells) and the ACK unit
 decoder around their lanes, and the four-class scheduler and arbiters of
 ingress, are not laid out.
 
+Macros and hold
+---------------
+
+The RAM macros have every signal pin in one column on M4, 24 nm from the
+macro's own M4 supply rails. Where an M5 track of the router runs over that
+column, the router reaches the pins by vias, whose M4 enclosure comes within
+the spacing rule of the rails, and the M5 stubs of neighbouring pins on that
+one track short each other. Whether this happens depends on where the macro
+placer puts the macro against the 48 nm M5 track pitch, not on the room
+around it, which is why a wider halo did not help. The power grid script ``syn/pnr/pdn.tcl`` builds the
+platform's grid and then keeps M5 off each macro's pin column, so every pin is
+reached on M4 from outside the macro. In ``make pnr`` ingress (665
+violations at a 6 um halo) and burst (265 at 2 um) now route with none, at
+the 10 um halo of the config.
+
+Hold is repaired to 10 ps above zero at both corners. The flow's own repair
+adds at most 20 % of the cells as hold buffers, which the header receiver
+needs more than, so ``syn/pnr/hold_repair.tcl`` runs one more hold repair
+after the clock tree with a cap of 40 %. The clocks and their uncertainty are
+unchanged.
+
 Results
 -------
 
@@ -66,7 +87,7 @@ Slack is in picoseconds, as worst slack and total negative slack (TNS) from the
 routed netlist and its parasitics. Cells are standard cells after layout
 (fill excluded) plus macros. Time is synthesis plus layout on three cores of a
 machine shared with seven other jobs, so it says little about the flow itself.
-All figures come from ``make pnr``.
+All figures come from ``make pnr``, run unit by unit (``make pnr-UNIT``).
 
 .. list-table:: Unit layouts at the sign-off build (``make pnr``)
    :header-rows: 1
@@ -139,15 +160,59 @@ All figures come from ``make pnr``.
      - pass
    * - ``bnh_hdr_rx``
      - none
-     - 35,498
-     - 352.2 / 0
-     - 46.9 / 0
-     - 1,071.5 / 0
-     - -6.7 / -547.3
+     - 35,233
+     - 363.5 / 0
+     - 75.6 / 0
+     - 1,086.7 / 0
+     - 8.4 / 0
      - 0
      - pass
-     - 621
-     - fail (hold)
+     - 336
+     - pass
+   * - ``bnh_reorder_egress``
+     - ``RAW_DEPTH=8``
+     - 51,198
+     - 466.3 / 0
+     - 67.7 / 0
+     - 742.6 / 0
+     - 8.3 / 0
+     - 0
+     - pass
+     - 353
+     - pass
+   * - ``bnh_ack_parse``
+     - window 256, 4 classes
+     - 35,627 + 8
+     - 193.2 / 0
+     - 78.6 / 0
+     - 1,028.9 / 0
+     - 9.7 / 0
+     - 0
+     - pass
+     - 443
+     - pass
+   * - ``bnh_ingress``
+     - 65536, one class
+     - 43,695 + 2
+     - 126.9 / 0
+     - 45.1 / 0
+     - 704.6 / 0
+     - 8.9 / 0
+     - 0
+     - pass
+     - 439
+     - pass
+   * - ``bnh_burst``
+     - 65536, 4
+     - 85,616 + 8
+     - 35.1 / 0
+     - 24.2 / 0
+     - 544.9 / 0
+     - 8.8 / 0
+     - 0
+     - pass
+     - 721
+     - pass
    * - ``bnh_rs_enc_lane`` (encoder lane)
      - P=8
      - 9,742
@@ -159,17 +224,6 @@ All figures come from ``make pnr``.
      - pass
      - 370
      - fail (setup)
-   * - ``bnh_burst`` (2 um halo)
-     - 65536, 4
-     - 43,932 + 8
-     - not extracted
-     - not extracted
-     - not extracted
-     - not extracted
-     - 265
-     - pass
-     - 1,805
-     - fail (DRC)
    * - ``bnh_rxchk`` (2 um halo)
      - 65536, 4
      - 54,763 + 18
@@ -181,22 +235,18 @@ All figures come from ``make pnr``.
      - pass
      - 2,655
      - fail (DRC)
-   * - ``bnh_ingress`` (6 um halo)
-     - 65536, one class
-     - 33,369 + 2
-     - not extracted
-     - not extracted
-     - not extracted
-     - not extracted
-     - 665
-     - pass
-     - 899
-     - fail (DRC)
 
 Parameters are ``BUF_BYTES``, ``IRS_DEPTH`` and ``NUM_CLASSES`` where the unit
-takes them. Cells of the three units that failed DRC are counted after clock
-tree synthesis, because their final report stops when extraction refuses the
-shorted nets.
+takes them. The rows of ``bnh_hdr_rx``, the reorder egress, the ACK parser,
+ingress and burst come from layouts with the macro grid script and the hold
+repair of the section above. The rows of ``bnh_la``, ``bnh_csr``, the
+Berlekamp-Massey and syndrome lanes, the reorder lookup and the encoder lane
+come from layouts made before both changes and were not run again. These units
+have no macros, so the grid script leaves them as they were, and none of them
+reached the flow's cap on hold buffers. The ``bnh_rxchk`` row is from a layout
+with a 2 um halo and the platform's grid alone, before the cause of its
+violations was found. Its cells are counted after clock tree synthesis,
+because its final report stops when extraction refuses the shorted nets.
 
 What passed and what did not
 ----------------------------
@@ -205,14 +255,21 @@ Every unit that was routed is proved equal to its RTL by the equivalence
 checker, with exit 0, the macros compared at their pins. Every net with two or
 more pins is routed in every unit.
 
-- ``bnh_la``, ``bnh_csr``, the decoder's Berlekamp-Massey and syndrome lanes
-  (``bnh_rs_bm``, ``bnh_rs_syndrome``) and the reorder lookup pass every check at
-  both corners. ``bnh_csr`` is checked with
-  both clocks, so its crossings are not judged by the equivalence check.
-- ``bnh_hdr_rx`` misses hold at the fast corner by 6.7 ps (TNS -547.3 ps),
-  worst at ``u_dec_b.g_word[3].u_golay_dec.out_count[0]``. This is a matter of
-  hold repair in the layout, whose 10 ps margin is taken from estimated
-  parasitics, not of the RTL.
+- ``bnh_la``, ``bnh_csr``, the decoder's Berlekamp-Massey and syndrome lanes,
+  the reorder lookup and egress, the ACK parser, ``bnh_hdr_rx``, ingress (2
+  macros) and burst (8 macros) pass every check at both corners. ``bnh_csr``
+  is checked with both clocks, so its crossings are not judged by the
+  equivalence check.
+- ``bnh_hdr_rx`` now meets hold at the fast corner with 8.4 ps (it missed by
+  6.7 ps when the flow's repair stopped at its buffer cap).
+- Ingress, burst and the ACK parser route with no violation at their macros.
+  Before the grid script, ingress had 665 violations and burst 265, all at
+  the pin column of a macro that lay under an M5 track (the halo was also
+  narrower then, 6 and 2 um).
+- Hold costs many buffers at these units, because of the 50 ps uncertainty on
+  the hold check. Burst took about 31,000 hold buffers (85,616 cells against
+  43,932 before its clock tree), ingress about 15,000 and the reorder egress
+  about 17,600. Burst meets setup at the slow corner by only 35.1 ps.
 - The encoder lane misses setup at the slow corner by 284.6 ps. At depth 8 a
   lane takes eight symbols a cycle (P=8), and the path runs from the lane's
   message input ``msg[1]`` through the parity update to ``parity_q[213]``. The
@@ -221,20 +278,19 @@ more pins is routed in every unit.
   the clock by 47 ps on the same kind of path, from ``u_irs_enc.s1_type_q[2]``
   to ``u_irs_enc.g_lane[4].u_lane.parity_q[234]``. The lane needs another
   pipeline stage or a split of its parity update at depth 8.
-- Every unit with macros ends with router DRC violations at the pin edges of
-  its macros (shorts, spacing and end-of-line rules on M4, where the pins lie
-  between power rails on the same layer). Extraction refuses the shorted nets,
-  so these layouts have no signed-off slack. The violations fell from facing
-  pin edges 2 um apart (burst, rxchk) to 6 um (ingress), and the config now
-  keeps 10 um. The transmit store was laid out at 6 um (113 violations), but
-  its equivalence check was stopped before it ended, so it has no row. The ACK
-  builder (16 macros, 10 um) still had 1,874 violations when its routing was
-  stopped, so 10 um alone does not clear the macro pins.
+- The transmit store stopped in its clock tree step with the grid script in
+  place. Its hold check misses by 467 ps at ``u_scan.limit[9]`` after the
+  clock tree, which no hold buffering mends, and the extra hold repair reached
+  its cap there. The repair now lets the layout go on, but the transmit store
+  was not laid out again, so it has no row. The 467 ps hold miss is not
+  explained yet.
+- ``bnh_rxchk`` (18 macros) and the ACK builder (16 macros) were not laid out
+  again with the grid script, so their violations at the macro pins stand
+  unproven as fixed.
 - Not laid out yet: the decoder's root count, Chien-Forney and output packer
-  modules, five of the six reorder modules, the ACK parser, and a new run of
-  the transmit store, burst, rxchk and ingress. Their runs did
-  not fit in the time on a machine shared with seven other jobs (load average
-  70 to 100 on 8 cores).
+  modules, and the reorder receive, allocation, slot and delivery modules.
+  They did not fit in the time, with two layouts at a time on a machine
+  shared with seven other jobs.
 
 Gate level
 ----------
