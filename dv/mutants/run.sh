@@ -44,7 +44,7 @@ make_copy() {
   local root="$1"
   rm -rf "$root"
   mkdir -p "$root/doc"
-  cp -r rtl dv tools formal "$root/"
+  cp -r rtl dv tools formal Makefile "$root/"
   cp doc/known_issues.rst "$root/doc/" 2> /dev/null || true
   if grep -rlE "^(-[fF] )?/" "$root"/rtl/*.f "$root"/dv/*.f "$root"/dv/irs/*.f 2> /dev/null | grep -q .; then
     echo "mutants: a file list names an absolute path, the copy would not be used" >&2
