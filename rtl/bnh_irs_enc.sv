@@ -234,16 +234,25 @@ module bnh_irs_enc
     end
   end
 
-  // STAGE 2: SCATTER, PARITY, OUTPUT REGISTER
-  logic  out_valid_q;
-  beat_t scattered;
-  beat_t parity_beat;
-  beat_t out_beat;
-  logic  lane_start;
-  logic  lane_feed_all;
-  logic  lane_feed_two;
+  // STAGE 2: SCATTER AND MESSAGE PRODUCT
+  logic       s2_valid_q;
+  beat_t      s2_data_q;
+  beat_type_e s2_type_q;
+  logic       s2_first_q;
+  logic       s2_last_q;
+  logic       out_take;
+  logic       s2_free;
+  logic       out_valid_q;
+  logic       out_free;
+  beat_t      scattered;
+  logic       lane_start;
+  logic       lane_feed_all;
+  logic       lane_feed_two;
 
-  assign s2_take = s1_valid_q && (!out_valid_q || bb_tx_ready);
+  assign out_free = !out_valid_q || bb_tx_ready;
+  assign out_take = s2_valid_q && out_free;
+  assign s2_free = !s2_valid_q || out_take;
+  assign s2_take = s1_valid_q && s2_free;
   assign lane_start = s1_type_q == BT_FIRST;
   assign lane_feed_all = (s1_type_q == BT_FIRST) || (s1_type_q == BT_FULL);
   assign lane_feed_two = s1_type_q == BT_PART;
@@ -270,26 +279,53 @@ module bnh_irs_enc
     endcase
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_type_q  <= BT_HDR;
+      s2_first_q <= 1'b0;
+      s2_last_q  <= 1'b0;
+    end else if (s2_free) begin
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_type_q  <= s1_type_q;
+        s2_first_q <= s1_first_q;
+        s2_last_q  <= s1_last_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_take) begin
+      s2_data_q <= scattered;
+    end
+  end
+
+  // STAGE 3: PARITY AND OUTPUT REGISTER
+  beat_t parity_beat;
+  beat_t out_beat;
+
   for (genvar lane = 0; lane < IRS_DEPTH; lane++) begin : g_lane
     bnh_rs_enc_lane #(
         .P(P)
     ) u_lane (
         .clk        (clk),
         .rst_n      (rst_n),
-        .beat_en    (s2_take && (s1_type_q >= BT_FIRST)),
+        .load_en    (s2_take && (s1_type_q >= BT_FIRST)),
         .block_start(lane_start),
         .feed_all   (lane_feed_all),
         .feed_two   (lane_feed_two),
         .mode       (s1_mode_q),
         .msg        (scattered[P*lane+:P]),
+        .beat_en    (out_take && (s2_type_q >= BT_FIRST)),
         .par        (parity_beat[P*lane+:P])
     );
   end
 
   always_comb begin
-    case (s1_type_q)
-      BT_PART, BT_PARITY: out_beat = scattered | parity_beat;
-      default: out_beat = scattered;
+    case (s2_type_q)
+      BT_PART, BT_PARITY: out_beat = s2_data_q | parity_beat;
+      default: out_beat = s2_data_q;
     endcase
   end
 
@@ -298,17 +334,17 @@ module bnh_irs_enc
       out_valid_q <= 1'b0;
       bb_tx_first <= 1'b0;
       bb_tx_last  <= 1'b0;
-    end else if (!out_valid_q || bb_tx_ready) begin
-      out_valid_q <= s1_valid_q;
-      if (s1_valid_q) begin
-        bb_tx_first <= s1_first_q;
-        bb_tx_last  <= s1_last_q;
+    end else if (out_free) begin
+      out_valid_q <= s2_valid_q;
+      if (s2_valid_q) begin
+        bb_tx_first <= s2_first_q;
+        bb_tx_last  <= s2_last_q;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_take) begin
+    if (out_take) begin
       bb_tx_data <= out_beat;
     end
   end

@@ -88,4 +88,37 @@ package bnh_rs_pkg;
     return {mode_t(mode), 1'b0};
   endfunction
 
+  // LOOK-AHEAD TABLES
+  localparam int unsigned LOOK_MAX = 16;  // symbols per lane and beat
+
+  typedef logic [PAR_MAX-1:0][LOOK_MAX-1:0][SYM_W-1:0] look_t;
+
+  // Entry [pos][k] is parity symbol pos after a register at zero takes `steps` symbols, all zero
+  // but symbol k at one. Taps are aligned to the top of the register as in the lane.
+  function automatic look_t gf_lookahead(fec_mode_e mode, int unsigned steps);
+    look_t table_out;
+    gen_poly_t poly;
+    logic [PAR_MAX-1:0][SYM_W-1:0] state;
+    int unsigned roots;
+    gf_t feedback;
+    table_out = '0;
+    roots = int'(mode_roots(mode));
+    poly = gf_generator(roots);
+    for (int unsigned k = 0; k < steps; k++) begin
+      state = '0;
+      for (int unsigned s = 0; s < steps; s++) begin
+        feedback = state[PAR_MAX-1] ^ ((s == k) ? 8'h01 : 8'h00);
+        for (int unsigned pos = PAR_MAX - 1; pos > 0; pos--) begin
+          state[pos] = state[pos-1] ^
+              ((pos + roots >= PAR_MAX) ? gf_mul(feedback, poly[pos+roots-PAR_MAX]) : '0);
+        end
+        state[0] = (roots == PAR_MAX) ? gf_mul(feedback, poly[0]) : '0;
+      end
+      for (int unsigned pos = 0; pos < PAR_MAX; pos++) begin
+        table_out[pos][k] = state[pos];
+      end
+    end
+    return table_out;
+  endfunction
+
 endpackage
