@@ -18,7 +18,9 @@ module bnh_irs_enc_chk
     input logic                   bb_tx_first,
     input logic                   bb_tx_last,
     input logic      [       1:0] state_q,
-    input logic      [       6:0] avail_q
+    input logic      [       6:0] avail_q,
+    input logic                   s2_valid_q,
+    input logic      [       2:0] s2_type_q
 );
 
   localparam int unsigned P = BEAT_BYTES / IRS_DEPTH;
@@ -49,6 +51,14 @@ module bnh_irs_enc_chk
   a_avail_range :
   assert property (@(posedge clk) disable iff (!rst_n) avail_q <= 7'(BEAT_BYTES))
   else $error("bnh_irs_enc: gearbox holds more than a beat");
+
+  // The lanes' message product is taken with the stage 2 beat, so that beat must wait in place
+  a_stage2_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && bb_tx_valid && !bb_tx_ready |=> s2_valid_q && $stable(
+      s2_type_q
+  ))
+  else $error("bnh_irs_enc: stage 2 beat moved while the output was stalled");
 
   // BLOCK COUNT OF EVERY CODED BURST
   logic             in_burst_q;
@@ -126,6 +136,8 @@ bind bnh_irs_enc bnh_irs_enc_chk #(
     .bb_tx_first  (bb_tx_first),
     .bb_tx_last   (bb_tx_last),
     .state_q      (state_q),
-    .avail_q      (avail_q)
+    .avail_q      (avail_q),
+    .s2_valid_q   (s2_valid_q),
+    .s2_type_q    (s2_type_q)
 );
 `endif
