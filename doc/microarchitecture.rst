@@ -256,8 +256,25 @@ new ``bb_rx_first``.
 bnh_irs_enc and bnh_irs_dec
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The encoder scatters the region's bytes into the data slots of each lane and runs one LFSR per lane,
-P symbols per cycle. The decoder computes P-parallel syndromes while the block arrives, runs one
+The encoder scatters the region's bytes into the data slots of each lane and runs one parity
+register per lane, P symbols per cycle. It has three stages, each moving a beat whenever the next
+one is free, so one beat passes per cycle. Stage 1 packs the region into the data slots of the
+beat (the gearbox), stage 2 scatters the slots to the lanes and registers each lane's message
+product, and stage 3 updates the parity registers and loads the output register.
+
+The parity update is in look-ahead form. With S the register, its top P symbols taken as a vector
+and m the beat's P message symbols, the register after the beat is S shifted up by P symbols plus
+``C (m + top P symbols of S)``, where C is a constant matrix per mode (``gf_lookahead`` in
+``bnh_rs_pkg``, built at elaboration by running the serial LFSR from zero on one symbol at a time).
+``C m`` depends on the beat alone, so it is computed and registered in stage 2. The loop through
+the parity register is then a constant multiply of the top P symbols, an XOR of P + 2 symbols and
+the mode and beat-type select. The last data beat of RS(255,249) carries two message symbols per
+lane and uses a two-symbol matrix of its own. The first beat of a block takes the registered
+message product as the new state. Laid out alone at the slow corner, the lane meets the clock with
+508.1 ps of setup slack at P = 8 and 546.9 ps at P = 4 (``make pnr-enc_lane``, the second with
+``P=4`` in place of the unit's ``P=8``), worst on the message product behind the 30 % input budget.
+
+The decoder computes P-parallel syndromes while the block arrives, runs one
 pipelined inversionless Berlekamp-Massey solver per lane, counts the roots of each error locator at
 16 slots per cycle (a codeword can only be marked failed once every slot has been checked, and the
 flag must travel with its bytes), and then corrects the block with P-parallel Chien search and Forney
