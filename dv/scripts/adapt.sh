@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Adaptive goodput against every fixed mode at each BER, run side by side, printed as one table.
-# Settings: PARAMS, SIM, SEED, BURSTS (A's bursts measured after its first), JOBS, TABLE_ONLY.
+# Settings: PARAMS, SIM, SEED, BURSTS (A's bursts measured after its first), JOBS, TABLE_ONLY, and
+# RUN_BERS and RUN_MODES to rerun some cells only and keep the others' earlier results.
 # A miss fails unless doc/known_issues.rst lists it as "- ``adapt`` ... BER x".
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -12,14 +13,16 @@ BURSTS=${BURSTS:-20}
 JOBS=${JOBS:-$(nproc)}
 BERS="1e-6 1e-5 1e-4 1e-3"
 MODES="0 1 2 3 4"
+RUN_BERS=${RUN_BERS:-$BERS}
+RUN_MODES=${RUN_MODES:-$MODES}
 OUT=build/adapt/$SIM-$PARAMS
 mkdir -p "$OUT"
 
 # TABLE_ONLY=1 prints the table of the last runs
 if [ -z "${TABLE_ONLY:-}" ]; then
-  rm -f "$OUT"/*.result
-  for ber in $BERS; do
-    for mode in $MODES; do
+  for ber in $RUN_BERS; do
+    for mode in $RUN_MODES; do
+      rm -f "$OUT/$ber-$mode.result"
       echo "$ber $mode"
     done
   done | xargs -P "$JOBS" -n 2 sh -c '
