@@ -60,8 +60,6 @@ Targets and checks not yet met or not yet run
   delivered nothing but stopped on a class-stream check that the model cannot make past an expired
   unsent fragment (now left to the scoreboard) and are not yet repeated, so the 1e-3 row is not
   complete.
-- ``drr_min_quantum`` is not written yet: it needs the lower bound of ``DRR_QUANTUM`` in the
-  specification.
 - ``make coverage`` is not built, so line and branch coverage of the RTL is unmeasured and the 90 %
   target is not checked.
 - ``make pnr`` fails at the sign-off build (64 KiB, depth 8, four classes). Of the units laid

@@ -149,12 +149,135 @@
     goodput_finish();
   endtask
 
+  // DRR AT THE SMALLEST QUANTUM
+
+  localparam int DRR_QUANTUM_MIN = 256;
+  localparam int END_BYTES = 32;
+  localparam int DRR_SLOT_BYTES = 32 + 256 + 4;  // header, 256 B payload, CRC
+
+  // Shares of the new bytes of classes 1 to 3 since the snapshot, against their quanta
+  task check_drr_shares(longint b0[4], int quantum[4], string phase);
+    longint b1[4];
+    longint total;
+    longint quanta;
+    b1 = env.arq[SIDE_A].new_bytes;
+    total = 0;
+    quanta = 0;
+    for (int c = 1; c < num_classes; c++) begin
+      total += b1[c] - b0[c];
+      quanta += quantum[c];
+    end
+    $display("DRR %s class 0 %0d bytes, classes 1 to 3 %0d bytes", phase, b1[0] - b0[0], total);
+    for (int c = 1; c < num_classes; c++) begin
+      real share;
+      real want;
+      share = total > 0 ? real'(b1[c] - b0[c]) / real'(total) : 0.0;
+      want = real'(quantum[c]) / real'(quanta);
+      $display("DRR %s class %0d quantum %0d share %0.3f, quantum share %0.3f", phase, c, quantum[c], share,
+               want);
+      expect_true(share > want * 0.9 && share < want * 1.1, $sformatf("DRR %s share class %0d", phase, c),
+                  $sformatf("%0.3f within 10%%", want), $sformatf("%0.3f", share));
+    end
+  endtask
+
+  // A's bursts while the classes are backlogged. Each must be filled to BURST_MAX, and its beats
+  // must leave at the baseband's pace from the header beat to the last, so that the picks kept
+  // up with the link.
+  task watch_drr_bursts(int bursts, ref int checked, ref longint slots, ref longint air);
+    longint seen;
+    int data_seen;
+    seen = env.bursts_parsed[SIDE_A];
+    data_seen = 0;
+    while (data_seen < bursts && !env.stop_requested) begin
+      bnh_parsed p;
+      longint burst_air;
+      longint paced;
+      cycles(20);
+      if (env.bursts_parsed[SIDE_A] == seen) continue;
+      seen = env.bursts_parsed[SIDE_A];
+      p = env.last_parsed[SIDE_A];
+      if (!p.has_frags()) continue;
+      data_seen++;
+      checked++;
+      burst_air = p.rec.t_end - env.ch.latency - p.rec.t_start - env.ch.preamble_cycles;
+      paced = (longint'(p.rec.beats.size()) * BEAT_RATE_MBPS + raw_mbps - 1) / raw_mbps;
+      slots += p.frags.size();
+      air += burst_air;
+      expect_true(p.used + END_BYTES + DRR_SLOT_BYTES > burst_max, $sformatf("A burst %0d fill", p.rec.index),
+                  $sformatf("no room for another %0d-byte slot within %0d", DRR_SLOT_BYTES, burst_max),
+                  $sformatf("%0d bytes of slots and ACK, %0d fragments", p.used, p.frags.size()));
+      expect_true(burst_air <= paced + 4, $sformatf("A burst %0d pace", p.rec.index),
+                  $sformatf("%0d beats in at most %0d cycles", p.rec.beats.size(), paced + 4),
+                  $sformatf("%0d cycles", burst_air));
+    end
+  endtask
+
+  // Classes 1 to 3 backlogged under DRR at the smallest quantum with 256 B fragments, FEC off at
+  // 160 Gbps (+RAW_MBPS), beside a class 0 at about a tenth of the link. Equal quanta first, then
+  // 1:2:4.
+  task t_drr_min_quantum();
+    int quantum[4];
+    longint b0[4];
+    int checked;
+    longint slots;
+    longint air;
+    real slot_cycles;
+    burst_max = 256 * 1024;
+    frag = 256;
+    raw_mbps = 160000;
+    void'($value$plusargs("RAW_MBPS=%d", raw_mbps));
+    reset_all();
+    configure_both(0);
+    quantum = '{4096, DRR_QUANTUM_MIN, DRR_QUANTUM_MIN, DRR_QUANTUM_MIN};
+    for (int c = 1; c < num_classes; c++)
+      env.apb[SIDE_A].write(REG_DRR_QUANTUM + 12'(4 * c), 32'(quantum[c]));
+    for (int c = 1; c < num_classes; c++)
+      env.apb[SIDE_A].read_expect(REG_DRR_QUANTUM + 12'(4 * c), 32'(quantum[c]));
+    link_up_both();
+    egress_ready(100);
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0, 'hE);
+    traffic(SIDE_A, 1000000, 64, 1500, 0, 90, 'h1);
+    wait_data_bursts(SIDE_A, 2, 2000000);
+
+    // Equal quanta
+    checked = 0;
+    slots = 0;
+    air = 0;
+    b0 = env.arq[SIDE_A].new_bytes;
+    watch_drr_bursts(8, checked, slots, air);
+    check_drr_shares(b0, quantum, "equal");
+
+    // Quanta 1:2:4, written while linked, measured from the second burst after
+    for (int c = 1; c < num_classes; c++) begin
+      quantum[c] = DRR_QUANTUM_MIN << (c - 1);
+      env.apb[SIDE_A].write(REG_DRR_QUANTUM + 12'(4 * c), 32'(quantum[c]));
+    end
+    watch_drr_bursts(2, checked, slots, air);
+    b0 = env.arq[SIDE_A].new_bytes;
+    watch_drr_bursts(8, checked, slots, air);
+    check_drr_shares(b0, quantum, "weighted");
+    stop_traffic();
+
+    // Fragment rate on air against the time a 256 B slot takes on the link
+    slot_cycles = real'(DRR_SLOT_BYTES) / 64.0 * real'(BEAT_RATE_MBPS) / real'(raw_mbps);
+    $write("DRR %0d bursts filled, %0d fragments in %0d cycles on air, %0.3f fragments per cycle ", checked,
+           slots, air, air > 0 ? real'(slots) / real'(air) : 0.0);
+    $display("(%0.2f cycles each), slot time %0.2f cycles, pick bound 4 cycles",
+             slots > 0 ? real'(air) / real'(slots) : 0.0, slot_cycles);
+    expect_true(checked == 18, "DRR bursts", "18 bursts with fragments checked", $sformatf("%0d", checked));
+    expect_true(env.ch.underflow_side[SIDE_A] == 0, "DRR underflow", "no beat missing on air",
+                $sformatf("%0d", env.ch.underflow_side[SIDE_A]));
+    drain();
+    check_counters();
+  endtask
+
   // Tests of this group, dispatched by name
   task run_perf(output bit found);
     found = 1;
     case (name)
       "adapt_goodput": t_adapt_goodput();
       "goodput_driver": t_goodput_driver();
+      "drr_min_quantum": t_drr_min_quantum();
       default: found = 0;
     endcase
   endtask
