@@ -52,14 +52,9 @@ build), as listed in the regression.
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
-- Adaptation goodput (``make adapt``, default build, seed 1, A's bursts 2 to 21) meets the target at
-  BER 1e-6 (109.73 Gbps against 111.60 Gbps with FEC off, 98.3 %), 1e-5 (106.53 against 109.83 Gbps
-  in RS(255,249), 97.0 %) and 1e-4 (103.19 against 105.76 Gbps in RS(255,239), 97.6 %). At 1e-3
-  adaptation stays on RS(255,223) at 99.51 Gbps, against 62.55 Gbps in RS(255,239). The fixed
-  RS(255,223) run at 1e-3 has not finished yet, and the runs with FEC off and RS(255,249) at 1e-3
-  delivered nothing but stopped on a class-stream check that the model cannot make past an expired
-  unsent fragment (now left to the scoreboard) and are not yet repeated, so the 1e-3 row is not
-  complete.
+- The adaptation figures at BER 1e-6, 1e-5 and 1e-4 (``make adapt``) were measured before the
+  latest changes to the burst assembler, the ingress packer and the adaptation unit, and are not
+  yet repeated on the current design. The 1e-3 row is current.
 - ``make coverage`` is not built, so line and branch coverage of the RTL is unmeasured and the 90 %
   target is not checked.
 - ``make pnr`` fails at the sign-off build (64 KiB, depth 8, four classes). Of the units laid
