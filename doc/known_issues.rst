@@ -52,9 +52,9 @@ build), as listed in the regression.
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
-- The adaptation figures at BER 1e-6, 1e-5 and 1e-4 (``make adapt``) were measured before the
-  latest changes to the burst assembler, the ingress packer and the adaptation unit, and are not
-  yet repeated on the current design. The 1e-3 row is current.
+- The adaptation figures at BER 1e-6 and 1e-5 (``make adapt``) were measured before the latest
+  changes to the burst assembler, the ingress packer and the adaptation unit, and are not yet
+  repeated on the current design. The rows at 1e-4 and 1e-3 are current.
 - ``make coverage`` is not built, so line and branch coverage of the RTL is unmeasured and the 90 %
   target is not checked.
 - ``make pnr`` fails at the sign-off build (64 KiB, depth 8, four classes). Of the units laid
