@@ -52,9 +52,6 @@ build), as listed in the regression.
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
-- The adaptation figures at BER 1e-6 and 1e-5 (``make adapt``) were measured before the latest
-  changes to the burst assembler, the ingress packer and the adaptation unit, and are not yet
-  repeated on the current design. The rows at 1e-4 and 1e-3 are current.
 - ``make coverage`` is not built, so line and branch coverage of the RTL is unmeasured and the 90 %
   target is not checked.
 - ``make pnr`` fails at the sign-off build (64 KiB, depth 8, four classes). Of the units laid
@@ -115,9 +112,11 @@ Weaknesses found in the design
   design assertion message names its instance under ``tb_top``. A Verilator run also reports
   ``ap_tready_reset`` of ``bnh_ingress_chk`` at cycle 1302, during the first reset.
 - At BER 1e-6 and 1e-5 adaptation with the driver's example table does not settle on FEC off. It
-  reaches off after about ten bursts, returns to RS(255,249) after one or two bursts and comes back
-  four bursts later (``adapt_goodput``, modes printed by ``make adapt``). The specification does not
-  say what the metric of a burst sent with FEC off is, so we cannot tell which move is wrong.
+  reaches off after about ten bursts, returns to RS(255,249) after one to three bursts and comes
+  back four bursts later (``adapt_goodput``, modes printed by ``make adapt``). At 1e-6 this costs
+  most of the margin: 106.46 Gbps against 111.04 Gbps with FEC off (95.9 %, default build, seed 1).
+  The specification does not say what the metric of a burst sent with FEC off is, so we cannot tell
+  which move is wrong.
 - The peer ACK expansion of a RANGES body can take about 420 cycles, slower than the 160-cycle scan
   figure of the plan, though still inside the time before our next burst's first fragment.
 - The one-read one-write tables pack up to eight entries into each word of the 128 x 64 register
