@@ -54,16 +54,6 @@ are listed under Failing tests.
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
-- Adaptation goodput (``make adapt``, default build, seed 1, A's bursts 2 to 21) meets the target at
-  BER 1e-6 (109.73 Gbps against 111.60 Gbps with FEC off, 98.3 %), 1e-5 (106.53 against 109.83 Gbps
-  in RS(255,249), 97.0 %) and 1e-4 (103.19 against 105.76 Gbps in RS(255,239), 97.6 %). At 1e-3
-  adaptation stays on RS(255,223) at 99.51 Gbps, against 62.55 Gbps in RS(255,239). The fixed
-  RS(255,223) run at 1e-3 has not finished yet, and the runs with FEC off and RS(255,249) at 1e-3
-  delivered nothing but stopped on a class-stream check that the model cannot make past an expired
-  unsent fragment (now left to the scoreboard) and are not yet repeated, so the 1e-3 row is not
-  complete.
-- ``drr_min_quantum`` is not written yet: it needs the lower bound of ``DRR_QUANTUM`` in the
-  specification.
 - ``make coverage`` is not built, so line and branch coverage of the RTL is unmeasured and the 90 %
   target is not checked.
 - ``make pnr`` fails at the sign-off build (64 KiB, depth 8, four classes). Of the units laid
@@ -155,6 +145,13 @@ Weaknesses found in the design
   reaches off after about ten bursts, returns to RS(255,249) after one or two bursts and comes back
   four bursts later (``adapt_goodput``, modes printed by ``make adapt``). The specification does not
   say what the metric of a burst sent with FEC off is, so we cannot tell which move is wrong.
+  reaches off after about ten bursts, returns to RS(255,249) after one to three bursts and comes
+  back four bursts later (``adapt_goodput``, modes printed by ``make adapt``). At 1e-6 this costs
+  most of the margin: 106.46 Gbps against 111.04 Gbps with FEC off (95.9 %, default build, seed 1).
+  The specification does not say what the metric of a burst sent with FEC off is, so we cannot tell
+  which move is wrong.
+- The peer ACK expansion of a RANGES body can take about 420 cycles, slower than the 160-cycle scan
+  figure of the plan, though still inside the time before our next burst's first fragment.
 - The one-read one-write tables pack up to eight entries into each word of the 128 x 64 register
   file, which takes 568 of these macros in the 2 MiB build (``make synth``). The reorder slot map
   entries hold 224 of them, because every class has a full window of 8,192 entries although the
