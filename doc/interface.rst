@@ -553,12 +553,27 @@ Link adaptation
 
 The receiver chooses the mode for the direction it receives and requests it in its burst headers.
 The sender applies it on its next burst and names it in that burst's header, so both ends switch on
-the same burst. The metric of a burst is symbol errors per codeword: corrected symbols plus t+1 for
-each failed codeword, over the codewords of the burst. A move up is immediate, on the last burst's
-figures, to the strongest row whose ``enter_above`` is exceeded, or one row when the burst's failed
-fraction exceeds ``LA_FAIL_LIMIT``. A move down is one row, after the smoothed metric has stayed below
-the current row's ``leave_below`` for ``hold_bursts`` bursts. After link-up the row is the initial
-mode. With adaptation off the fixed mode is used in both directions.
+the same burst. After link-up the row is the initial mode. With adaptation off the fixed mode is used
+in both directions.
+
+Each burst gives these figures:
+
+- the metric, symbol errors per codeword: corrected symbols plus t+1 for each failed codeword, over
+  the codewords of the burst, with t that of the mode the burst was received in.
+- the failed fraction: failed codewords, plus one if the burst's ACK section failed its CRC, over
+  the codewords plus one.
+
+The smoothed sums of errors and codewords are zero at link-up, and each burst updates both as
+``S = S - (S >> LA_SHIFT) + x``. The smoothed metric is their quotient. Comparisons are exact, and
+a figure exceeds a threshold only when it is strictly above it.
+
+The row a burst asks for is the strongest row whose ``enter_above`` its metric exceeds, or the row
+above the current one when its failed fraction exceeds ``LA_FAIL_LIMIT``, whichever is stronger
+(OFF when neither applies). A burst that asks for a row above the current one moves the row up to
+it at once. A move down is one row, after ``hold_bursts`` bursts in a row each left the smoothed
+metric below the current row's ``leave_below`` and asked for a row below the current one. A burst
+that asks for the current row restarts that count, so a burst never moves the row below the row it
+asked for.
 
 Every burst heard with a good burst header is evaluated once, in the order heard, however closely
 bursts follow one another. A burst whose burst header failed is dropped whole here too: it carries

@@ -382,9 +382,11 @@ module bnh_la
   end
 
   // ROW DECISION
-  // Moves up use this burst alone, moves down the smoothed sums. A burst
-  // received with FEC off has only the header sample, so its metric moves
-  // the row up by one at most.
+  // The burst's own row is the strongest whose enter_above its metric
+  // exceeds, or one row up when its failed fraction is over the limit. A
+  // burst received with FEC off has only the header sample, so its metric
+  // asks for one row up at most. The row never ends below the burst's own
+  // row, and a burst that asks for the current row restarts the hold.
   logic [       1:0] row_up_one;
   logic [       1:0] target_metric;
   logic [       1:0] target_fail;
@@ -407,7 +409,7 @@ module bnh_la
     if (burst.off && target_metric > row_up_one) begin
       target_metric = row_up_one;
     end
-    target_fail = above[OP_FAIL] ? row_up_one : 2'(row);
+    target_fail = above[OP_FAIL] ? row_up_one : 2'(MODE_OFF);
     target      = (target_metric > target_fail) ? target_metric : target_fail;
   end
 
@@ -424,7 +426,7 @@ module bnh_la
       if (target > 2'(row)) begin
         row  <= fec_mode_e'(target);
         hold <= '0;
-      end else if (row != MODE_OFF && below[OP_DOWN]) begin
+      end else if (target < 2'(row) && below[OP_DOWN]) begin
         if (hold_next >= (HOLD_W + 1)'(rows[row].hold_bursts)) begin
           row  <= fec_mode_e'(2'(row) - 2'd1);
           hold <= '0;

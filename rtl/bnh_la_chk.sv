@@ -86,6 +86,18 @@ module bnh_la_chk
       row
   )) - 2'd1);
 
+  // A move down never leaves the row a burst asked for by its own figures
+  down_above_target_a :
+  assert property (@(posedge clk) disable iff (!armed) $past(
+      decide
+  ) && !$past(
+      bst_la_linkup
+  ) && row < $past(
+      row
+  ) |-> 2'(row) >= $past(
+      target
+  ));
+
   up_to_target_a :
   assert property (@(posedge clk) disable iff (!armed) $past(
       decide
