@@ -2,17 +2,28 @@
 
 TEST   ?=
 SEED   ?= 1
-BER    ?= 0
+BER    ?=
 PARAMS ?= default
 SIM    ?= sim
 
 BUILD  := build
 
-PARAMS_min     := BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=1
-PARAMS_default := BUF_BYTES=2097152 IRS_DEPTH=16 NUM_CLASSES=4
-PARAMS_max     := BUF_BYTES=2097152 IRS_DEPTH=16 NUM_CLASSES=4
-# The default build is also the largest, so max is checked as default
-PARAM_SETS     := min default
+# Builds across the specified ranges: buffers of 64 KiB to 2 MiB, depth 8 or 16, 1 to 4 classes.
+# The largest legal build (max) is also the default, so it is linted and tested as default.
+PARAMS_min           := BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=1
+PARAMS_default       := BUF_BYTES=2097152 IRS_DEPTH=16 NUM_CLASSES=4
+PARAMS_max           := BUF_BYTES=2097152 IRS_DEPTH=16 NUM_CLASSES=4
+PARAMS_small_deep    := BUF_BYTES=65536 IRS_DEPTH=16 NUM_CLASSES=4
+PARAMS_large_shallow := BUF_BYTES=2097152 IRS_DEPTH=8 NUM_CLASSES=2
+PARAMS_mid_three     := BUF_BYTES=262144 IRS_DEPTH=8 NUM_CLASSES=3
+PARAM_SETS           := min default small_deep large_shallow mid_three
+
+# PARAMS=name on the command line narrows lint and elab to that set
+ifeq ($(origin PARAMS),command line)
+CHECK_SETS := $(PARAMS)
+else
+CHECK_SETS := $(PARAM_SETS)
+endif
 
 RTL_F    := rtl/bnh.f
 MODELS_F := rtl/models.f
@@ -20,27 +31,33 @@ TB_F     := dv/tb.f
 
 include tools/flow.mk
 
-.PHONY: all lint test elab coverage formal mutants model synth pnr clean $(addprefix lint-,$(PARAM_SETS))
+ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
+
+.PHONY: all lint test elab adapt coverage formal mutants model synth pnr gl clean $(addprefix lint-,$(ALL_SETS))
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(PARAM_SETS))
+lint: $(addprefix lint-,$(CHECK_SETS))
 
-$(addprefix lint-,$(PARAM_SETS)): lint-%:
+$(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
 	@{ $(call verilator_lint,$(PARAMS_$*)); } > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
 	@{ $(call slang_lint,$(PARAMS_$*)); } > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 	@echo "lint: $* clean"
 
-# Regression, or one test with TEST=name
+# Regression, or one test with TEST=name; PARAMS=name alone runs the rows of that set
 test:
-	@dv/scripts/regress.sh "$(TEST)" "$(SEED)" "$(BER)" "$(PARAMS)"
+	@dv/scripts/regress.sh "$(TEST)" "$(SEED)" "$(BER)" "$(if $(filter command line,$(origin PARAMS)),$(PARAMS))"
+
+# Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
+adapt:
+	@dv/scripts/adapt.sh
 
 # Elaboration rules: no latch, loop, undriven or multiply driven net
 elab:
-	@set -e; for p in $(PARAM_SETS); do echo "elab: $$p"; $(call elab_rules,$$p); done
+	@mkdir -p $(BUILD); set -e; for p in $(CHECK_SETS); do echo "elab: $$p"; $(call elab_rules,$$p); done
 
 # Protocol models, outside CI: the message model with and without link-downs,
 # then the transmit-store pipeline model
@@ -62,6 +79,13 @@ model:
 	@timeout 300 $(BUILD)/model/txbuf_pipe > $(BUILD)/model/txbuf_pipe.log 2>&1 || true
 	@grep -q "No error found" $(BUILD)/model/txbuf_pipe.log || { grep -v explored $(BUILD)/model/txbuf_pipe.log | tail -60; exit 1; }
 	@grep "states," $(BUILD)/model/txbuf_pipe.log
+
+# Line and branch coverage of the RTL in Verilator over the regression's top-level tests and the
+# IRS testbench, per unit, with the test plan's cover points; fails below COV_MIN percent
+COV_JOBS ?= 3
+COV_MIN  ?= 90
+coverage:
+	@COV_JOBS=$(COV_JOBS) COV_MIN=$(COV_MIN) dv/coverage/run.sh
 
 # Planted faults of the units listed in dv/mutants/enabled, each run on a copy of rtl/
 mutants:
@@ -93,3 +117,81 @@ formal:
 
 clean:
 	rm -rf $(BUILD)
+
+# LAYOUT
+# Each unit is laid out on its own at the sign-off build from syn/pnr/config.mk
+# and syn/pnr/constraints.sdc. Units past 40,000 cells are taken by their
+# modules, with the parameters that the sign-off build gives them (ingress at
+# one class). A row is: top, then parameters.
+PNR_DIR  := $(BUILD)/pnr
+PNR_JOBS ?= 2
+PNR_csr              := bnh_csr BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
+PNR_ingress          := bnh_ingress BUF_BYTES=65536 NUM_CLASSES=1
+PNR_txbuf            := bnh_txbuf BUF_BYTES=65536 NUM_CLASSES=4
+PNR_burst            := bnh_burst BUF_BYTES=65536 NUM_CLASSES=4
+PNR_enc_lane         := bnh_rs_enc_lane P=8
+PNR_hdr_rx           := bnh_hdr_rx
+PNR_dec_syndrome     := bnh_rs_syndrome P=8
+PNR_dec_bm           := bnh_rs_bm
+PNR_dec_root_count   := bnh_rs_root_count C=16
+PNR_dec_chien_forney := bnh_rs_chien_forney P=8
+PNR_dec_pack         := bnh_irs_dec_pack IRS_DEPTH=8
+PNR_rxchk            := bnh_rxchk BUF_BYTES=65536 NUM_CLASSES=4
+PNR_ror_rx           := bnh_reorder_rx BLOCKS=256 NUM_CLASSES=4 SLOT_W=43
+PNR_ror_alloc        := bnh_reorder_alloc BLOCKS=256
+PNR_ror_slots        := bnh_reorder_slots WINDOW=256 NUM_CLASSES=4 SLOT_W=43
+PNR_ror_lookup       := bnh_reorder_lookup NUM_CLASSES=4 SLOT_W=43
+PNR_ror_deliver      := bnh_reorder_deliver BLOCKS=256 NUM_CLASSES=4 SLOT_W=43 RAW_DEPTH=8
+PNR_ror_egress       := bnh_reorder_egress RAW_DEPTH=8
+PNR_ack_build        := bnh_ack_build WINDOW=256 NUM_CLASSES=4
+PNR_ack_parse        := bnh_ack_parse WINDOW=256 NUM_CLASSES=4
+PNR_la               := bnh_la
+PNR_CLOCKS_csr       := clk pclk
+PNR_UNITS := la enc_lane dec_bm csr hdr_rx ack_build ror_lookup dec_syndrome ror_egress \
+             dec_chien_forney dec_root_count dec_pack ack_parse ror_alloc ror_slots ror_rx \
+             ror_deliver ingress burst txbuf rxchk
+
+# Layouts run PNR_JOBS at a time; the table lists every unit, and a unit
+# without a row fails
+pnr:
+	@mkdir -p $(PNR_DIR) && rm -f $(PNR_DIR)/summary.tsv
+	@rc=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || rc=1; \
+	{ printf 'unit\tparameters\tcells+macros\tWC setup WNS\tTNS\tWC hold WNS\tTNS\tBC setup WNS\tTNS\tBC hold WNS\tTNS\tDRC\tunrouted\teqcheck\tseconds\tresult\n'; \
+	  cat $(PNR_DIR)/summary.tsv; } | column -t -s "$$(printf '\t')"; \
+	for u in $(PNR_UNITS); do grep -q "^$$u	" $(PNR_DIR)/summary.tsv || { echo "pnr: no result for $$u"; rc=1; }; done; \
+	exit $$rc
+
+pnr-%:
+	@set -u; dir=$(PNR_DIR)/$*; top=$(word 1,$(PNR_$*)); mkdir -p $$dir; \
+	test -n "$$top" || { echo "pnr: unit $* is not listed"; exit 1; }; \
+	start=$$(date +%s); \
+	{ $(call pnr_synth,$(word 1,$(PNR_$*)),$(wordlist 2,9,$(PNR_$*)),$$dir) && \
+	  $(call pnr_flow,$(word 1,$(PNR_$*)),$$dir); } || echo "pnr $*: layout did not finish"; \
+	secs=$$(( $$(date +%s) - start )); \
+	for corner in WC BC; do \
+	  libs=$$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	    DESIGN_NAME=$$top print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
+	  CORNER_LIBS="$$libs" RESULTS=$(CURDIR)/$$dir/flow/results/asap7/$$top/base DESIGN_NAME=$$top \
+	    sta -no_splash -exit syn/pnr/corner_sta.tcl > $$dir/flow/sta_$$corner.log 2>&1 || true; \
+	done; \
+	if [ -f $$dir/flow/results/asap7/$$top/base/6_final.v ]; then \
+	  $(call pnr_eqcheck,$(word 1,$(PNR_$*)),$(wordlist 2,9,$(PNR_$*)),$$dir,$(or $(PNR_CLOCKS_$*),clk)); \
+	fi; \
+	python3 syn/pnr/check_layout.py --name $* --flow $$dir/flow --design $$top --seconds $$secs \
+	  --params "$(wordlist 2,9,$(PNR_$*))" --eqcheck $$dir/eq --summary $(PNR_DIR)/summary.tsv
+
+# GATE LEVEL
+# The synthesized netlist of the sign-off build under the RTL's name: the reset
+# test from an unknown start, then the smoke test of the top-level testbench
+PARAMS_signoff := BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
+GL_DIR  := $(BUILD)/gl
+GL_SEED ?= 1
+
+gl:
+	@$(call gl_netlist,$(PARAMS_signoff),$(GL_DIR))
+	@python3 dv/gl/reset_flops.py $(GL_DIR)/bnh_top_gates.v u_dut.u_gates $(GL_DIR)/gl_flops.svh
+	@rc=0; $(call gl_reset_test,$(GL_DIR),$(GL_DIR)/gl_reset.log) || rc=1; \
+	grep -E '^(PASS|FAIL) gl_reset|ERROR' $(GL_DIR)/gl_reset.log | head -40; \
+	grep -q '^PASS gl_reset' $(GL_DIR)/gl_reset.log || rc=1; \
+	GATES=1 RTL_F=dv/gl/bnh_gl.f SIM=sim PARAMS=signoff TEST=smoke SEED=$(GL_SEED) dv/scripts/run_test.sh || rc=1; \
+	[ $$rc -eq 0 ] || echo "gl: FAILED"; exit $$rc

@@ -3,7 +3,8 @@ Known issues
 
 Each entry is a test that fails, a missed target or a feature not yet built, with its reason. The
 regression runner reads the test names at the start of the entries: a failing test listed here does
-not fail ``make test``, and any other failure does.
+not fail ``make test``, and any other failure does. An entry that names builds or simulators
+(``PARAMS=set``, ``SIM=name``) covers only those runs.
 
 Failing tests
 -------------
@@ -11,12 +12,11 @@ Failing tests
 The receive tests below were run with the simulator at seed 1 (default build) and seed 2 (minimum
 build), as listed in the regression.
 
-- ``rx_region_after_cut`` fails at both builds. When the header of A's next burst cuts off a replayed
-  burst inside a fragment, B answers at ``TURNAROUND`` after the cut although the next burst is still
-  arriving, so B transmits while it receives (half-duplex check) and its ACK leaves out every
-  fragment of that burst, which A then resends. At the minimum build (seed 2) B also counts none of
-  the later burst's fragments received in two of six cases (cut 4 beats into block 3 with 5 idle
-  cycles, and 2 beats into block 1 with 95 idle cycles), so that region is not parsed at all.
+- ``rx_region_after_cut`` fails at the minimum build (seed 2) in the receive check. In three of six
+  cases (cut 4 beats into block 3 with 5 idle cycles, 6 beats into block 3 with 24, and 2 beats into
+  block 1 with 95) B counts none of the later burst's fragments received, so that region is not
+  parsed and B's ACK leaves out its 30 fragments, which A then resends. B answers only after the
+  later burst has ended, and the default build (seed 1) passes.
 - ``rx_window_unaligned`` fails at both builds. With base well above a 64-seq boundary the receive
   check refuses the fragments just below ``base + WINDOW`` that share base's bitmap word (62 of 8,190
   at the default build with base at 63 mod 64, 57 of 254 at the minimum build with base at 58 mod
@@ -31,15 +31,56 @@ build), as listed in the regression.
   ``bb_tx_valid`` never falls inside a burst at either build (18,900 beats checked on A at the
   minimum build and 32,711 at the default build).
 
+- ``rx_cap_live`` fails at the default build (seed 1, about cycle 11,307). B's ``RX_CAP[3]`` is
+  written to 8 while the link is up and class 3's egress is stalled. The new capacity takes effect
+  at once in the reorder store, which drops seqs 2 to 6 for lack of room, where the specification
+  lets a capacity change take effect only at the next link-up.
+- ``irq_sources`` fails at the minimum build (seed 2) on the bound assertion ``ap_window`` of
+  ``bnh_burst_chk``, in B at cycle 164,289 and in A at cycle 165,462, while the link comes back up
+  after B's ``CTRL.LINK_EN`` was cleared with class 0 held at egress. Every interrupt and counter
+  check of the test passes, and every frame not in flight at the link-down is delivered.
+- ``reset_ports`` fails at both builds on the bound assertion ``ap_window`` of ``bnh_burst_chk``
+  (31 times at the minimum build from cycle 37,906, 582 times at the default build): after A's clk
+  reset, B's restart on A's new SETUP leaves B's next seq more than ``WINDOW`` ahead of its oldest
+  for a while. Every frame sent after the relink is delivered, and the port and APB checks pass.
+- ``ber`` (``PARAMS=small_deep``): with 64 KiB buffers, depth 16 and four classes, FEC off at BER
+  1e-4, the ACK unit's bound checker reports ``bitmap_read_in_window`` 38 times at seed 1 (first at
+  about cycle 77,000, in both instances) and 25 times at seed 2. The scoreboard and the model find
+  nothing wrong, and every frame is delivered once and in order. The same test passes at the
+  ``min`` build (64 KiB, depth 8, one class) and at the default build.
+not fail ``make test``, and any other failure does. The failing tests of ``dv/tests/regress.list``
+are listed under Failing tests.
+
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
-- Adaptation goodput against the best fixed mode at BER 1e-6, 1e-5, 1e-4 and 1e-3 (at least 95 %) has
-  not been measured. ``adapt_step`` checks only the settling after a step from 1e-6 to 1e-3.
+- Adaptation goodput (``make adapt``, default build, seed 1, A's bursts 2 to 21) meets the target at
+  BER 1e-6 (109.73 Gbps against 111.60 Gbps with FEC off, 98.3 %), 1e-5 (106.53 against 109.83 Gbps
+  in RS(255,249), 97.0 %) and 1e-4 (103.19 against 105.76 Gbps in RS(255,239), 97.6 %). At 1e-3
+  adaptation stays on RS(255,223) at 99.51 Gbps, against 62.55 Gbps in RS(255,239). The fixed
+  RS(255,223) run at 1e-3 has not finished yet, and the runs with FEC off and RS(255,249) at 1e-3
+  delivered nothing but stopped on a class-stream check that the model cannot make past an expired
+  unsent fragment (now left to the scoreboard) and are not yet repeated, so the 1e-3 row is not
+  complete.
+- ``drr_min_quantum`` is not written yet: it needs the lower bound of ``DRR_QUANTUM`` in the
+  specification.
 - ``make coverage`` is not built, so line and branch coverage of the RTL is unmeasured and the 90 %
   target is not checked.
-- ``make pnr`` (layout at 64 KiB and depth 8, routed-netlist equivalence, gate-level test) is not
-  built. Only synthesis and its timing estimate have been run (``make synth``).
+- ``make pnr`` fails at the sign-off build (64 KiB, depth 8, four classes). Of the units laid
+  out, ``bnh_la``, ``bnh_csr``, the decoder's ``bnh_rs_bm`` and ``bnh_rs_syndrome`` and the
+  reorder lookup pass every check. ``bnh_hdr_rx``
+  misses hold at the fast corner by 6.7 ps. The IRS encoder lane at depth 8 misses setup at the
+  slow corner by 284.6 ps (``msg`` to ``parity_q``), and synthesis of the whole chip misses the
+  clock by 47 ps on the same kind of path. Every unit with macros (burst, receive check, ingress,
+  transmit store, ACK builder) ends with router DRC violations at the macros' pin edges, so its
+  slack is not signed off. The other decoder, reorder and ACK modules have not been laid out. The figures and
+  the list are in Sign-off, section "Results".
+- ``gl_reset`` (``make gl``) fails: 31 flops with a reset turn unknown after reset from an unknown
+  start (``u_rxchk.u_data.vop_seq``, ``u_ack.u_build.u_ranges.e_count``, ``u_rxchk.sent_blocks``,
+  ``u_rxchk.sent_cls``, ``u_rxchk.u_bitmap.m_ok`` and ``m_room``), because each reloads every
+  cycle without an enable from a stage that holds no reset. No output port is unknown.
+- The smoke test on the gate-level netlist of the whole top (``make gl``) has not finished: the
+  simulator ran out of the machine's memory with two instances of 832,872 cells each.
 - The SymbiYosys proof of the header code (tasks ``header`` and ``word`` of ``formal/hdr/hdr.sby``)
   did not finish within 28 minutes on any engine tried, so it is undecided, which counts as failed,
   and ``make formal`` fails on it. The four other proofs pass in ``make formal``.
@@ -47,6 +88,13 @@ Targets and checks not yet met or not yet run
   (``formal/hdr/tb_golay_word.sv``), run by hand and not in CI.
 - The ACK latency target is measured only with short bursts (``ack_latency``), not with a full
   8,192-seq span at the top level.
+- In Verilator only ``smoke``, ``ber``, ``reset_clk``, ``ack_loss`` and ``expiry`` run in the
+  regression, at ``min`` and default. The other top-level tests run in the simulator only.
+- The ACK latency target is met at full scale: with 1 MiB bursts and 16 symbol errors in every
+  codeword, the worst ``ACK_LAT_WORST`` of B was 277 cycles with 256 B fragments, after the
+  RS(255,223) burst that filled the 8,192-seq window and whose section was RANGES with 255 ranges
+  (``make test TEST=ack_scale_256 PARAMS=default``), and 163 cycles with 1 KiB fragments
+  (``ack_scale_1k``). ``ack_scale_256`` still fails for the reasons under Failing tests.
 - Only the top-level tests run in the regression with the simulator. The same testbench builds in
   Verilator but is not run there in CI.
 - Mutants: the IRS codec's five are killed and run in ``make mutants``. Of the other 25, one is
@@ -58,39 +106,78 @@ Targets and checks not yet met or not yet run
   held at zero passes ``ber``, which never fills the reorder store). The other 20 rows are not run
   yet. None of these units' rows is in ``make mutants``, and ``make mutants``, ``make formal`` and
   ``make coverage`` are not in CI.
-- Four corner cases of the requirements have no directed test yet, and the model does not count
-  them as cover points: a hole that straddles sequence wrap, a corrupted header that announces a mode
-  change, an error burst that kills every codeword under a fragment spanning two IRS blocks, and the
-  reorder store filling behind a hole whose fragment expires. The model also does not count whether
-  the RANGES form of the ACK was seen.
+
+Failing tests
+-------------
+
+- ``seq_wrap`` fails at ``PARAMS=min`` (seed 2) on the design's own ACK checker. With a hole at seq
+  65535 and seqs past 0 resolved, the assertion ``bitmap_read_in_window`` of B's ACK checker fails
+  193 times, from cycle 781,775 to cycle 972,620, about once for every RANGES section built while the
+  hole stands, until the SKIP of 65535 closes it. The sections on air are what the model expects,
+  and every frame is delivered. The default build (seed 1) passes.
+- ``newer_scan`` fails at ``PARAMS=min`` (seed 2) on the same assertion of B's ACK checker, once, at
+  cycle 39,742, after single fragments were lost with FEC off. Every model and scoreboard check
+  passes, and the default build (seed 1) passes.
+- ``scan_after_ack`` fails at ``PARAMS=min`` (seed 2) on the same assertion, once, at cycle 28,808,
+  after one fragment was lost with FEC off. Every model and scoreboard check passes, and the default
+  build (seed 1) passes.
+- ``ack_scale_256`` fails (default build, seed 1) because A does not take retransmissions first at
+  the shortest turnaround (384 cycles). After the RANGES section that reported a whole lost 1 MiB
+  burst (3,590 missing seqs), A's next burst (ending at cycle 123,532) began with 12 new fragments,
+  then resent 3,578 seqs and left the last 12 for the burst after. After a BITMAP section with 132
+  missing seqs over 3,553, the next burst (ending at cycle 216,739) began with new seqs 18977 to
+  18979, then resent the 132, and sent 18977 to 18979 again later in the same burst. After the
+  RANGES section with 255 ranges over 8,191 seqs, A's next burst (ending at cycle 228,925) carried
+  none of the 255 missing seqs, although its window was full and the burst held only 76 bytes, and
+  the burst after it carried all 255. The specification requires the retransmission queue of a full
+  window within 160 cycles of the section's CRC check, candidates before new fragments, and no
+  fragment twice in one burst.
 
 Weaknesses found in the design
 ------------------------------
 
-- The receive check refuses up to 63 seqs just below ``base + WINDOW`` when base is not on a 64-seq
-  boundary, so that each bitmap word belongs to one lap. This is stricter than the specification.
-  The refused fragments are resent once base moves, at the cost of wasted retransmissions.
-- If a new region starts within 96 cycles after one that ended in the middle of a fragment, the
-  receive check does not parse its fragments (its ACK section is still parsed).
-- A good burst header with no region makes the receive check wait 4,095 cycles before it reports the
-  burst done.
+- The interface specification leaves these counter and interrupt events open, and the tests accept
+  either reading: whether fragments sent include resends (the design counts them), whether a SETUP
+  epoch given up after ``TRIES`` more timeouts counts as another link-down (the design counts one
+  per epoch), whether a restart counts as a link-down (the design does not), and whether the
+  ``TRIES``-th timeout still sends an ACK_REQ (the design sends ``TRIES`` - 1 and then goes down).
+  It does not say which change raises the mode-change interrupt (bit 5), and both ends raise it with
+  FEC fixed, so ``stats_exact`` leaves that bit out.
+- A burst that starts after our answer is decided but before our burst has gone out holds our
+  burst until a turnaround after its end, but our ACK section was read at the decision, so that
+  burst's fragments are acknowledged only in the next exchange. In strict alternation this can only
+  happen when the peer's timeout races our answer.
 - With the simulator the regression counts the design's bound assertions, but a Verilator run of
   ``dv/scripts/run_test.sh`` does not: its filter drops every line naming ``tb_top``, and every
   design assertion message names its instance under ``tb_top``. A Verilator run also reports
   ``ap_tready_reset`` of ``bnh_ingress_chk`` at cycle 1302, during the first reset.
-- The peer ACK expansion of a RANGES body can take about 420 cycles, slower than the 160-cycle scan
-  figure of the plan, though still inside the time before our next burst's first fragment.
-- A flush of a class waits for a gap in that class's input, so a class streaming without gaps closes
-  fragments only at full length.
-- The burst assembler sustains about 0.9 beats per cycle with 65-byte fragments. At the specified
-  82 % baseband duty it never underflows, but at 90 % duty bursts of 65- and 300-byte fragments do.
-- The deep one-read one-write tables (transmit store links, descriptors and seq table, reorder slot
-  maps) tile the 128 x 64 register-file macro, the only 1R1W macro of the kit: 848 of them in the
-  2 MiB build, much of it unused width.
+- At BER 1e-6 and 1e-5 adaptation with the driver's example table does not settle on FEC off. It
+  reaches off after about ten bursts, returns to RS(255,249) after one or two bursts and comes back
+  four bursts later (``adapt_goodput``, modes printed by ``make adapt``). The specification does not
+  say what the metric of a burst sent with FEC off is, so we cannot tell which move is wrong.
+- The one-read one-write tables pack up to eight entries into each word of the 128 x 64 register
+  file, which takes 568 of these macros in the 2 MiB build (``make synth``). The reorder slot map
+  entries hold 224 of them, because every class has a full window of 8,192 entries although the
+  store holds at most 8,192 fragments in all. Slot maps of handles into one shared slot table would
+  need about 100 fewer macros but add a second dependent read to the lookup. The synthesis area
+  does not count the placement halo of each macro, which weighs more on many small macros.
+- The receive check and the ACK parser each latch the last burst header heard, with identical code,
+  and apply it to the next region that leaves the decoder. A burst cut off by a new header before
+  its region has left the decoder (a short region under FEC) is therefore parsed with the newer
+  header's ACK length, type and epoch. Its fragments and ACK section are then misread and dropped,
+  not delivered wrong, because every fragment header and the section carry their own checks. A
+  queue of good headers, taken at each region start and handed from the receive check to the ACK
+  parser, would fix both.
 - The reorder unit has the least timing margin: at a 9 % faster clock it missed by 48 ps.
 - Adaptation holds one burst header until the burst is closed. When a burst is cut off by the next
   burst's header, the cut burst is evaluated with the later header's mode and corrected bits, and the
   later burst finds no header at its close and is left out of adaptation. Telling the two apart needs
   the failed-header event at the adaptation unit, which it does not receive.
+- After a burst of A without fragments, sent in RS(255,223) with exactly 2 symbol errors in every
+  codeword (metric 2.0, above the 1.0 ``enter_above`` of RS(255,239)), B requested RS(255,249), one
+  row below its previous request. The move-up rule requires at least RS(255,239). It was seen twice
+  (cycles 23,053 and 29,269 of ``PARAMS=min`` seed 1) in a run of ``mode_hdr`` whose hook then
+  also spoilt the headers of bursts without fragments, each time after B's previous request header
+  had been lost. No test in the list holds this case yet.
 - With FEC off, adaptation moves up at most one row per burst, because one corrected header bit
   would otherwise jump straight to RS(255,223), which the reset table never leaves at 1e-3.

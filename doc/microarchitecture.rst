@@ -116,6 +116,9 @@ bnh_burst and bnh_txbuf
      - No further candidate can appear in this burst: the walk is past the last queued seq, nothing
        is in flight, and no scan is running (or a link-down drop has left nothing). The planner takes
        new fragments only while it is high, so retransmissions always come first.
+   * - ``buf_bst_scan_start``
+     - Pulse: the scan of a newly accepted peer ACK starts. From the acceptance until this pulse the
+       planner reads no candidate.
    * - ``buf_bst_oldest_seq``, ``bst_buf_next_seq``
      - The oldest unresolved seq and the next seq to assign. The planner keeps
        ``next_seq - oldest < WINDOW``.
@@ -173,7 +176,7 @@ bnh_rxchk, bnh_reorder and bnh_ack
      - Cumulative freed-block count of class c, modulo 2^20, for the ACK section.
    * - ``ack_rxc_bm_*``
      - Read port of the receive bitmap, 64 bits a word; word w holds the seqs whose
-       ``(seq mod WINDOW) / 64`` is w, bit ``seq mod 64``.
+       ``(seq mod 2*WINDOW) / 64`` is w, bit ``seq mod 64``.
    * - ``rxc_ack_base``, ``rxc_ack_end``, ``rxc_ack_done``
      - base, end and a pulse once every verdict of the burst just heard is final, for every burst
        heard. bnh_ack then builds the ACK section for our next burst.
@@ -195,7 +198,9 @@ One packer per class takes AXI4-Stream beats, cuts frames at ``MAX_FRAME``, and 
 frame bytes into 64-byte store beats with one rotate and merge per cycle. A delimiter can straddle
 two beats, so up to two beats per class are held until the frame's tlast patches its length and
 error flag. Fragments are cut at the fragment length or closed by a flush, and each takes whole
-256-byte blocks from the free list. Completed fragments wait in per-class queues kept as linked
+256-byte blocks from the free list. A pending flush stops the packer loading input beats until it
+has closed the open fragment, so it acts within a few cycles on a class that streams without gaps.
+Completed fragments wait in per-class queues kept as linked
 lists in one RAM indexed by handle, and a fragment whose held beat is not yet written stays
 ineligible together with everything behind it. The scheduler picks among allowed class heads, class
 0 first and deficit round robin among the rest. When a visit ends, the pointer moves in one cycle to
@@ -226,13 +231,37 @@ a 16-entry queue.
 bnh_burst
 ~~~~~~~~~
 
-The exchange state machine owns the link state, the epoch, the response timer and the tries. The
-planner starts when the answer is decided, usually during the turnaround, takes retransmissions
+The exchange state machine owns the link state, the epoch, the response timer and the tries. A
+burst counts as heard from ``hrx_rx_active`` until its ``hrx_rx_end``, which comes a few cycles after
+the last beat, and no answer is decided while one is heard. A cut-off burst therefore gets no answer
+of its own when the next burst follows at once: the answer covers both. A burst whose end is reported
+before our header has gone out restarts the turnaround, so we never transmit during a reception.
+The planner starts when the answer is decided, usually during the turnaround, takes retransmissions
 first and then new fragments under per-class credit, the window and ``BURST_MAX``, at most one take
 every two cycles, and queues slot headers for the assembler. The assembler builds the header beat
-with two header encoders, copies the ACK section, and packs headers, payloads, CRC trailers and fill
-at 4-byte granularity into full beats. A 128-beat prefetch FIFO is filled before the header beat goes
-out, so the encoder input never runs dry between the header and the last region beat.
+with two header encoders and builds the coded region one full beat per cycle. It holds the next
+slot header in a lookahead register, so the slot that owns the first word of a beat and the slot
+that starts inside it are both known. Each beat is merged word by word from the ACK section, the
+rotated header, the payload beat of each of the two slots (each rotated by its own offset), the
+payload words carried over from the previous store beat and up to two CRC words, with zero fill
+elsewhere. The payload intake in front of it trims each fragment's last beat, computes the CRC-32 as
+the beats arrive and keeps up to four beats, because a beat that ends one fragment and starts the
+next takes two store beats. The intake takes one store beat per cycle, so only fragments of 257 to
+260 bytes can outrun it: five store beats feed 4.6 region beats, which bounds back-to-back slots of
+that length to 0.925 region beats per cycle, above the 0.9 that FEC off needs at 90 % baseband
+duty. A 128-beat prefetch FIFO is filled before the header beat goes out, so the encoder input never
+runs dry between the header and the last region beat.
+
+A peer ACK is accepted at its section's CRC check, but bnh_txbuf scans it only once bnh_ack has
+expanded the peer bitmap, which takes up to about 420 cycles for a RANGES body with the most
+ranges. From the acceptance until ``buf_bst_scan_start`` the planner reads no candidate, and after
+it ``buf_bst_rtx_idle`` holds new fragments back until the scan and the candidate walk are done, so
+every retransmission of the ACK is queued ahead of the first new fragment. The wait ends without a
+scan after 1,024 cycles, so a burst whose expansion was abandoned still starts. At the shortest
+turnaround (384 cycles), after a section of 255 ranges over 8,191 seqs, the scan started 417 cycles
+after the acceptance and 376 cycles after the planner had started, and the next burst resent all
+255 missing seqs (``make test TEST=ack_scale_256 PARAMS=default``). That burst began 1,038 cycles
+after the start of the peer burst it answered, 351 cycles later than an answer that needs no wait.
 
 bnh_hdr
 ~~~~~~~
@@ -261,9 +290,15 @@ bnh_rxchk and bnh_ack
 The receive check walks the fragment headers through a two-beat window of the decoded stream,
 decodes each header with a header decoder, and checks its seq against the bitmap and the pending
 verdicts. The payload walk then realigns each accepted payload to byte 0 from a 128-beat window,
-computes its CRC-32 and gathers the per-byte failure flags into a verdict. The receive bitmap is 64-bit words in a 1R1W RAM, each
-with a live flag, so link-up, link-down and the words that base leaves are cleared without a RAM
-loop. base moves past set bits one word per cycle.
+computes its CRC-32 and gathers the per-byte failure flags into a verdict. Each window beat carries
+the start of its region, so the bytes of a payload cut off by the end of its region read as failed,
+however many regions have started since, and the next region is parsed from its first beat. A header
+decode still in flight when a new region starts is reported for its own region.
+
+The receive bitmap is 64-bit words in a 1R1W RAM, each with a live flag, so link-up, link-down and
+the words that base leaves are cleared without a RAM loop. It covers two windows of seqs, so that a
+word never holds seqs of two laps and every seq in ``[base, base + WINDOW)`` is accepted whatever
+the alignment of base. base moves past set bits one word per cycle.
 
 The receive path never stalls, so the buffers between the header check and the verdict are sized
 for the worst stream the specification allows. A fragment of L bytes needs ``ceil(L/64)`` walk
@@ -295,18 +330,26 @@ report either event.
 
 The ACK builder scans the bitmap from base to end one word per cycle and builds the BITMAP body and
 the RANGES body at once, several range edges per cycle, and keeps the shorter. The parser checks the
-peer's section and expands it into the peer bitmap for the transmit store.
+peer's section and expands it into the peer bitmap for the transmit store. A BITMAP body is copied
+one word per cycle. A RANGES body is read ahead two beats at a time, and each cycle either takes a
+beat whose ranges all end in the current word, merging its 16 ranges into that word, or writes the
+word. The expansion therefore takes one cycle per word plus one per beat. A full window from an
+unaligned base is 129 words, and a RANGES body shorter than the BITMAP body has at most 255 ranges in
+17 beats, so the peer ACK is handed on at most 149 cycles after the section's CRC check (129 + 17
+and 3 cycles to start). A RANGES body whose ranges are empty, out of order or past end is not
+applied.
 
 bnh_reorder
 ~~~~~~~~~~~
 
 The allocator mirrors the transmit store's: a free list linked through a link RAM, kept in two copies
-so that the free-list head and delivery each have a read port, and a fresh-block counter. Each class
-has a slot map entry RAM and one valid bit per slot, held as 64-bit words of flops so a flush clears
-every map at once. Delivery reads slots ahead of each class's pointer, and the shared store read port
-serves class 0 first and the others round robin. A class requests a read only when its own FIFO has
-room, so a stalled port never holds the read port. Each class has a frame extractor (one rotate and
-merge per cycle) and a 4-entry output FIFO.
+so that the free-list head and delivery each have a read port, and a fresh-block counter. The slot
+maps of all classes share one entry RAM indexed by class and seq, with one valid bit per slot kept
+in 64-bit RAM words that each carry a flop flag, so a flush clears every map at once. Delivery
+reads slots ahead of each class's pointer, and the shared store read port serves class 0 first and
+the others round robin. A class requests a read only when its own FIFO has room, so a stalled port
+never holds the read port. Each class has a frame extractor (one rotate and merge per cycle) and a
+4-entry output FIFO.
 
 bnh_la and bnh_csr
 ~~~~~~~~~~~~~~~~~~
@@ -329,28 +372,79 @@ RAMs
 
    * - RAM
      - Words x bits (2 MiB build)
-     - Wrapper
+     - Wrapper and macros
    * - Transmit and reorder data stores
      - 32,768 x 512 each, four banks
-     - ``bnh_ram_banked`` on fakeram7_256x256
-   * - Transmit link, descriptor and seq tables
-     - 8,192 words each
-     - ``bnh_ram_1r1w`` on fakeregfile_128x64
-   * - Reorder slot maps
+     - ``bnh_ram_banked``, 256 fakeram7_256x256 each
+   * - Transmit link table
+     - 8,192 x 13
+     - ``bnh_ram_1r1w``, 4 entries a macro word, 16 macros
+   * - Transmit descriptors
+     - 8,192 x 61
+     - ``bnh_ram_1r1w``, 64 macros
+   * - Transmit seq table
+     - 8,192 x 91
+     - ``bnh_ram_1r1w``, 2 entries in 3 columns, 96 macros
+   * - Transmit seq state
+     - 128 x 256
+     - ``bnh_ram_1r1w``, 4 macros
+   * - Reorder links, two copies
+     - 8,192 x 13 each
+     - ``bnh_ram_1r1w``, 4 entries a macro word, 16 macros each
+   * - Reorder slot map entries
      - 32,768 x 56
-     - ``bnh_ram_1r1w`` on fakeregfile_128x64
-   * - Receive and peer bitmaps
-     - 128 x 64 each
-     - ``bnh_ram_1r1w`` on fakeregfile_128x64
+     - ``bnh_ram_1r1w``, 8 entries in 7 columns, 224 macros
+   * - Reorder slot valid words, two copies
+     - 512 x 64 each
+     - ``bnh_ram_1r1w``, 4 macros each
+   * - Ingress class queue links
+     - 8,192 x 54
+     - ``bnh_ram_1r1w``, 8 entries in 7 columns, 56 macros
+   * - Receive bitmap, peer bitmap
+     - 256 x 64, 128 x 64
+     - ``bnh_ram_1r1w``, 2 macros and 1 macro
+   * - ACK sections, built and received
+     - 18 x 512 each
+     - ``bnh_ram_1r1w``, 8 macros each
+   * - Receive check window
+     - 32 x 576, two copies
+     - ``bnh_ram_1r1w``, 9 macros each
    * - IRS codeword buffer
      - 256 x 512
-     - ``bnh_ram_1r1w`` on fakeregfile_128x64
+     - ``bnh_ram_1r1w``, 16 macros
    * - Encoder prefetch FIFO
      - 128 x 512
-     - ``bnh_ram_1r1w`` on fakeregfile_128x64
+     - ``bnh_ram_1r1w``, 8 macros
 
-The only 1R1W macro of the kit is the 128 x 64 register file, so deep 1R1W tables tile it in depth.
-The full-size chip uses 512 fakeram7_256x256 and 848 fakeregfile_128x64 macros (``make synth``).
+Every 1R1W table sits on the 128 x 64 register file, the largest two-port macro of the kit. It has
+a bit write mask, and by the kit's Liberty areas it is also the densest macro per bit: 29.8 bits a
+unit of area, against 23.8 for every fakeram7 size and 17.9 for the smaller register files. A
+narrow table therefore packs entries rather than moving to a banked single-port macro.
+
+``bnh_ram_1r1w`` stores a power of two of entries, up to eight, in each macro word, choosing the
+count that takes the fewest macros. A write repeats its data in every lane of the word and opens
+only the addressed lane with the write mask, so no write needs a read first. A read returns the
+whole word, and the lane is chosen after the macro by the low address bits, registered with the
+read. Each table keeps one read and one write a cycle, and a read of an entry in the cycle that
+writes it still returns the old value. The transmit descriptor leaves out its first block, which
+is its address and is restored from the registered read address.
+
+The full-size chip uses 512 fakeram7_256x256 and 568 fakeregfile_128x64 macros, against 848
+register files with one entry a word (``make synth``, see ``tools/synth_summary.txt``).
+
+FIFOs
+-----
+
+Flop queues are ``bnh_fifo``: any depth, occupancy count, synchronous clear, a push taken with
+room or together with a pop, and a pop only when valid. Its bound checker asserts both handshakes,
+the count bounds and a stable head. Four queues of the reorder unit are not plain FIFOs and stay
+hand-written: the receive side's pending verdicts and the slot maps' write queue take two pushes a
+cycle, delivery's completion queues clear a flag in every entry when a read finishes, and the
+egress output queue keeps the beat on the port through a flush, as AXI requires. Two queues of the
+burst intake pop two entries a cycle and stay hand-written as well: the payload beats, because a
+region beat can take the last beat of one fragment and the first of the next, and the CRCs, because
+two slots can end in one region beat. The two-entry output stage of the prefetch FIFO belongs to its
+RAM read pipeline.
 
 Budgets
 -------
@@ -367,12 +461,21 @@ Budgets
    * - ACK section ready after ``bb_rx_last``
      - 384 cycles
      - header 4, decode up to 128, verdict and done about 11, build up to 163
+   * - Peer ACK expansion after the section's CRC check, RANGES body
+     - 160 cycles
+     - at most 149 (129 words, 17 beats, 3 to start)
    * - Retransmission queue complete after the ACK's CRC check
      - 160 cycles
      - full-window scan of 128 words
    * - Receive control path
      - one fragment per 4 cycles
      - 288-byte minimum slot
+   * - Burst assembler output
+     - 0.9 region beats per cycle (FEC off, 90 % duty)
+     - one beat per cycle, 0.925 with back-to-back fragments of 257 to 260 bytes
+   * - New-fragment decision
+     - one per 4 cycles with 256-byte fragments
+     - quantum of at least 256 bytes, pointer moves to the next allowed class in one cycle
    * - Clock at the slow corner
      - 2,604 ps
      - whole chip met (``make synth``, see ``tools/synth_summary.txt``)

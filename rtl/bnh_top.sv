@@ -142,6 +142,7 @@ module bnh_top
   bind_t bst_buf_bind;
   logic buf_bst_rtx_valid;
   logic buf_bst_rtx_idle;
+  logic buf_bst_scan_start;
   rtx_frag_t buf_bst_rtx;
   logic bst_buf_rtx_take;
   logic bst_buf_burst_start;
@@ -177,6 +178,7 @@ module bnh_top
   burst_hdr_t hrx_hdr;
   logic hrx_rx_active;
   logic hrx_rx_end;
+  logic hrx_rx_end_region;
   logic hrx_la_valid;
   logic [5:0] hrx_la_bits_corrected;
 
@@ -203,7 +205,7 @@ module bnh_top
 
   // BITMAP AND ACK
   logic ack_rxc_bm_rd_en;
-  logic [6:0] ack_rxc_bm_rd_addr;
+  logic [7:0] ack_rxc_bm_rd_addr;
   logic [63:0] rxc_ack_bm_rd_data;
   logic [SEQ_W-1:0] rxc_ack_base;
   logic [SEQ_W-1:0] rxc_ack_end;
@@ -333,6 +335,7 @@ module bnh_top
       .bst_buf_bind       (bst_buf_bind),
       .buf_bst_rtx_valid  (buf_bst_rtx_valid),
       .buf_bst_rtx_idle   (buf_bst_rtx_idle),
+      .buf_bst_scan_start (buf_bst_scan_start),
       .buf_bst_rtx        (buf_bst_rtx),
       .bst_buf_rtx_take   (bst_buf_rtx_take),
       .bst_buf_burst_start(bst_buf_burst_start),
@@ -380,6 +383,7 @@ module bnh_top
       .bst_buf_bind         (bst_buf_bind),
       .buf_bst_rtx_valid    (buf_bst_rtx_valid),
       .buf_bst_rtx_idle     (buf_bst_rtx_idle),
+      .buf_bst_scan_start   (buf_bst_scan_start),
       .buf_bst_rtx          (buf_bst_rtx),
       .bst_buf_rtx_take     (bst_buf_rtx_take),
       .bst_buf_burst_start  (bst_buf_burst_start),
@@ -460,6 +464,7 @@ module bnh_top
       .hrx_hdr              (hrx_hdr),
       .hrx_rx_active        (hrx_rx_active),
       .hrx_rx_end           (hrx_rx_end),
+      .hrx_rx_end_region    (hrx_rx_end_region),
       .hrx_la_valid         (hrx_la_valid),
       .hrx_la_bits_corrected(hrx_la_bits_corrected),
       .hrx_csr_rx_mode      (hrx_csr_rx_mode),
@@ -502,6 +507,7 @@ module bnh_top
       .hrx_rxc_hdr_ok       (hrx_hdr_ok),
       .hrx_rxc_hdr          (hrx_hdr),
       .hrx_rxc_rx_end       (hrx_rx_end),
+      .hrx_rxc_rx_region    (hrx_rx_end_region),
       .dec_rxc_valid        (dec_rxc_valid),
       .dec_rxc_data         (dec_rxc_data),
       .dec_rxc_fail         (dec_rxc_fail),

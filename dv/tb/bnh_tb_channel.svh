@@ -1,3 +1,5 @@
+typedef class bnh_beat_hook;
+
 // ONE BURST ON AIR
 class bnh_burst_rec;
   int side;  // transmitter
@@ -25,6 +27,7 @@ class bnh_burst_rec;
     foreach (spoiled_seqs[i]) if (spoiled_seqs[i] == seq) return 1;
     return 0;
   endfunction
+  int hdr_copies_spoilt;  // directed: header copies spoilt by a hook
 endclass
 
 typedef struct {
@@ -57,11 +60,13 @@ class bnh_channel;
   bit [511:0] prev_data[2];
   bit prev_wait[2];  // beat offered last cycle and not taken
   int reset_cycles[2];
+  bit ready_in_reset[2];  // offer bb_tx_ready while the transmitter is in reset
   int hdr_corrupt_next[2];
   int kill_block_next[2];  // directed: destroy this IRS block of the next burst, -1 none
   int kill_block_min_blocks = 4;  // only bursts of at least this many blocks
   int quiet_bursts[2];  // directed: the next n bursts of a side carry no errors
   int cw_errors = 0;  // symbol errors put in every lane codeword of coded bursts
+  bnh_beat_hook hook[2];  // directed: spoils chosen slots or picks the block to destroy
   bit cw_hit[2][16][256];
 
   // State per transmitting side
@@ -167,6 +172,7 @@ class bnh_channel;
     bit quiet;
     e = d;
     quiet = quiet_bursts[s] > 0;
+    if (hook[s] != null) hook[s].on_beat(r, beat_no, d, e);
 
     if (beat_no == 0 && r.hdr_corrupted) begin
       // Four flips in each of three words of each copy: every Golay word so hit is rejected
@@ -443,7 +449,7 @@ class bnh_channel;
           end_burst(s);
         end
         ready_q[s] = 0;
-        bb[s].tx_ready <= 1'b0;
+        bb[s].tx_ready <= ready_in_reset[s];
         continue;
       end
 
