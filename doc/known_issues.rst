@@ -173,11 +173,5 @@ Weaknesses found in the design
   burst's header, the cut burst is evaluated with the later header's mode and corrected bits, and the
   later burst finds no header at its close and is left out of adaptation. Telling the two apart needs
   the failed-header event at the adaptation unit, which it does not receive.
-- After a burst of A without fragments, sent in RS(255,223) with exactly 2 symbol errors in every
-  codeword (metric 2.0, above the 1.0 ``enter_above`` of RS(255,239)), B requested RS(255,249), one
-  row below its previous request. The move-up rule requires at least RS(255,239). It was seen twice
-  (cycles 23,053 and 29,269 of ``PARAMS=min`` seed 1) in a run of ``mode_hdr`` whose hook then
-  also spoilt the headers of bursts without fragments, each time after B's previous request header
-  had been lost. No test in the list holds this case yet.
 - With FEC off, adaptation moves up at most one row per burst, because one corrected header bit
   would otherwise jump straight to RS(255,223), which the reset table never leaves at 1e-3.
