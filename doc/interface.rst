@@ -563,17 +563,26 @@ Each burst gives these figures:
 - the failed fraction: failed codewords, plus one if the burst's ACK section failed its CRC, over
   the codewords plus one.
 
+A burst received with FEC off has no codewords, so its figures come from elsewhere:
+
+- the metric is 8.5 symbol errors per codeword for each bit corrected in the burst header copy used,
+  because a 255-byte codeword holds 2040 bits and the copy 240 coded bits. In the smoothed sums
+  such a burst adds 17 errors per corrected bit and 2 codewords.
+- the failed fraction is failed fragments (CRC failed, a failed byte or a failed fragment header),
+  plus one if the ACK section failed its CRC, over the fragments checked plus one.
+
 The smoothed sums of errors and codewords are zero at link-up, and each burst updates both as
 ``S = S - (S >> LA_SHIFT) + x``. The smoothed metric is their quotient. Comparisons are exact, and
 a figure exceeds a threshold only when it is strictly above it.
 
 The row a burst asks for is the strongest row whose ``enter_above`` its metric exceeds, or the row
 above the current one when its failed fraction exceeds ``LA_FAIL_LIMIT``, whichever is stronger
-(OFF when neither applies). A burst that asks for a row above the current one moves the row up to
-it at once. A move down is one row, after ``hold_bursts`` bursts in a row each left the smoothed
-metric below the current row's ``leave_below`` and asked for a row below the current one. A burst
-that asks for the current row restarts that count, so a burst never moves the row below the row it
-asked for.
+(OFF when neither applies). On its metric, a burst received with FEC off asks for one row above
+the current one at most, because one corrected bit in a single header already reads as 8.5. A burst
+that asks for a row above the current one moves the row up to it at once. A move down is one row,
+after ``hold_bursts`` bursts in a row each left the smoothed metric below the current row's
+``leave_below`` and asked for a row below the current one. A burst that asks for the current row
+restarts that count, so a burst never moves the row below the row it asked for.
 
 Every burst heard with a good burst header is evaluated once, in the order heard, however closely
 bursts follow one another. A burst whose burst header failed is dropped whole here too: it carries

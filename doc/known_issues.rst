@@ -153,8 +153,11 @@ Weaknesses found in the design
   ``ap_tready_reset`` of ``bnh_ingress_chk`` at cycle 1302, during the first reset.
 - At BER 1e-6 and 1e-5 adaptation with the driver's example table does not settle on FEC off. It
   reaches off after about ten bursts, returns to RS(255,249) after one or two bursts and comes back
-  four bursts later (``adapt_goodput``, modes printed by ``make adapt``). The specification does not
-  say what the metric of a burst sent with FEC off is, so we cannot tell which move is wrong.
+  four bursts later (``adapt_goodput``, modes printed by ``make adapt``). Both moves follow the
+  rules. A 4 KiB fragment of the OFF row carries about 33,000 bits, so at 1e-5 about 28 % of them
+  fail, far above the 3.1 % of ``LA_FAIL_LIMIT``, and at 1e-6 about 3.3 %, at the limit. RS(255,249)
+  is then left again after its four bursts because its ``leave_below`` (0.05) is above the metric at
+  1e-5 (0.02). Adaptation still meets the target at both BERs (98.3 % and 97.0 %).
 - The one-read one-write tables pack up to eight entries into each word of the 128 x 64 register
   file, which takes 568 of these macros in the 2 MiB build (``make synth``). The reorder slot map
   entries hold 224 of them, because every class has a full window of 8,192 entries although the
@@ -173,5 +176,14 @@ Weaknesses found in the design
   burst's header, the cut burst is evaluated with the later header's mode and corrected bits, and the
   later burst finds no header at its close and is left out of adaptation. Telling the two apart needs
   the failed-header event at the adaptation unit, which it does not receive.
-- With FEC off, adaptation moves up at most one row per burst, because one corrected header bit
-  would otherwise jump straight to RS(255,223), which the reset table never leaves at 1e-3.
+- With FEC off the metric rests on one header copy of 240 bits, which cannot tell 1e-4 from 1e-3,
+  so such a burst moves the row up one row at most. After a step from 1e-6 to 1e-3 the first burst
+  therefore goes from FEC off to RS(255,249) only, and the next one on to RS(255,239) (``adapt_step``,
+  settled two bursts after the step). At a constant 1e-3 adaptation never reaches FEC off, so the
+  rule costs nothing there.
+- After a step to 1e-3 the reset table settles on RS(255,239), since a metric of about 2.0 lies
+  between the ``enter_above`` of RS(255,239) (1.0) and of RS(255,223) (3.0). In this design that
+  mode gives 62.55 Gbps at 1e-3 against 99.39 Gbps in RS(255,223) (``make adapt``, default build),
+  because a failed codeword under a fragment header drops the rest of its burst (14 failed fragment
+  headers for 19 failed codewords in that run), which the failed-codeword fraction does not show.
+  Starting at 1e-3 from link-up, adaptation stays on the initial RS(255,223) (99.51 Gbps).
