@@ -323,14 +323,14 @@ verdicts, 16 queued fragments and 16 queued verdicts (a fragment is queued only 
 so the two queues can never hold more than the table), and a 128-beat window, which is the depth of
 the register-file macro and costs nothing over 32. The table then covers a lag of about 50 cycles and
 the window one of about 115, ten times the worst lag of a legal stream. Beyond that nothing is
-corrupted: a
-fragment that meets a full table is refused and counted as dropped without room, and a beat that
-the stream may already have overwritten reads as failed, so its fragment fails. Bound assertions
-report either event.
+corrupted. A fragment that meets a full table is refused and counted as dropped without room, and a
+beat that the stream may already have overwritten reads as failed, so its fragment fails. Bound
+assertions report either event.
 
-The ACK builder scans the bitmap from base to end one word per cycle and builds the BITMAP body and
-the RANGES body at once, several range edges per cycle, and keeps the shorter. The parser checks the
-peer's section and expands it into the peer bitmap for the transmit store. A BITMAP body is copied
+The ACK builder scans the bitmap from base to end one word per cycle, its word address wrapping
+within the two windows, and builds the BITMAP body and the RANGES body at once, several range edges
+per cycle, and keeps the shorter. The parser checks the peer's section and expands it into the peer
+bitmap for the transmit store. A BITMAP body is copied
 one word per cycle. A RANGES body is read ahead two beats at a time, and each cycle either takes a
 beat whose ranges all end in the current word, merging its 16 ranges into that word, or writes the
 word. The expansion therefore takes one cycle per word plus one per beat. A full window from an

@@ -95,6 +95,7 @@ module bnh_ack_build
   // SCAN READS
   logic [CHUNK_W-1:0] rd_step;
   logic               rd_issue;
+  logic [  WORD_AW:0] rd_word;  // word of the two-window ring
   logic               q_valid;
   logic               q_read;
   logic [CHUNK_W-1:0] q_step;
@@ -104,7 +105,8 @@ module bnh_ack_build
   assign rd_issue = (phase == PH_SCAN) && (rd_step <= chunks) &&
                     ((cq_count + (CQ_AW + 1)'(q_valid)) < (CQ_AW + 1)'(CQ_DEPTH));
   assign bm_rd_en = rd_issue && (rd_step < words_used);
-  assign bm_rd_addr = 8'(snap_base[WIN_W:6] + (WORD_AW + 1)'(rd_step));
+  assign rd_word = snap_base[WIN_W:6] + (WORD_AW + 1)'(rd_step);
+  assign bm_rd_addr = 8'(rd_word);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
