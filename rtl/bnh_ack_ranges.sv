@@ -186,7 +186,9 @@ module bnh_ack_ranges
     end else begin
       e_valid <= r2_valid && !clear;
       e_last  <= r2_valid && r2_last && !r2_more && !clear;
-      e_count <= (abandon || doomed) ? '0 : pick_count;
+      if (r2_valid) begin
+        e_count <= (abandon || doomed) ? '0 : pick_count;
+      end
     end
   end
 

@@ -284,9 +284,11 @@ module bnh_rxchk
       sent_cls    <= '0;
       sent_blocks <= '0;
     end else begin
-      sent_valid  <= rxc_ror_frag_valid && !frag_void && !clear;
-      sent_cls    <= rxc_ror_frag.cls;
-      sent_blocks <= len_blocks(rxc_ror_frag.len_m1);
+      sent_valid <= rxc_ror_frag_valid && !frag_void && !clear;
+      if (rxc_ror_frag_valid) begin
+        sent_cls    <= rxc_ror_frag.cls;
+        sent_blocks <= len_blocks(rxc_ror_frag.len_m1);
+      end
     end
   end
 

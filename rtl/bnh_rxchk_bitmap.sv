@@ -245,11 +245,13 @@ module bnh_rxchk_bitmap
       m_addr  <= '0;
     end else begin
       m_valid <= r_valid && !clear;
-      m_kind  <= r_kind;
-      m_seq   <= r_seq;
-      m_ok    <= r_ok;
-      m_room  <= hop_room;
-      m_addr  <= r_addr;
+      if (r_valid) begin
+        m_kind <= r_kind;
+        m_seq  <= r_seq;
+        m_ok   <= r_ok;
+        m_room <= hop_room;
+        m_addr <= r_addr;
+      end
     end
   end
 

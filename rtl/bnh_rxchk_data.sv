@@ -396,8 +396,10 @@ module bnh_rxchk_data
       verdict_valid <= s3_last_step;
       verdict_ok    <= crc_valid && (crc_value == s3_trailer) && !s3_fail && !s3_void && !clear;
       vop_valid     <= s3_last_step && !s3_void && !clear;
-      vop_ok        <= crc_valid && (crc_value == s3_trailer) && !s3_fail;
-      vop_seq       <= s3_seq;
+      if (s3_last_step) begin
+        vop_ok  <= crc_valid && (crc_value == s3_trailer) && !s3_fail;
+        vop_seq <= s3_seq;
+      end
     end
   end
 

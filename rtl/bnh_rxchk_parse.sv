@@ -216,7 +216,7 @@ module bnh_rxchk_parse
       dec_tag[0] <= '{
           live: extract,
           orphan: new_region,
-          byte_fail: hdr_byte_fail,
+          byte_fail: extract && hdr_byte_fail,
           off: hdr_off,
           stream: stream_abs
       };
