@@ -22,14 +22,6 @@ build), as listed in the regression.
   at the default build with base at 63 mod 64, 57 of 254 at the minimum build with base at 58 mod
   64), so they are resent while the hole is held. At the minimum build the bound assertion
   ``bitmap_read_in_window`` of ``bnh_ack_chk`` also fires in B.
-- ``rx_worst_mix`` fails at the minimum build on the bound assertion ``bitmap_read_in_window`` of
-  ``bnh_ack_chk``, under bit errors and SKIPs. Every frame is still delivered, and no assertion of
-  the receive check fires with runs of 36 back-to-back slots of 64m+1 to 64m+4 bytes.
-- ``tx_rate_160`` fails at the minimum build on the receive side: the bound assertion
-  ``bitmap_read_in_window`` of ``bnh_ack_chk`` fires in both instances (39 times at seed 2), and at
-  seed 1 A's ACK also left out B's surely received seqs 512 and 513 while SKIPs held base below them.
-  ``bb_tx_valid`` never falls inside a burst at either build (18,900 beats checked on A at the
-  minimum build and 32,711 at the default build).
 
 - ``rx_cap_live`` fails at the default build (seed 1, about cycle 11,307). B's ``RX_CAP[3]`` is
   written to 8 while the link is up and class 3's egress is stalled. The new capacity takes effect
@@ -43,11 +35,6 @@ build), as listed in the regression.
   (31 times at the minimum build from cycle 37,906, 582 times at the default build): after A's clk
   reset, B's restart on A's new SETUP leaves B's next seq more than ``WINDOW`` ahead of its oldest
   for a while. Every frame sent after the relink is delivered, and the port and APB checks pass.
-- ``ber`` (``PARAMS=small_deep``): with 64 KiB buffers, depth 16 and four classes, FEC off at BER
-  1e-4, the ACK unit's bound checker reports ``bitmap_read_in_window`` 38 times at seed 1 (first at
-  about cycle 77,000, in both instances) and 25 times at seed 2. The scoreboard and the model find
-  nothing wrong, and every frame is delivered once and in order. The same test passes at the
-  ``min`` build (64 KiB, depth 8, one class) and at the default build.
 not fail ``make test``, and any other failure does. The failing tests of ``dv/tests/regress.list``
 are listed under Failing tests.
 
@@ -110,17 +97,6 @@ Targets and checks not yet met or not yet run
 Failing tests
 -------------
 
-- ``seq_wrap`` fails at ``PARAMS=min`` (seed 2) on the design's own ACK checker. With a hole at seq
-  65535 and seqs past 0 resolved, the assertion ``bitmap_read_in_window`` of B's ACK checker fails
-  193 times, from cycle 781,775 to cycle 972,620, about once for every RANGES section built while the
-  hole stands, until the SKIP of 65535 closes it. The sections on air are what the model expects,
-  and every frame is delivered. The default build (seed 1) passes.
-- ``newer_scan`` fails at ``PARAMS=min`` (seed 2) on the same assertion of B's ACK checker, once, at
-  cycle 39,742, after single fragments were lost with FEC off. Every model and scoreboard check
-  passes, and the default build (seed 1) passes.
-- ``scan_after_ack`` fails at ``PARAMS=min`` (seed 2) on the same assertion, once, at cycle 28,808,
-  after one fragment was lost with FEC off. Every model and scoreboard check passes, and the default
-  build (seed 1) passes.
 - ``ack_scale_256`` fails (default build, seed 1) because A does not take retransmissions first at
   the shortest turnaround (384 cycles). After the RANGES section that reported a whole lost 1 MiB
   burst (3,590 missing seqs), A's next burst (ending at cycle 123,532) began with 12 new fragments,
