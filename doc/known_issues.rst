@@ -17,11 +17,6 @@ build), as listed in the regression.
   block 1 with 95) B counts none of the later burst's fragments received, so that region is not
   parsed and B's ACK leaves out its 30 fragments, which A then resends. B answers only after the
   later burst has ended, and the default build (seed 1) passes.
-- ``rx_window_unaligned`` fails at both builds. With base well above a 64-seq boundary the receive
-  check refuses the fragments just below ``base + WINDOW`` that share base's bitmap word (62 of 8,190
-  at the default build with base at 63 mod 64, 57 of 254 at the minimum build with base at 58 mod
-  64), so they are resent while the hole is held. At the minimum build the bound assertion
-  ``bitmap_read_in_window`` of ``bnh_ack_chk`` also fires in B.
 
 - ``rx_cap_live`` fails at the default build (seed 1, about cycle 11,307). B's ``RX_CAP[3]`` is
   written to 8 while the link is up and class 3's egress is stalled. The new capacity takes effect
