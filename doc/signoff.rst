@@ -213,17 +213,39 @@ All figures come from ``make pnr``, run unit by unit (``make pnr-UNIT``).
      - pass
      - 721
      - pass
-   * - ``bnh_rs_enc_lane`` (encoder lane)
+   * - ``bnh_rs_enc_lane`` (encoder lane, look-ahead form)
      - P=8
-     - 9,742
-     - -284.6 / -62,606.8
-     - 80.3 / 0
-     - 513.6 / 0
-     - 12.3 / 0
+     - 16,866
+     - 508.1
+     - not recorded
+     - 1,166.2
+     - 11.6
      - 0
      - pass
-     - 370
-     - fail (setup)
+     - not recorded
+     - pass
+   * - ``bnh_rs_enc_lane`` (encoder lane, look-ahead form)
+     - P=4
+     - 11,254
+     - 546.9
+     - not recorded
+     - 1,167.8
+     - 10.5
+     - 0
+     - pass
+     - not recorded
+     - pass
+   * - ``bnh_irs_enc`` (whole encoder)
+     - ``IRS_DEPTH=8``
+     - 155,959
+     - 443.5
+     - not recorded
+     - 755.0
+     - 8.9
+     - 0
+     - pass
+     - not recorded
+     - pass
    * - ``bnh_rxchk`` (2 um halo)
      - 65536, 4
      - 54,763 + 18
@@ -270,14 +292,15 @@ more pins is routed in every unit.
   the hold check. Burst took about 31,000 hold buffers (85,616 cells against
   43,932 before its clock tree), ingress about 15,000 and the reorder egress
   about 17,600. Burst meets setup at the slow corner by only 35.1 ps.
-- The encoder lane misses setup at the slow corner by 284.6 ps. At depth 8 a
-  lane takes eight symbols a cycle (P=8), and the path runs from the lane's
-  message input ``msg[1]`` through the parity update to ``parity_q[213]``. The
-  lane's inputs take the unit budget of 30 % of the cycle here. Synthesis of
-  the whole chip, where ``msg`` comes from the encoder's own registers, misses
-  the clock by 47 ps on the same kind of path, from ``u_irs_enc.s1_type_q[2]``
-  to ``u_irs_enc.g_lane[4].u_lane.parity_q[234]``. The lane needs another
-  pipeline stage or a split of its parity update at depth 8.
+- The encoder lane, laid out before its parity update was put in look-ahead
+  form, missed setup at the slow corner by 284.6 ps (``msg[1]`` to
+  ``parity_q[213]``, 9,742 cells at P=8). The lane now adds the message's
+  share of the update one stage earlier, so the loop through ``parity_q`` is
+  one constant multiply of the register's top symbols and an XOR tree. Its
+  rows above come from ``make pnr-enc_lane`` and, for the whole encoder, from
+  the same target with the unit ``bnh_irs_enc IRS_DEPTH=8`` given on the
+  command line. Those runs recorded worst slack only, so TNS, WC hold and run
+  time are not given.
 - The transmit store stopped in its clock tree step with the grid script in
   place. Its hold check misses by 467 ps at ``u_scan.limit[9]`` after the
   clock tree, which no hold buffering mends, and the extra hold repair reached
@@ -300,8 +323,9 @@ netlist with the kit's cell models in place of the RTL, through the file list
 ``dv/gl/bnh_gl.f`` and the wrapper ``dv/gl/bnh_top_gl.sv``, which keeps the
 RTL's name and parameters.
 
-The netlist has 832,872 cells (116,308 registers) and misses the clock in
-synthesis by 47 ps, on the encoder lane path above.
+The netlist has 832,872 cells (116,308 registers). It was synthesized before
+the encoder lane took its look-ahead form and missed the clock by 47 ps on the
+lane's parity path then. The gate-level runs below were not repeated since.
 
 - Reset from an unknown start (``tb_gl_reset``): the testbench holds both
   resets for 16 cycles with every input idle and known, then runs 200 cycles.
