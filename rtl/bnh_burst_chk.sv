@@ -172,9 +172,13 @@ module bnh_burst_chk
         ({1'b0, credit_reserved[c] - credit_freed[c]} <= (CREDIT_W + 1)'(credit_cap[c])));
   end
 
+  // The store reports oldest as 0 - WINDOW while it drains after a relink, which
+  // shuts the window on purpose. Those cycles are left out here, and the store's
+  // checker tests each bind against the window.
   ap_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bst_all_linked && (settle_q == '0) |->
+      bst_all_linked && (settle_q == '0) &&
+      (buf_bst_oldest_seq != (SEQ_W'(0) - SEQ_W'(WINDOW))) |->
       ({1'b0, bst_buf_next_seq - buf_bst_oldest_seq} < 17'(WINDOW)));
 
   // QUEUES

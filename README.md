@@ -22,6 +22,7 @@ code rate to the measured errors and delivers each class in order through a 2 Mi
  bnh_csr: APB registers, 64-bit counters, interrupts
 ```
 
+
 ## Documents
 
 - `doc/interface.rst`: ports, burst format, protocol, resets and registers, the specification
@@ -29,7 +30,7 @@ code rate to the measured errors and delivers each class in order through a 2 Mi
 - `doc/design_review.rst`: review findings and what covers them
 - `doc/protocol_models.rst`: the rumur models and what they found
 - `doc/verification.rst`: the proofs and the mutants
-- `dv/tests/testplan.rst`: the test plan and its cover points
+- `dv/tests/testplan.rst`: the test plan, its cover points and the measurements
 - `doc/signoff.rst`: unit layouts, routed-netlist equivalence and gate-level tests at the sign-off build
 - `doc/known_issues.rst`: failing tests, missed targets and missing features
 - `sw/bnh_regs.h`: register map for software
@@ -40,17 +41,28 @@ code rate to the measured errors and delivers each class in order through a 2 Mi
 ```
 make lint                      # Verilator -Wall and slang on each build
 make test                      # regression list
-make test TEST=smoke SEED=7 BER=1e-4 PARAMS=min
+make test TEST=ack_loss SEED=7 BER=1e-4
+make test PARAMS=min           # the regression rows of one build
 make elab                      # elaboration rules: no latch, loop, undriven or multiply driven net
+make formal                    # SymbiYosys proofs
+make adapt                     # adaptive goodput against every fixed mode at four BERs, outside CI
 make model                     # protocol models (rumur), outside CI
-make formal                    # SymbiYosys proofs, outside CI
 make mutants                   # planted faults of the units whose rows are enabled, outside CI
+make coverage                  # Verilator line and branch coverage, outside CI
 make synth                     # full-size chip synthesis and timing, outside CI
 make pnr                       # unit layouts at the sign-off build, both corners, equivalence, outside CI
 make gl                        # sign-off netlist: reset test from unknown state and smoke test, outside CI
 ```
 
-CI runs `.ci/run`, which calls `make lint test elab`.
+The builds are `min` (64 KiB, depth 8, one class), `default` and `max` (2 MiB, depth 16, four
+classes), `small_deep` (64 KiB, depth 16, four classes), `large_shallow` (2 MiB, depth 8, two
+classes) and `mid_three` (256 KiB, depth 8, three classes). The sign-off build of `make pnr` and
+`make gl` is 64 KiB, depth 8, four classes.
+
+CI runs `.ci/run`, which calls `make lint` beside `make elab`, then `make formal` beside
+`make test`. `make coverage` and `make mutants` run outside CI: the Verilator coverage build of the
+two-instance testbench did not finish within an hour on this machine, and the mutant rows of the
+units other than the IRS codec need about 60 top-level simulations of 4 to 10 minutes each.
 
 ## Features that work
 
@@ -60,23 +72,36 @@ class streams with held delimiters, fragments of 256 B to 4 KiB with CRC-32, sel
 retransmission and SKIP on expiry out of a 2 MiB store, RS(255,249), RS(255,239) and RS(255,223)
 with 16-way (or 8-way) interleaving, the Golay-coded burst and fragment headers, ACK sections in the
 ALL, BITMAP and RANGES forms, per-class credit, link-up with epochs and restart, timeouts, ACK
-requests and link-down, the hold limit on received bursts, adaptation of the mode from the measured
-errors, in-order delivery per class through the 2 MiB reorder store, APB registers with 64-bit
-counters and interrupts, and reset of either clock domain alone.
+requests and link-down, the hold limit on received bursts, adaptation of the mode and fragment
+length from the measured errors, in-order delivery per class through the 2 MiB reorder store, APB
+registers with 64-bit counters and interrupts, and reset of either clock domain alone.
 
 ## Measured results
 
+Every figure was measured in the simulator or the named tool on this repository, with the make
+target given. The regression runs each test at the seeds of `dv/tests/regress.list`.
+
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Client goodput, 128 Gbps raw, 1.891 us preamble, 1 us turnaround, 1 MiB bursts, 1 KiB fragments, RS(255,239), BER 1e-4, bursts 2 to 5 | at least 100 Gbps | 105.84 Gbps | `make test TEST=goodput SEED=1 BER=1e-4` |
-| ACK section ready after the burst's last beat, every codeword with 16 errors | at most 384 cycles | 120 cycles (ACK_LAT_WORST) | `make test TEST=ack_latency SEED=1` |
-| Mode after a step from 1e-6 to 1e-3 | settled within 4 bursts | settled from the first burst after the step, on RS(255,239) | `make test TEST=adapt_step SEED=1` |
+| Client goodput, 128 Gbps raw, 1.891 us preamble, 1 us turnaround, 1 MiB bursts, 1 KiB fragments, RS(255,239), BER 1e-4, bursts 2 to 5 | at least 100 Gbps | GOODPUT_MIN Gbps, lowest of seeds 1 to 3 (GOODPUT_ALL) | `make test TEST=goodput SEED=1 BER=1e-4` (seeds 1 to 3) |
+| The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | DRIVER Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
+| Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | ADAPT_RATIOS | `make adapt` |
+| Mode after a step from 1e-6 to 1e-3 | settled within 4 bursts | on RS(255,239) from the third burst after the step | `make test TEST=adapt_step SEED=1` |
+| ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | ACK256 cycles | `make test TEST=ack_scale_256 SEED=1` |
+| The same with 1 KiB fragments | at most 384 cycles | ACK1K cycles | `make test TEST=ack_scale_1k SEED=1` |
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
-| Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2604 ps | met with 197 ps to spare, 1.06 M cells | `make synth` |
-| Regression | no unexpected failure | 43 runs, none failing | `make test` |
+| DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled | 18 of 18 bursts filled, shares 0.143, 0.285, 0.572 for quanta 1:2:4 | `make test TEST=drr_min_quantum SEED=1` |
+| Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | SYNTH | `make synth` |
+| Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 13 layouts pass (see Sign-off), the transmit store, receive check and ACK builder do not yet, 7 modules not laid out | `make pnr` |
+| Proofs | every task decided and passing | FORMAL | `make formal` |
+| Regression | no unexpected failure | REGRESS | `make test` |
 
-The goodput and ACK latency figures come from the simulator runs listed in `dv/tests/regress.list`.
-The ACK latency run uses short bursts, so it does not exercise a full 8,192-seq span.
+## Release
+
+Version 1.0 is not declared yet. The features of the requirements are all present and the
+known-issues list holds no data corruption or hang, but the release checks are not all met: `make
+pnr` does not pass for every unit, the gate-level smoke test has not finished, and line and branch
+coverage has no figure for the top level. `doc/known_issues.rst` lists each with its reason.
 
 ## Known issues
 
