@@ -396,15 +396,15 @@ m27), m08 is equivalent and m09 is waived:
   zero. The count matters only when a class's store room is below the
   credit that the peer holds. ``store_full`` fills a 24-block class store
   through the credit and drains it at 5 % egress without one fragment
-  resent, and passes with and without the mutant. Lowering ``RX_CAP``
-  while linked would reach the case, but ``rx_cap_live`` fails on the
-  unchanged design (see the known issues).
+  resent, and passes with and without the mutant. A capacity lowered while
+  linked does not reach the case either, because the store keeps the
+  capacities of the link-up until the next link-down (``rx_cap_live``).
 
 m15 is killed by ``golay_word``, which ``dv/mutants/tests.tsv`` adds to its
-row. The other 17 rows are pending. m06 waits on ``hdr_corrupt`` seed 1,
-which fails on the unchanged RTL. The rest were not reached by the run that we could
-finish (``dv/mutants/run.sh`` at two runs a time took about 70 minutes for
-the baselines and five rows on the shared machine).
+row. Of the 17 rows not yet run on the current RTL, m12 was since killed by
+``ber`` seed 1 and m13's line is gone, and the rest are pending: the run
+that we could finish (``dv/mutants/run.sh`` at two runs a time) took about 70
+minutes for the baselines and five rows on the shared machine.
 
 Known weaknesses found
 ----------------------
