@@ -30,10 +30,16 @@ Targets and checks not yet met or not yet run
   branches of the IRS units. The 90 % target for the whole RTL and the test plan's cover points are
   therefore not checked by coverage, and ``make coverage`` is not in CI.
 - ``make mutants`` runs only the IRS codec's rows (``dv/mutants/enabled``) and is not in CI. Of the
-  30 rows, 11 are killed (m01 to m05, m10, m15, m20, m25 to m27), m08 is proved equivalent by
-  ``dv/mutants/equiv/m08.sby``, m09 survives and is waived (``dv/mutants/waivers.tsv``), and the
-  other 17 have not been run against their tests on the current RTL. Their status in
-  ``dv/mutants/mutants.tsv`` says so.
+  30 rows, run with ``dv/mutants/run.sh`` on the current RTL, 19 are killed, m08 is proved
+  equivalent by ``dv/mutants/equiv/m08.sby``, m09 survives and is waived
+  (``dv/mutants/waivers.tsv``), and the lines of m13, m19, m21 and m24 were rewritten since the
+  draw. Five survive their own tests and have no killing test yet: m16 (transmit-store scan start
+  flag set instead of cleared) and m17 (burst FSM section flag) pass ``ack_loss``, m18 (RANGES edge
+  position subtracted) passes ``ack_loss``, which rarely builds a RANGES section, m22 (reorder
+  completion queue room read from the next class) passes ``smoke``, and m30 (the decoder's and
+  receive check's counter increments ANDed into the others) passes ``smoke``, which reads none of
+  those counters. ``stats_exact`` and ``ack_scale_256`` are the likely killers of m30 and m18 and
+  were not run against them.
 - ``make pnr`` does not pass for every unit at the sign-off build (64 KiB, depth 8, four classes).
   The transmit store misses hold by 467 ps at the fast corner after its clock tree (at
   ``u_scan.limit[9]``), and the receive check and the ACK builder were not laid out again after the
@@ -82,8 +88,9 @@ Weaknesses found in the design
   reaches off after about ten bursts, returns to RS(255,249) after one to three bursts and comes
   back four bursts later (``adapt_goodput``, modes printed by ``make adapt``). A 4 KiB fragment of
   the OFF row carries about 33,000 bits, so at 1e-5 about 28 % of them fail, far above the 3.1 % of
-  ``LA_FAIL_LIMIT``, and at 1e-6 about 3.3 %, at the limit. At 1e-6 this costs most of the margin:
-  106.46 Gbps against 111.04 Gbps with FEC off (95.9 %, ``make adapt``, default build, seed 1).
+  ``LA_FAIL_LIMIT``, and at 1e-6 about 3.3 %, at the limit. At 1e-6 adaptation reaches 109.50 Gbps
+  against 111.60 Gbps with FEC off (98.1 %, ``adapt_goodput`` as run by ``make adapt``, default
+  build, seed 1), and before the last change of the adaptation unit it reached only 95.9 %.
 - Adaptation holds one burst header until the burst is closed. When a burst is cut off by the next
   burst's header, the cut burst is evaluated with the later header's mode and corrected bits, and the
   later burst finds no header at its close and is left out of adaptation. Telling the two apart needs

@@ -380,8 +380,9 @@ passes. Waived survivors are listed with their reason in
 ``dv/mutants/waivers.tsv``.
 
 The status column of the table gives the test and seed that killed each
-row. Of the 30 rows, 11 are killed (m01 to m05, m10, m15, m20 and m25 to
-m27), m08 is equivalent and m09 is waived:
+row. Of the 30 rows, 19 are killed, m08 is equivalent, m09 is waived, the
+lines of m13, m19, m21 and m24 were rewritten since the draw, and m16, m17,
+m18, m22 and m30 survive their own tests (see the known issues):
 
 - m08 changes the refusal of an access in flight from "clk or the
   handshake is in reset" to "both are in reset". Both signals fall together
@@ -401,10 +402,7 @@ m27), m08 is equivalent and m09 is waived:
   capacities of the link-up until the next link-down (``rx_cap_live``).
 
 m15 is killed by ``golay_word``, which ``dv/mutants/tests.tsv`` adds to its
-row. Of the 17 rows not yet run on the current RTL, m12 was since killed by
-``ber`` seed 1 and m13's line is gone, and the rest are pending: the run
-that we could finish (``dv/mutants/run.sh`` at two runs a time) took about 70
-minutes for the baselines and five rows on the shared machine.
+row.
 
 Known weaknesses found
 ----------------------
