@@ -103,6 +103,9 @@ Weaknesses found in the design
   store holds at most 8,192 fragments in all. Slot maps of handles into one shared slot table would
   need about 100 fewer macros but add a second dependent read to the lookup. The synthesis area
   does not count the placement halo of each macro, which weighs more on many small macros.
+- A flush of a class waits for a gap in that class's input, so a class streaming without gaps closes
+  fragments only at full length. Stopping the packer's input while a flush is pending closed
+  fragments short while the class was backlogged (``frag_fill``), so that change was taken back.
 - Hold repair at the fast corner costs many buffers, because the 50 ps clock uncertainty also
   applies to hold. The burst unit took about 31,000 hold buffers and meets setup at the slow corner
   by only 35.1 ps (``make pnr-burst``).

@@ -198,9 +198,7 @@ One packer per class takes AXI4-Stream beats, cuts frames at ``MAX_FRAME``, and 
 frame bytes into 64-byte store beats with one rotate and merge per cycle. A delimiter can straddle
 two beats, so up to two beats per class are held until the frame's tlast patches its length and
 error flag. Fragments are cut at the fragment length or closed by a flush, and each takes whole
-256-byte blocks from the free list. A pending flush stops the packer loading input beats until it
-has closed the open fragment, so it acts within a few cycles on a class that streams without gaps.
-Completed fragments wait in per-class queues kept as linked
+256-byte blocks from the free list. Completed fragments wait in per-class queues kept as linked
 lists in one RAM indexed by handle, and a fragment whose held beat is not yet written stays
 ineligible together with everything behind it. The scheduler picks among allowed class heads, class
 0 first and deficit round robin among the rest. When a visit ends, the pointer moves in one cycle to

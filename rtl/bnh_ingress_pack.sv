@@ -194,8 +194,7 @@ module bnh_ingress_pack
   logic                     a_err;
   delim_t                   a_delim;
 
-  // A pending flush stops the loads, so that it acts on a class that streams without gaps
-  assign b_load = in_valid && (!b_valid_q || c_consume) && !flush_q;
+  assign b_load = in_valid && (!b_valid_q || c_consume);
   assign in_pop = b_load;
 
   always_comb begin
