@@ -15,7 +15,9 @@ Failing tests
   the cycles in which the transmit store shuts the window while it drains after a relink, and still
   sees the span of next seq over oldest reach ``WINDOW`` here. Every interrupt and counter check
   passes, no fragment is bound outside the window (checked by the transmit store's own checker), and
-  every frame not in flight at the link-down is delivered.
+  every frame not in flight at the link-down is delivered. At the default build (seed 1) the final
+  regression also saw B skip class 0 frames 407 to 409 and later ones at about cycle 148,400, after
+  the relink, where the test expects them delivered. The cause is not yet known.
 - ``reset_ports`` fails at the default build (seed 1) on the same assertion, once, during B's
   restart on A's new SETUP after A's clk reset. The minimum build (seed 2) passes, and every port
   and APB check passes at both builds.
@@ -52,8 +54,11 @@ Targets and checks not yet met or not yet run
   unknown start passed on a netlist of the current receive units (34,292 flop checks and 2,412 port
   checks), run from the same recipe outside ``make gl``. Synthesis of that netlist estimated a miss
   of the clock by 133 ps, on a path that was not recorded.
-- Only ``smoke``, ``ber``, ``reset_clk``, ``ack_loss`` and ``expiry`` run in Verilator in the
-  regression, at ``min`` and default. The other top-level tests run in the simulator only.
+- The top-level tests run in Verilator only outside CI: ``smoke``, ``ber``, ``reset_clk``,
+  ``ack_loss`` and ``expiry`` at ``min`` and default, listed in ``dv/tests/regress_verilator.list``
+  (``REGRESS_LIST=dv/tests/regress_verilator.list make test``). The C++ build of the two-instance
+  testbench took over an hour at two jobs on this machine, beyond the time CI aims at. These runs
+  have not been made on the current RTL.
 - ``drr_min_quantum`` shows the scheduler's pick rate only through the link, which never needs a
   pick faster than every 4.56 cycles, so one pick every 4 cycles is not shown directly.
 

@@ -10,7 +10,7 @@ seed="${2:-1}"
 ber="${3:-}"
 [ -z "$ber" ] && ber="-"
 params="${4:-}"
-list=dv/tests/regress.list
+list=${REGRESS_LIST:-dv/tests/regress.list}
 known=doc/known_issues.rst
 jobs="${JOBS:-$(nproc)}"
 out=build/regress
@@ -99,7 +99,7 @@ by_time() {
 
 # Verilator models first, then the simulator's runs, then the Verilator runs, so that no run waits
 # for a model while others could go
-builds=$(echo "$entries" | awk '$5 == "verilator" && $1 !~ /^irs_d/ { print $4 }' | sort -u |
+builds=$(echo "$entries" | awk '$5 == "verilator" && $1 !~ /^(irs_d|golay_word)/ { print $4 }' | sort -u |
   awk '{ print "verilator_build 1 - " $1 " verilator" }')
 order=$( { [ -n "$builds" ] && echo "$builds"; echo "$entries" | awk '$5 != "verilator"' | by_time;
   echo "$entries" | awk '$5 == "verilator"' | by_time; } )

@@ -60,9 +60,11 @@ classes) and `mid_three` (256 KiB, depth 8, three classes). The sign-off build o
 `make gl` is 64 KiB, depth 8, four classes.
 
 CI runs `.ci/run`, which calls `make lint` beside `make elab`, then `make formal` beside
-`make test`. `make coverage` and `make mutants` run outside CI: the Verilator coverage build of the
-two-instance testbench did not finish within an hour on this machine, and the mutant rows of the
-units other than the IRS codec need about 60 top-level simulations of 4 to 10 minutes each.
+`make test`. The Verilator runs of the top-level tests (`REGRESS_LIST=dv/tests/regress_verilator.list
+make test`), `make coverage` and `make mutants` run outside CI. The C++ build of the two-instance
+testbench in Verilator took over an hour at two jobs on this machine, with or without coverage, and
+the mutant rows of the units other than the IRS codec need about 60 top-level simulations of 4 to
+10 minutes each.
 
 ## Features that work
 
