@@ -18,9 +18,6 @@ Failing tests
   every frame not in flight at the link-down is delivered. At the default build (seed 1) the final
   regression also saw B skip class 0 frames 407 to 409 and later ones at about cycle 148,400, after
   the relink, where the test expects them delivered. The cause is not yet known.
-- ``reset_ports`` fails at the default build (seed 1) on the same assertion, once, during B's
-  restart on A's new SETUP after A's clk reset. The minimum build (seed 2) passes, and every port
-  and APB check passes at both builds.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------

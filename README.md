@@ -85,18 +85,18 @@ target given. The regression runs each test at the seeds of `dv/tests/regress.li
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Client goodput, 128 Gbps raw, 1.891 us preamble, 1 us turnaround, 1 MiB bursts, 1 KiB fragments, RS(255,239), BER 1e-4, bursts 2 to 5 | at least 100 Gbps | GOODPUT_MIN Gbps, lowest of seeds 1 to 3 (GOODPUT_ALL) | `make test TEST=goodput SEED=1 BER=1e-4` (seeds 1 to 3) |
-| The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | DRIVER Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
+| Client goodput, 128 Gbps raw, 1.891 us preamble, 1 us turnaround, 1 MiB bursts, 1 KiB fragments, RS(255,239), BER 1e-4, bursts 2 to 5 | at least 100 Gbps | 105.61 Gbps, lowest of seeds 1 to 3 (105.85, 105.61, 105.66) | `make test TEST=goodput SEED=1 BER=1e-4` (seeds 1 to 3) |
+| The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | 102.77 Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
 | Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | 98.1 %, 97.3 %, 101.2 %, 100.0 % (adaptive 109.50, 106.87, 107.03, 99.40 Gbps). The adaptive runs follow the last change of the adaptation unit, and the fixed-mode runs, which that unit does not steer, come from before it | `make adapt` |
 | Mode after a step from 1e-6 to 1e-3 | settled within 4 bursts | on RS(255,239) from the third burst after the step | `make test TEST=adapt_step SEED=1` |
-| ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | ACK256 cycles | `make test TEST=ack_scale_256 SEED=1` |
-| The same with 1 KiB fragments | at most 384 cycles | ACK1K cycles | `make test TEST=ack_scale_1k SEED=1` |
+| ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | 272 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_256 SEED=1` |
+| The same with 1 KiB fragments | at most 384 cycles | 163 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_1k SEED=1` |
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
-| DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled | 18 of 18 bursts filled, shares 0.143, 0.285, 0.572 for quanta 1:2:4 | `make test TEST=drr_min_quantum SEED=1` |
+| DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled | 18 of 18 bursts filled, shares 0.143, 0.286, 0.572 for quanta 1:2:4 | `make test TEST=drr_min_quantum SEED=1` |
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 226 ps to spare by the layout estimate, 1.17 M cells | `make synth` |
 | Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 13 layouts pass (see Sign-off), the transmit store, receive check and ACK builder do not yet, 7 modules not laid out | `make pnr` |
-| Proofs | every task decided and passing | FORMAL | `make formal` |
-| Regression | no unexpected failure | REGRESS | `make test` |
+| Proofs | every task decided and passing | every task passes (689 s in CI) | `make formal` |
+| Regression | no unexpected failure | 105 runs, none failing unexpectedly, `irq_sources` failing and listed (942 s in CI) | `make test` |
 
 ## Release
 
