@@ -845,3 +845,26 @@ of classes 0 to 3, 28 bursts sent without fragments, 29 bursts cut off, 30 SETUP
 Interrupt sources (bit): 0 link up, 1 link down, 2 timeout, 3 burst header failed, 4 fragment
 failed, 5 mode change, 6 fragment expired, 7 ACK section failed, 8 receive drop. ``irq`` is the OR
 of ``IRQ_STATUS & IRQ_ENABLE``.
+
+Counter and interrupt events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The counters that could be read more than one way count these events:
+
+- Fragments sent (1) counts DATA fragments sent for the first time, one per seq, and fragments resent
+  (2) counts every later transmission of a DATA fragment. A fragment that goes out three times adds
+  one to the first and two to the second. SKIP headers count only as SKIPs sent (18).
+- Timeouts (11) counts every expiry of the response timer, the ``TRIES``-th in a row included. Of
+  ``TRIES`` timeouts in a row, the first ``TRIES - 1`` are each answered with an ACK_REQ burst while
+  linked, or with the same SETUP again while setting up. The ``TRIES``-th sends no ACK_REQ: a linked
+  block declares link-down, and a block setting up starts the next epoch with a new SETUP.
+- Link-downs (12) counts each passage of the link from up to down: ``TRIES`` timeouts while
+  linked, ``CTRL.LINK_EN`` cleared while linked, and a restart, which takes the link down before it
+  comes up again with the new epoch. A SETUP epoch given up while setting up is not a link-down,
+  because the link was not up. Interrupt bit 1 is raised exactly when this counter counts, and bit
+  0 exactly when the link comes up, the link-up that completes a restart included.
+- Restarts (31) counts the restarts of the responder, each of which also counts as one link-down.
+- Interrupt bit 5 (mode change) is raised when the mode of the next data burst (``STATUS`` bits
+  17:16) changes while linked because a peer's mode request was accepted under ``FEC.ADAPTIVE``.
+  The mode set at link-up and a write of ``FEC`` do not raise it, so with adaptation off it is never
+  raised.
