@@ -105,7 +105,6 @@ module bnh_rxchk
       .hdr      (hrx_rxc_hdr),
       .in_valid (dec_rxc_valid),
       .in_data  (dec_rxc_data),
-      .in_fail  (dec_rxc_fail),
       .in_first (dec_rxc_first),
       .in_last  (dec_rxc_last),
       .in_abs   (abs_beat),

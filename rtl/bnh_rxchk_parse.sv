@@ -19,12 +19,11 @@ module bnh_rxchk_parse
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Decoded region
-    input logic                  in_valid,
-    input logic [    BEAT_W-1:0] in_data,
-    input logic [BEAT_BYTES-1:0] in_fail,
-    input logic                  in_first,
-    input logic                  in_last,
-    input logic [     ABS_W-1:0] in_abs,    // running beat number of this beat
+    input logic              in_valid,
+    input logic [BEAT_W-1:0] in_data,
+    input logic              in_first,
+    input logic              in_last,
+    input logic [ ABS_W-1:0] in_abs,    // running beat number of this beat
 
     // Decoded fragment headers
     output logic                       fh_valid,
@@ -70,23 +69,19 @@ module bnh_rxchk_parse
   end
 
   // BEAT WINDOW
-  logic [    BEAT_W-1:0] w0_data;
-  logic [    BEAT_W-1:0] w1_data;
-  logic [BEAT_BYTES-1:0] w0_fail;
-  logic [BEAT_BYTES-1:0] w1_fail;
-  logic [     IDX_W-1:0] w0_idx;
-  logic                  w0_valid;
-  logic                  w0_last;
-  logic [     IDX_W-1:0] in_idx;
+  logic [BEAT_W-1:0] w0_data;
+  logic [BEAT_W-1:0] w1_data;
+  logic [ IDX_W-1:0] w0_idx;
+  logic              w0_valid;
+  logic              w0_last;
+  logic [ IDX_W-1:0] in_idx;
 
   assign in_idx = in_first ? '0 : w0_idx + IDX_W'(1);
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       w0_data <= in_data;
-      w0_fail <= in_fail;
       w1_data <= w0_data;
-      w1_fail <= w0_fail;
     end
   end
 
@@ -107,8 +102,7 @@ module bnh_rxchk_parse
   // next region starts is reported for its own region without moving the walk
   typedef struct packed {
     logic                  live;
-    logic                  orphan;     // its region has ended and a new one started
-    logic                  byte_fail;
+    logic                  orphan;  // its region has ended and a new one started
     logic [BYTE_CNT_W-1:0] off;
     logic [ABS_W-1:0]      stream;
   } dec_tag_t;
@@ -128,7 +122,6 @@ module bnh_rxchk_parse
   logic                        extract;
   logic                        cut_off;
   logic                        dec_done;
-  logic                        hdr_byte_fail;
   frag_hdr_t                   dec_fields;
   logic                        dec_ok;
   logic                        fields_good;
@@ -148,23 +141,17 @@ module bnh_rxchk_parse
 
   // EXTRACTION
   logic [WIN_WORDS-1:0][31:0] win_words;
-  logic [2*BEAT_BYTES-1:0] win_fail;
   logic [$clog2(WIN_WORDS)-1:0] word_sel;
   logic [CODE_BLOCK_W-1:0] block;
-  logic [CODE_BLOCK_BYTES-1:0] block_fail;
 
   assign win_words = {w0_data, w1_data};
-  assign win_fail  = {w0_fail, w1_fail};
   assign word_sel  = {!hdr_spans, hdr_off[5:2]};
 
   always_comb begin
     for (int i = 0; i < BLK_WORDS; i++) begin
       block[32*i+:32] = win_words[(32'(word_sel)+i)%WIN_WORDS];
     end
-    block_fail = CODE_BLOCK_BYTES'(win_fail >> (32'(word_sel) * 4));
   end
-
-  assign hdr_byte_fail = |block_fail;
 
   logic                   dec_out_valid;
   logic [HDR_FIELD_W-1:0] dec_out_fields;
@@ -186,7 +173,7 @@ module bnh_rxchk_parse
 
   // CHECKS AND NEXT SLOT
   assign dec_fields = frag_hdr_t'(dec_out_fields);
-  assign fields_good = dec_ok && !dec_tag[HDR_DEC_LAT-1].byte_fail && (dec_fields.ftype != FRAG_RSVD) &&
+  assign fields_good = dec_ok && (dec_fields.ftype != FRAG_RSVD) &&
                        (dec_fields.spare == '0) && (32'(dec_fields.cls) < NUM_CLASSES) &&
                        (!dec_fields.ffo_valid || (dec_fields.ffo <= dec_fields.len_m1));
 
@@ -213,13 +200,7 @@ module bnh_rxchk_parse
     end else if (abort) begin
       dec_tag <= '0;
     end else begin
-      dec_tag[0] <= '{
-          live: extract,
-          orphan: new_region,
-          byte_fail: extract && hdr_byte_fail,
-          off: hdr_off,
-          stream: stream_abs
-      };
+      dec_tag[0] <= '{live: extract, orphan: new_region, off: hdr_off, stream: stream_abs};
       for (int i = 1; i < HDR_DEC_LAT; i++) begin
         dec_tag[i]        <= dec_tag[i-1];
         dec_tag[i].orphan <= dec_tag[i-1].orphan || new_region;
