@@ -591,6 +591,14 @@ the receive check reports it done, and anything that arrives in that cycle count
 burst. A burst that ends while one burst is being evaluated and another waits is added into the
 waiting one, and the two count as one burst. An evaluation takes 13 cycles.
 
+The reset row of RS(255,223) is left below 2.5 symbol errors per codeword. Without failures
+RS(255,239) delivers about 6 % more than RS(255,223) in 1 MiB bursts (the goodput model of the test
+plan, section "Measurements"). A 1 KiB slot touches about 1.3 IRS blocks of 16 codewords, so its
+fragments fail about 20 times as often as its codewords, and it keeps the lead up to about 2.9
+symbol errors per codeword (BER 1.45e-3). A row left below 1.0 held RS(255,223) at BER 1e-3, about
+2.0 errors per codeword. The gap up to the 3.0 at which RS(255,223) is entered keeps the row from
+moving on every burst.
+
 Resets
 ------
 
@@ -831,7 +839,7 @@ ignore writes. Every access completes without error, except while clk is in rese
 In the reset column, ``C`` is ``NUM_CLASSES``, and the per-class registers of classes that the build
 does not have reset to zero. Row m of the adaptation table belongs to mode m. Reset rows: OFF (enter 0, leave 0, hold 4, 4 KiB),
 RS(255,249) (enter 0.25, leave 0.05, hold 4, 4 KiB), RS(255,239) (enter 1.0, leave 0.5, hold 4, 1 KiB),
-RS(255,223) (enter 3.0, leave 1.0, hold 4, 1 KiB).
+RS(255,223) (enter 3.0, leave 2.5, hold 4, 1 KiB).
 
 Counters (index i): 0 goodput bytes delivered, 1 fragments sent, 2 fragments resent, 3 sent fragments
 expired, 4 codewords corrected, 5 codewords failed, 6 symbols corrected, 7 burst headers failed,

@@ -139,7 +139,7 @@ module bnh_csr
       cfg_q.la_row[MODE_OFF]   <= la_row_t'({16'h0000, 16'h0000, 8'd4, 4'd15});
       cfg_q.la_row[MODE_RS249] <= la_row_t'({16'h0040, 16'h000D, 8'd4, 4'd15});
       cfg_q.la_row[MODE_RS239] <= la_row_t'({16'h0100, 16'h0080, 8'd4, 4'd3});
-      cfg_q.la_row[MODE_RS223] <= la_row_t'({16'h0300, 16'h0100, 8'd4, 4'd3});
+      cfg_q.la_row[MODE_RS223] <= la_row_t'({16'h0300, 16'h0280, 8'd4, 4'd3});
       scratch_q                <= '0;
     end else if (wr_en) begin
       case (1'b1)

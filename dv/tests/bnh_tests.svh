@@ -357,7 +357,7 @@ class bnh_tests;
       env.apb[s].read_expect(REG_LA_ROW_A + 0, 32'h0);
       env.apb[s].read_expect(REG_LA_ROW_A + 8, {16'(int'(0.05 * 256.0)), 16'(int'(0.25 * 256.0))});
       env.apb[s].read_expect(REG_LA_ROW_A + 16, {16'h0080, 16'h0100});
-      env.apb[s].read_expect(REG_LA_ROW_A + 24, {16'h0100, 16'h0300});
+      env.apb[s].read_expect(REG_LA_ROW_A + 24, {16'h0280, 16'h0300});
       env.apb[s].read_expect(REG_LA_ROW_B + 0, 32'h0F04);
       env.apb[s].read_expect(REG_LA_ROW_B + 8, 32'h0F04);
       env.apb[s].read_expect(REG_LA_ROW_B + 16, 32'h0304);
