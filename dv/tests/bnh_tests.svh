@@ -1075,45 +1075,6 @@ class bnh_tests;
                 $sformatf("%0d", p.clean_blocks));
   endtask
 
-  // Adaptive FEC: a step from 1e-6 to 1e-3 settles within four bursts
-  task t_adapt_step();
-    int modes[$];
-    int first;
-    int settled;
-    exp_timeouts = '{-1, -1};
-    burst_max = 256 * 1024;
-    bring_up(FEC_ADAPTIVE);
-    env.ch.set_ber(1e-6);
-    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
-    wait_data_bursts(SIDE_A, 12, 4000000);
-    bnh_log::info($sformatf("mode at 1e-6: %0d", env.last_parsed[SIDE_A].mode));
-    env.ch.set_ber(1e-3);
-    first = int'(env.bursts_parsed[SIDE_A]);
-    while (env.bursts_parsed[SIDE_A] < first + 12 && !env.stop_requested) begin
-      longint n;
-      n = env.bursts_parsed[SIDE_A];
-      while (env.bursts_parsed[SIDE_A] == n && !env.stop_requested) cycles(50);
-      if (env.last_parsed[SIDE_A].has_frags()) modes.push_back(env.last_parsed[SIDE_A].mode);
-    end
-    stop_traffic();
-    settled = -1;
-    for (int i = modes.size() - 1; i >= 0; i--)
-      if (modes[i] != modes[modes.size()-1]) begin
-        settled = i + 1;
-        break;
-      end
-    if (settled < 0) settled = 0;
-    $display("ADAPT modes after the step: %p, settled from burst %0d", modes, settled);
-    expect_true(settled <= 4, "adaptation step", "mode settled within four bursts",
-                $sformatf("settled at burst %0d", settled));
-    expect_true(modes.size() != 0 && modes[modes.size()-1] == 2, "adaptation step", "RS(255,239) at 1e-3",
-                $sformatf("mode %0d", modes.size() != 0 ? modes[modes.size()-1] : -1));
-    expect_true(env.arq[0].modes_checked > 0, "adaptation", "modes checked against requests", "none");
-    env.ch.set_ber(0.0);
-    drain();
-    check_counters();
-  endtask
-
   // Sent fragments expire while their blocks keep being destroyed: SKIPs on a live link
   task t_skip();
     longint t0;
@@ -1152,6 +1113,7 @@ class bnh_tests;
 `include "bnh_tests_rx.svh"
 `include "bnh_tests_closure.svh"
 `include "bnh_tests_audit.svh"
+`include "bnh_tests_fec.svh"
 
   task run();
     bit found;
@@ -1161,6 +1123,7 @@ class bnh_tests;
     if (!found) run_rx(found);
     if (!found) run_closure(found);
     if (!found) run_audit(found);
+    if (!found) run_fec(found);
     if (!found)
     case (name)
       "regs": t_regs();
@@ -1186,7 +1149,6 @@ class bnh_tests;
       "setup_lost": t_setup_lost();
       "byte_bursts": t_byte_bursts();
       "lost_preamble": t_lost_preamble();
-      "adapt_step": t_adapt_step();
       "skip": t_skip();
       default: bnh_log::error("test", "a known test name", name);
     endcase
