@@ -79,6 +79,56 @@ for ber in $BERS; do
     "${row[4]}" "$best" "$ratio" "$result"
 done
 
+# Goodput model of each fixed mode: code rate, the exchange's air time and the fragment failure
+# rate from the binomial law of symbol errors; the settings are those of adapt_goodput
+depth=$(sed -n "s/^PARAMS_${PARAMS}[[:space:]]*:=.*IRS_DEPTH=\([0-9]*\).*/\1/p" Makefile)
+buf=$(sed -n "s/^PARAMS_${PARAMS}[[:space:]]*:=.*BUF_BYTES=\([0-9]*\).*/\1/p" Makefile)
+model() {
+  awk -v ber="$1" -v mode="$2" -v depth="$depth" -v buf="$buf" 'BEGIN {
+    burst = (buf >= 2097152) ? 1048576 : buf / 4
+    slots = int((burst - 44 - 32) / 1060)
+    region = 44 + slots * 1060 + 32
+    k = (mode == 1) ? 249 : (mode == 2) ? 239 : 223
+    t = (255 - k) / 2
+    block = (mode == 0) ? 4096 : depth * k
+    blocks = int((region + block - 1) / block)
+    beats = 1 + 4 * depth * blocks + 1 + 4 * depth
+    cycles = 2 * 727 + 2 * 384 + beats * 196608 / 128000
+    if (mode == 0) f = 1 - (1 - ber) ^ (8 * 1028)
+    else {
+      p = 1 - (1 - ber) ^ 8
+      term = (1 - p) ^ 255
+      tail = 0
+      for (x = 0; x <= 255; x++) {
+        if (x > t) tail += term
+        term = term * (255 - x) / (x + 1) * p / (1 - p)
+      }
+      s = 1059 / block
+      f = (1 - s) * (1 - (1 - tail) ^ depth) + s * (1 - (1 - tail) ^ (2 * depth))
+    }
+    printf "%.2f", slots * 1024 * 4532 / 4536 * (1 - f) * 8 * 384 / (cycles * 1000)
+  }'
+}
+
+printf '\nGoodput model of the fixed modes and measured share of it\n\n'
+printf '%-6s %16s %16s %16s %16s\n' BER off "RS(255,249)" "RS(255,239)" "RS(255,223)"
+for ber in $BERS; do
+  line=$(printf '%-6s' "$ber")
+  for mode in 0 1 2 3; do
+    m=$(model "$ber" "$mode")
+    l=$(grep -E '^ADAPT GOODPUT ' "$OUT/$ber-$mode.result" 2>/dev/null | tail -1)
+    if [ -n "$l" ] && grep -qE '^PASS ' "$OUT/$ber-$mode.result"; then
+      b=$(echo "$l" | awk '{ for (i = 1; i < NF; i++) if ($i == "bytes") print $(i + 1) }')
+      c=$(echo "$l" | awk '{ for (i = 1; i < NF; i++) if ($i == "cycles") print $(i + 1) }')
+      share=$(awk -v g="$(rate "$b" "$c")" -v m="$m" 'BEGIN { if (m > 0) printf "%.1f%%", 100 * g / m; else print "-" }')
+    else
+      share="-"
+    fi
+    line="$line $(printf '%9s %6s' "$m" "$share")"
+  done
+  echo "$line"
+done
+
 printf '\nModes of the adaptive bursts with fragments after the first (0 off, 1 RS(255,249), 2 RS(255,239), 3 RS(255,223))\n'
 for ber in $BERS; do
   modes=$(grep -E '^ADAPT GOODPUT ' "$OUT/$ber-4.result" 2>/dev/null | tail -1 | sed 's/.* modes *//')

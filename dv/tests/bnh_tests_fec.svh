@@ -172,9 +172,10 @@
   endtask
 
   // Failed, corrected and symbol counts of B's decoder against the binomial law, in each coded mode,
-  // one way from A. With +BER the three modes run at that BER. Without it each mode runs at the
-  // highest BER at which B's one-block ACK bursts in RS(255,223) still come through, so that A keeps
-  // sending full bursts: 2e-3, 3e-3 and 4e-3. +CODEWORDS sets the codewords per point.
+  // one way from A. With +BER the three modes run at that BER. Without it they run at 2e-3, 3e-3
+  // and 4e-3, where more than half, a sixth and 0.3 % of their codewords fail. The BER also hits
+  // B's one-block ACK bursts in RS(255,223), which at 5e-3 fail in a third of the exchanges and
+  // starve A of acknowledgments. +CODEWORDS sets the codewords per point.
   task t_cw_fail_rate();
     real high_ber[4] = '{0.0, 2e-3, 3e-3, 4e-3};
     longint want;
