@@ -21,7 +21,6 @@
     cw_law_t law;
     real p;
     real pmf;
-    real cdf;
     real mis_any;
     real mis_sym;
     real mis_sym2;
@@ -35,10 +34,8 @@
 
     // Terms k = 0 to t, then the tail summed on its own so that a small tail keeps its precision
     pmf = (1.0 - p) ** RS_N;
-    cdf = 0.0;
     for (int k = 0; k <= RS_N; k++) begin
       if (k <= t) begin
-        cdf += pmf;
         law.sym_mean += k * pmf;
         law.sym_var += real'(k) * k * pmf;
         if (k > 0) law.p_corr += pmf;
