@@ -66,6 +66,10 @@
     return law;
   endfunction
 
+  function bit in_band(real value, real mean, real dev);
+    return value >= mean - dev && value <= mean + dev;
+  endfunction
+
   // B's decoder counters at a start of A's burst, while its preamble is on air
   task cw_snapshot(output longint v[4], output int index, output bit done);
     int n;
@@ -162,9 +166,9 @@
     expect_true(cw >= want, {tag, " codewords"}, $sformatf("at least %0d", want), $sformatf("%0d", cw));
     expect_true(real'(v1[1] - v0[1]) <= fail_limit, {tag, " codewords failed"},
                 $sformatf("at most %0.2f (%0.2f expected)", fail_limit, fail_mean), $sformatf("%0d", v1[1] - v0[1]));
-    expect_true($abs(real'(v1[0] - v0[0]) - corr_mean) <= corr_dev, {tag, " codewords corrected"},
+    expect_true(in_band(real'(v1[0] - v0[0]), corr_mean, corr_dev), {tag, " codewords corrected"},
                 $sformatf("%0.1f +- %0.1f", corr_mean, corr_dev), $sformatf("%0d", v1[0] - v0[0]));
-    expect_true($abs(real'(v1[2] - v0[2]) - sym_mean) <= sym_dev, {tag, " symbols corrected"},
+    expect_true(in_band(real'(v1[2] - v0[2]), sym_mean, sym_dev), {tag, " symbols corrected"},
                 $sformatf("%0.1f +- %0.1f", sym_mean, sym_dev), $sformatf("%0d", v1[2] - v0[2]));
   endtask
 
