@@ -532,8 +532,10 @@ Receive
 
 A burst whose header fails is dropped whole, with its ACK section, credit and mode request. A
 fragment header that fails (code, CRC, type 3 or spare bits) ends the usable part of the burst, and
-the rest is counted and dropped. A fragment whose CRC fails, or of which any byte came from a
-codeword the decoder could not correct, is dropped and stays a hole. A DATA fragment whose seq is
+the rest is counted and dropped. A fragment header is judged by its own code, CRC and fields
+alone, so a header that decodes good is used even when some of its bytes came from a codeword the
+decoder could not correct. A fragment whose CRC fails, or of which any payload or CRC byte came
+from such a codeword, is dropped and stays a hole. A DATA fragment whose seq is
 below base, at or beyond ``base + WINDOW``, already resolved, or equal to a seq whose verdict is still
 pending, is dropped before it is written, and so is one for whose class the reorder store has no
 room. A SKIP for an unresolved seq resolves it and tells the reorder store to skip its class_seq.
