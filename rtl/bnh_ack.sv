@@ -33,6 +33,7 @@ module bnh_ack
     // Receive bitmap
     output logic                                     ack_rxc_bm_rd_en,
     output logic [                7:0]               ack_rxc_bm_rd_addr,
+    input  logic                                     rxc_ack_bm_rd_gnt,
     input  logic [               63:0]               rxc_ack_bm_rd_data,
     input  logic [          SEQ_W-1:0]               rxc_ack_base,
     input  logic [          SEQ_W-1:0]               rxc_ack_end,
@@ -91,6 +92,7 @@ module bnh_ack
       .caps       (caps),
       .bm_rd_en   (ack_rxc_bm_rd_en),
       .bm_rd_addr (ack_rxc_bm_rd_addr),
+      .bm_rd_gnt  (rxc_ack_bm_rd_gnt),
       .bm_rd_data (rxc_ack_bm_rd_data),
       .sec_valid  (ack_bst_sec_valid),
       .sec_len    (ack_bst_sec_len),

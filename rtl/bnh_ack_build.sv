@@ -15,9 +15,10 @@ module bnh_ack_build
     input logic [NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] freed,
     input logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] caps,
 
-    // Receive bitmap
+    // Receive bitmap, a read held until granted
     output logic        bm_rd_en,
     output logic [ 7:0] bm_rd_addr,  // receive bitmap ring of two windows
+    input  logic        bm_rd_gnt,
     input  logic [63:0] bm_rd_data,
 
     // Section buffer
@@ -93,7 +94,10 @@ module bnh_ack_build
                        !restart;
 
   // SCAN READS
+  // A read that loses the bitmap port to the receive side is asked again in
+  // the next cycle, and the scan steps only once it is granted.
   logic [CHUNK_W-1:0] rd_step;
+  logic               rd_want;
   logic               rd_issue;
   logic [  WORD_AW:0] rd_word;  // word of the two-window ring
   logic               q_valid;
@@ -102,9 +106,10 @@ module bnh_ack_build
   logic [    CQ_AW:0] cq_count;
   logic               cq_pop;
 
-  assign rd_issue = (phase == PH_SCAN) && (rd_step <= chunks) &&
-                    ((cq_count + (CQ_AW + 1)'(q_valid)) < (CQ_AW + 1)'(CQ_DEPTH));
-  assign bm_rd_en = rd_issue && (rd_step < words_used);
+  assign rd_want = (phase == PH_SCAN) && (rd_step <= chunks) &&
+                   ((cq_count + (CQ_AW + 1)'(q_valid)) < (CQ_AW + 1)'(CQ_DEPTH));
+  assign bm_rd_en = rd_want && (rd_step < words_used);
+  assign rd_issue = rd_want && (!bm_rd_en || bm_rd_gnt);
   assign rd_word = snap_base[WIN_W:6] + (WORD_AW + 1)'(rd_step);
   assign bm_rd_addr = 8'(rd_word);
 
@@ -121,7 +126,7 @@ module bnh_ack_build
         rd_step <= rd_step + CHUNK_W'(1);
       end
       q_valid <= rd_issue && !restart;
-      q_read  <= bm_rd_en;
+      q_read  <= bm_rd_en && bm_rd_gnt;
       q_step  <= rd_step;
     end
   end

@@ -46,6 +46,7 @@ module bnh_rxchk
     // Bitmap and ACK
     input  logic             ack_rxc_bm_rd_en,
     input  logic [      7:0] ack_rxc_bm_rd_addr,
+    output logic             rxc_ack_bm_rd_gnt,
     output logic [     63:0] rxc_ack_bm_rd_data,
     output logic [SEQ_W-1:0] rxc_ack_base,
     output logic [SEQ_W-1:0] rxc_ack_end,
@@ -162,6 +163,7 @@ module bnh_rxchk
       .vop_seq     (vop_seq),
       .ack_rd_en   (ack_rxc_bm_rd_en),
       .ack_rd_addr (ack_rxc_bm_rd_addr),
+      .ack_rd_gnt  (rxc_ack_bm_rd_gnt),
       .ack_rd_data (rxc_ack_bm_rd_data),
       .base        (rxc_ack_base),
       .end_seq     (rxc_ack_end),

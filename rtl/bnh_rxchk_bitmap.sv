@@ -24,11 +24,12 @@ module bnh_rxchk_bitmap
     input logic             vop_ok,
     input logic [SEQ_W-1:0] vop_seq,
 
-    // Read port for the ACK builder
+    // Read port for the ACK builder, asked again until granted
     input  logic        ack_rd_en,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ 7:0] ack_rd_addr,  // upper bits zero in smaller builds
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic        ack_rd_gnt,
     output logic [63:0] ack_rd_data,
 
     output logic [SEQ_W-1:0] base,
@@ -178,8 +179,10 @@ module bnh_rxchk_bitmap
   word_t        ram_wr_addr;
   logic  [63:0] ram_wr_data;
   logic  [63:0] ram_rd_data;
-  logic         ack_served_q;
-  logic         ack_live_q;
+  word_t        ack_addr;
+
+  assign ack_addr   = ack_rd_addr[WORD_AW-1:0];
+  assign ack_rd_gnt = !r_valid;
 
   bnh_ram_1r1w #(
       .DEPTH(WORDS),
@@ -190,22 +193,33 @@ module bnh_rxchk_bitmap
       .wr_addr(ram_wr_addr),
       .wr_data(ram_wr_data),
       .rd_en  (r_valid || ack_rd_en),
-      .rd_addr(r_valid ? r_addr : ack_rd_addr[WORD_AW-1:0]),
+      .rd_addr(r_valid ? r_addr : ack_addr),
       .rd_data(ram_rd_data)
   );
 
-  // A read lost to the receive side returns zero, which only reports seqs as missing
+  // BUILDER READ
+  // The RAM returns the old word when the write of the same cycle hits it, so
+  // that write is forwarded. A word that base has passed since the builder
+  // took its snapshot has lost its live flag but holds only resolved seqs,
+  // so it reads as all ones.
+  logic  ack_live_q;
+  logic  ack_byp_q;
+  logic  ack_behind_q;
+  word_t ack_dist;
+
+  assign ack_dist = ack_addr - base_word;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ack_served_q <= 1'b0;
       ack_live_q   <= 1'b0;
-    end else begin
-      ack_served_q <= ack_rd_en && !r_valid;
-      ack_live_q   <= live[ack_rd_addr[WORD_AW-1:0]];
+      ack_byp_q    <= 1'b0;
+      ack_behind_q <= 1'b0;
+    end else if (ack_rd_en) begin
+      ack_live_q   <= live[ack_addr];
+      ack_byp_q    <= ram_wr_en && (ram_wr_addr == ack_addr);
+      ack_behind_q <= ack_dist > word_t'(WORDS / 2);
     end
   end
-
-  assign ack_rd_data = (ack_served_q && ack_live_q) ? ram_rd_data : '0;
 
   // MODIFY STAGE
   logic                              m_valid;
@@ -289,6 +303,16 @@ module bnh_rxchk_bitmap
       fwd_valid <= ram_wr_en;
       fwd_addr  <= ram_wr_addr;
       fwd_data  <= ram_wr_data;
+    end
+  end
+
+  always_comb begin
+    if (ack_byp_q) begin
+      ack_rd_data = fwd_data;
+    end else if (ack_live_q) begin
+      ack_rd_data = ram_rd_data;
+    end else begin
+      ack_rd_data = ack_behind_q ? '1 : '0;
     end
   end
 

@@ -23,6 +23,12 @@ module bnh_rxchk_chk
     input logic                      search_valid,
     input logic                      search_found,   // a fresh fragment meets the pending table
     input logic     [     PEND_AW:0] vq_count,
+    input logic                      clear,
+    input logic                      ack_rd_en,
+    input logic     [           7:0] ack_rd_addr,
+    input logic                      ack_rd_gnt,
+    input logic                      ram_rd_en,
+    input logic     [           7:0] ram_rd_addr,
     input logic                      vop_valid,
     input logic     [     PEND_AW:0] dq_count,
     input logic                      desc_valid,
@@ -108,6 +114,18 @@ module bnh_rxchk_chk
   verdict_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) vop_valid |-> (32'(vq_count) < PEND_DEPTH));
 
+  // A builder read either gets the RAM port in its cycle or is asked again, for
+  // the same word, in the next
+  builder_read_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_rd_en && ack_rd_gnt |-> ram_rd_en && (ram_rd_addr == ack_rd_addr));
+
+  builder_read_never_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_rd_en && !ack_rd_gnt && !clear |=> ack_rd_en && $stable(
+      ack_rd_addr
+  ));
+
   // PAYLOAD PATH
   descriptor_room :
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> (32'(dq_count) < PEND_DEPTH));
@@ -148,6 +166,12 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .search_found (u_bitmap.s1_found),
     .pend_check   (u_bitmap.m_valid && (u_bitmap.m_kind == 2'd0) && u_bitmap.m_fresh),
     .vq_count     (u_bitmap.vq_count),
+    .clear        (clear),
+    .ack_rd_en    (ack_rxc_bm_rd_en),
+    .ack_rd_addr  (ack_rxc_bm_rd_addr),
+    .ack_rd_gnt   (rxc_ack_bm_rd_gnt),
+    .ram_rd_en    (u_bitmap.u_bitmap.rd_en),
+    .ram_rd_addr  (8'(u_bitmap.u_bitmap.rd_addr)),
     .vop_valid    (vop_valid),
     .dq_count     (u_data.dq_count),
     .desc_valid   (desc_valid),

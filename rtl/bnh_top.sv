@@ -206,6 +206,7 @@ module bnh_top
   // BITMAP AND ACK
   logic ack_rxc_bm_rd_en;
   logic [7:0] ack_rxc_bm_rd_addr;
+  logic rxc_ack_bm_rd_gnt;
   logic [63:0] rxc_ack_bm_rd_data;
   logic [SEQ_W-1:0] rxc_ack_base;
   logic [SEQ_W-1:0] rxc_ack_end;
@@ -525,6 +526,7 @@ module bnh_top
       .ror_rxc_free_blks    (ror_rxc_free_blks),
       .ack_rxc_bm_rd_en     (ack_rxc_bm_rd_en),
       .ack_rxc_bm_rd_addr   (ack_rxc_bm_rd_addr),
+      .rxc_ack_bm_rd_gnt    (rxc_ack_bm_rd_gnt),
       .rxc_ack_bm_rd_data   (rxc_ack_bm_rd_data),
       .rxc_ack_base         (rxc_ack_base),
       .rxc_ack_end          (rxc_ack_end),
@@ -586,6 +588,7 @@ module bnh_top
       .dec_ack_last       (dec_rxc_last),
       .ack_rxc_bm_rd_en   (ack_rxc_bm_rd_en),
       .ack_rxc_bm_rd_addr (ack_rxc_bm_rd_addr),
+      .rxc_ack_bm_rd_gnt  (rxc_ack_bm_rd_gnt),
       .rxc_ack_bm_rd_data (rxc_ack_bm_rd_data),
       .rxc_ack_base       (rxc_ack_base),
       .rxc_ack_end        (rxc_ack_end),
