@@ -8,13 +8,12 @@ module bnh_ack_parse
     input logic clk,
     input logic rst_n,
 
-    // Burst context
+    // Burst context, and the header of the region now arriving
     input logic                     linked,
     input logic       [EPOCH_W-1:0] epoch,
-    input logic                     hdr_valid,
-    input logic                     hdr_ok,
+    input logic                     region_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input burst_hdr_t               hdr,
+    input burst_hdr_t               region_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Decoded region
@@ -55,28 +54,6 @@ module bnh_ack_parse
     EX_RANGES = 2'd3
   } expand_e;
 
-  // BURST HEADER OF THE NEXT REGION
-  logic                      burst_ok_q;
-  burst_type_e               burst_type_q;
-  logic        [EPOCH_W-1:0] burst_epoch_q;
-  logic        [       15:0] burst_ack_len_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      burst_ok_q      <= 1'b0;
-      burst_type_q    <= BURST_DATA;
-      burst_epoch_q   <= '0;
-      burst_ack_len_q <= '0;
-    end else if (hdr_valid) begin
-      burst_ok_q <= hdr_ok;
-      if (hdr_ok) begin
-        burst_type_q    <= hdr.btype;
-        burst_epoch_q   <= hdr.epoch;
-        burst_ack_len_q <= hdr.ack_len;
-      end
-    end
-  end
-
   // CAPTURE
   logic              cap_active;
   logic [      15:0] cap_len;
@@ -94,8 +71,8 @@ module bnh_ack_parse
   logic [SEC_AW-1:0] last_beat_now;
   logic [      15:0] len_now;
 
-  assign start_len = burst_ack_len_q;
-  assign cap_start = in_valid && in_first && burst_ok_q;
+  assign start_len = region_hdr.ack_len;
+  assign cap_start = in_valid && in_first && region_valid;
   assign take_beat = in_first ? '0 : cap_beat;
   assign cap_take = in_valid && (cap_start || cap_active) && cap_len_ok_now &&
                     (take_beat <= last_beat_now);
@@ -130,6 +107,22 @@ module bnh_ack_parse
       if (in_valid) begin
         cap_beat <= take_beat + SEC_AW'(1);
       end
+    end
+  end
+
+  // BURST OF THE SECTION
+  // Type and epoch are taken with the region's first beat, because the check
+  // comes after the region has left the header queue
+  burst_type_e               sec_type_q;
+  logic        [EPOCH_W-1:0] sec_epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sec_type_q  <= BURST_DATA;
+      sec_epoch_q <= '0;
+    end else if (cap_start) begin
+      sec_type_q  <= region_hdr.btype;
+      sec_epoch_q <= region_hdr.epoch;
     end
   end
 
@@ -271,8 +264,8 @@ module bnh_ack_parse
 
   assign section_ok = !fin_cut && !any_fail && (crc_out == trailer) && (head_zero == '0) &&
                       (head_body == cap_len - 16'(ACK_HEAD_BYTES + CRC32_BYTES)) && form_ok;
-  assign want_update = section_ok && linked && (burst_epoch_q == epoch) &&
-                       ((burst_type_q == BURST_DATA) || (burst_type_q == BURST_ACK_REQ));
+  assign want_update = section_ok && linked && (sec_epoch_q == epoch) &&
+                       ((sec_type_q == BURST_DATA) || (sec_type_q == BURST_ACK_REQ));
   assign want_all = want_update && (head_form == ACK_ALL);
   assign want_expand = want_update && (head_form != ACK_ALL);
 

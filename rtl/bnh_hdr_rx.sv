@@ -20,6 +20,9 @@ module bnh_hdr_rx
     output logic hrx_dec_last,
     output logic hrx_dec_trunc,
     output fec_mode_e hrx_dec_mode,
+    // Decoder output, watched for the end of each region
+    input logic dec_hrx_valid,
+    input logic dec_hrx_last,
     // Header broadcast
     output logic hrx_hdr_valid,
     output logic hrx_hdr_ok,
@@ -27,14 +30,21 @@ module bnh_hdr_rx
     output logic hrx_rx_active,
     output logic hrx_rx_end,
     output logic hrx_rx_end_region,  // the burst ending sent a region to the decoder
-    // Adaptation and registers
+    // Header of the region leaving the decoder
+    output logic hrx_region_valid,
+    output burst_hdr_t hrx_region_hdr,
+    // Adaptation: the header of each region as the region ends
     output logic hrx_la_valid,
     output logic [5:0] hrx_la_bits_corrected,
+    output fec_mode_e hrx_la_mode,
+    // Registers
     output fec_mode_e hrx_csr_rx_mode,
     output cnt_inc_t hrx_csr_cnt
 );
 
   localparam int unsigned SPARE_LSB = 50;  // burst header spare bits 103:50
+  localparam int unsigned REGION_DEPTH = 16;  // regions held by the decoder, see the microarchitecture
+  localparam int unsigned REGION_W = SPARE_LSB + 6;
 
   // Delay line slot, one per baseband cycle
   typedef struct packed {
@@ -154,20 +164,19 @@ module bnh_hdr_rx
   end
 
   // HEADER DECISION
-  logic      burst_good;
-  fec_mode_e burst_mode;
+  logic            burst_good;
+  fec_mode_e       burst_mode;
+  logic      [5:0] burst_bits;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hrx_hdr_valid   <= 1'b0;
       hrx_hdr_ok      <= 1'b0;
-      hrx_la_valid    <= 1'b0;
       burst_good      <= 1'b0;
       burst_mode      <= MODE_RS223;
       hrx_csr_rx_mode <= MODE_RS223;
     end else begin
       hrx_hdr_valid <= dec_a_valid;
-      hrx_la_valid  <= dec_a_valid && hdr_good;
       if (dec_a_valid) begin
         hrx_hdr_ok <= hdr_good;
         burst_good <= hdr_good;
@@ -181,8 +190,8 @@ module bnh_hdr_rx
 
   always_ff @(posedge clk) begin
     if (dec_a_valid) begin
-      hrx_hdr               <= hdr_pick;
-      hrx_la_bits_corrected <= bits_pick;
+      hrx_hdr    <= hdr_pick;
+      burst_bits <= bits_pick;
     end
   end
 
@@ -258,6 +267,57 @@ module bnh_hdr_rx
   always_ff @(posedge clk) begin
     if (emit) begin
       hrx_dec_data <= slot_s2.trunc ? '0 : data_s2;
+    end
+  end
+
+  // REGION HEADERS
+  // Each region's header is queued as its first beat goes to the decoder and
+  // leaves when the region's last beat comes out. The receive check and the
+  // ACK parser read the head at the region's first beat, so a burst cut off
+  // before its region has left the decoder keeps its own header.
+  logic                region_push;
+  logic [REGION_W-1:0] region_in;
+  logic                region_pop;
+  logic [REGION_W-1:0] region_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                region_room;  // checked by the bound assertions
+  logic [         4:0] region_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign region_push = emit && first_pending;
+  assign region_in = dec_a_valid ? {bits_pick, hdr_pick[SPARE_LSB-1:0]} :
+                                   {burst_bits, hrx_hdr[SPARE_LSB-1:0]};
+  assign region_pop = dec_hrx_valid && dec_hrx_last;
+
+  bnh_fifo #(
+      .WIDTH(REGION_W),
+      .DEPTH(REGION_DEPTH)
+  ) u_region_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (region_push),
+      .push_data (region_in),
+      .push_ready(region_room),
+      .pop       (region_pop),
+      .pop_data  (region_head),
+      .pop_valid (hrx_region_valid),
+      .count     (region_count)
+  );
+
+  assign hrx_region_hdr = burst_hdr_t'(HDR_FIELD_W'(region_head[SPARE_LSB-1:0]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hrx_la_valid          <= 1'b0;
+      hrx_la_mode           <= MODE_RS223;
+      hrx_la_bits_corrected <= '0;
+    end else begin
+      hrx_la_valid <= region_pop;
+      if (region_pop) begin
+        hrx_la_mode           <= hrx_region_hdr.mode;
+        hrx_la_bits_corrected <= region_head[REGION_W-1:SPARE_LSB];
+      end
     end
   end
 

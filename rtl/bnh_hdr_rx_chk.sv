@@ -18,12 +18,17 @@ module bnh_hdr_rx_chk
     input logic                 hrx_rx_end,
     input logic                 hrx_rx_end_region,
     input logic                 hrx_la_valid,
+    input logic                 region_push,
+    input logic                 region_pop,
+    input logic                 region_valid,
+    input logic [          4:0] region_count,
     input logic [CNT_INC_W-1:0] cnt_burst_rx,
     input logic [CNT_INC_W-1:0] cnt_hdr_fail,
     input logic [CNT_INC_W-1:0] cnt_trunc_rx
 );
 
   localparam int unsigned HDR_LAT = HDR_DEC_LAT + 1;
+  localparam int unsigned REGION_DEPTH = 16;
 
   // BURST TRACKING
   logic [2:0] age;  // cycles since reset, saturating
@@ -77,8 +82,7 @@ module bnh_hdr_rx_chk
     hrx_hdr_valid && hrx_hdr_ok |-> hrx_hdr_spare == '0);
 
   la_valid_a :
-  assert property (@(posedge clk) disable iff (!armed)
-    hrx_la_valid |-> hrx_hdr_valid && hrx_hdr_ok);
+  assert property (@(posedge clk) disable iff (!armed) hrx_la_valid |-> $past(region_pop));
 
   active_a :
   assert property (@(posedge clk) disable iff (!armed) $past(
@@ -124,6 +128,20 @@ module bnh_hdr_rx_chk
   assert property (@(posedge clk) disable iff (!armed)
     hrx_rx_end_region == (hrx_rx_end && hrx_dec_valid && hrx_dec_last));
 
+  // REGION HEADERS
+  // The queue is sized for every region the decoder can hold, so a push never
+  // meets a full queue, even one that is being popped
+  region_queue_room_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    region_push |-> 32'(region_count) < REGION_DEPTH);
+
+  region_has_header_a :
+  assert property (@(posedge clk) disable iff (!armed) region_pop |-> region_valid);
+
+  region_push_at_first_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    region_push |=> hrx_dec_valid && hrx_dec_first);
+
   // COUNTER LANES
   counter_lanes_a :
   assert property (@(posedge clk) disable iff (!armed)
@@ -150,6 +168,10 @@ bind bnh_hdr_rx bnh_hdr_rx_chk u_hdr_rx_chk (
     .hrx_rx_end       (hrx_rx_end),
     .hrx_rx_end_region(hrx_rx_end_region),
     .hrx_la_valid     (hrx_la_valid),
+    .region_push      (region_push),
+    .region_pop       (region_pop),
+    .region_valid     (hrx_region_valid),
+    .region_count     (region_count),
     .cnt_burst_rx     (hrx_csr_cnt[CNT_BURST_RX]),
     .cnt_hdr_fail     (hrx_csr_cnt[CNT_HDR_FAIL]),
     .cnt_trunc_rx     (hrx_csr_cnt[CNT_TRUNC_RX])

@@ -9,7 +9,9 @@ module bnh_la
     input  cfg_t                         cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         bst_la_linkup,
-    // Burst header
+    // Every burst header decision, failed ones included
+    input  logic                         hrx_la_hdr_valid,
+    // Header of each region as the region leaves the decoder
     input  logic                         hrx_la_valid,
     input  logic      [             5:0] hrx_la_bits_corrected,
     input  fec_mode_e                    hrx_la_mode,
@@ -18,6 +20,7 @@ module bnh_la
     input  dec_stat_t                    dec_la_stat,
     // Burst complete
     input  logic                         rxc_la_valid,
+    input  logic                         rxc_la_hdr_ok,
     input  logic      [            15:0] rxc_la_frags,
     input  logic      [            15:0] rxc_la_frags_failed,
     input  logic                         ack_la_fail,
@@ -108,45 +111,94 @@ module bnh_la
     return sum;
   endfunction
 
-  // BURST ACCUMULATORS
-  // A burst is closed in the cycle of its rxc_la_valid, and inputs of that
-  // same cycle count toward the next burst. A burst closed without a good
-  // header since the last close has no figures and is dropped here.
-  logic                    close;
-  logic                    acc_hdr_seen;
-  fec_mode_e               acc_mode;
-  logic      [        5:0] acc_hdr_bits;
-  logic      [ CORR_W-1:0] acc_corr;
-  logic      [COUNT_W-1:0] acc_failed;
-  logic      [COUNT_W-1:0] acc_cw;
-  logic                    acc_ack_fail;
+  // HEADERS OF CLOSED BURSTS
+  // Regions leave the decoder in the order heard, and a burst with a good
+  // header closes after its region has left, so the oldest queued region
+  // header is that of the next good burst to close. The receive check keeps
+  // at most four ended bursts open, which bounds the queue.
+  localparam int unsigned REGION_DEPTH = 4;
+  localparam int unsigned OPEN_W = 4;
 
-  assign close = rxc_la_valid && !bst_la_linkup;
+  logic            region_pop;
+  logic      [7:0] region_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            region_room;  // checked by the bound assertions
+  logic      [2:0] region_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            region_valid;
+  fec_mode_e       close_mode;
+  logic      [5:0] close_hdr_bits;
+
+  assign region_pop = rxc_la_valid && rxc_la_hdr_ok;
+
+  bnh_fifo #(
+      .WIDTH(8),
+      .DEPTH(REGION_DEPTH)
+  ) u_region_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (hrx_la_valid),
+      .push_data ({hrx_la_bits_corrected, hrx_la_mode}),
+      .push_ready(region_room),
+      .pop       (region_pop),
+      .pop_data  (region_head),
+      .pop_valid (region_valid),
+      .count     (region_count)
+  );
+
+  assign close_mode     = fec_mode_e'(region_head[1:0]);
+  assign close_hdr_bits = region_head[7:2];
+
+  // Bursts whose header was heard before the last link-up are dropped at their
+  // close. Each header decision is followed by exactly one close, in order, so
+  // the bursts open at link-up are the next ones to close.
+  logic [OPEN_W-1:0] open_bursts;
+  logic [OPEN_W-1:0] open_next;
+  logic [OPEN_W-1:0] stale;
+
+  assign open_next = open_bursts + OPEN_W'(hrx_la_hdr_valid) - OPEN_W'(rxc_la_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_hdr_seen <= 1'b0;
-      acc_mode     <= MODE_RS223;
-      acc_hdr_bits <= '0;
+      open_bursts <= '0;
+      stale       <= '0;
+    end else begin
+      open_bursts <= open_next;
+      if (bst_la_linkup) begin
+        stale <= open_next;
+      end else if (rxc_la_valid && (stale != '0)) begin
+        stale <= stale - OPEN_W'(1);
+      end
+    end
+  end
+
+  // BURST ACCUMULATORS
+  // A burst is closed in the cycle of its rxc_la_valid, and inputs of that
+  // same cycle count toward the next burst. A burst closed without a good
+  // header has no figures and is dropped here.
+  logic               close;
+  logic               close_hdr_good;
+  logic [ CORR_W-1:0] acc_corr;
+  logic [COUNT_W-1:0] acc_failed;
+  logic [COUNT_W-1:0] acc_cw;
+  logic               acc_ack_fail;
+
+  assign close = rxc_la_valid && !bst_la_linkup;
+  assign close_hdr_good = rxc_la_hdr_ok && region_valid && (stale == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       acc_corr     <= '0;
       acc_failed   <= '0;
       acc_cw       <= '0;
       acc_ack_fail <= 1'b0;
     end else if (bst_la_linkup) begin
-      acc_hdr_seen <= 1'b0;
-      acc_hdr_bits <= '0;
       acc_corr     <= '0;
       acc_failed   <= '0;
       acc_cw       <= '0;
       acc_ack_fail <= 1'b0;
     end else begin
-      if (hrx_la_valid) begin
-        acc_hdr_seen <= 1'b1;
-        acc_mode     <= hrx_la_mode;
-        acc_hdr_bits <= hrx_la_bits_corrected;
-      end else if (close) begin
-        acc_hdr_seen <= 1'b0;
-      end
       if (dec_la_stat_valid) begin
         acc_corr   <= add_corr(close ? '0 : acc_corr, dec_la_stat.corrected);
         acc_failed <= add_count(close ? '0 : acc_failed, dec_la_stat.failed);
@@ -170,14 +222,14 @@ module bnh_la
 
   always_comb begin
     logic [ERR_W-1:0] failed_weight;
-    case (acc_mode)
+    case (close_mode)
       MODE_RS249: failed_weight = ERR_W'({acc_failed, 2'b00});
       MODE_RS239: failed_weight = ERR_W'({acc_failed, 3'b000}) + ERR_W'(acc_failed);
       default: failed_weight = ERR_W'({acc_failed, 4'b0000}) + ERR_W'(acc_failed);
     endcase
-    if (acc_mode == MODE_OFF) begin
+    if (close_mode == MODE_OFF) begin
       close_figures.off   = 1'b1;
-      close_figures.err   = OFF_ERR_PER_BIT * ERR_W'(acc_hdr_bits);
+      close_figures.err   = OFF_ERR_PER_BIT * ERR_W'(close_hdr_bits);
       close_figures.cw    = OFF_UNITS;
       close_figures.fail  = FRACT_W'(rxc_la_frags_failed) + FRACT_W'(acc_ack_fail);
       close_figures.total = FRACT_W'(rxc_la_frags) + FRACT_W'(1);
@@ -197,7 +249,7 @@ module bnh_la
     if (!rst_n) begin
       closed_valid <= 1'b0;
     end else begin
-      closed_valid <= close && acc_hdr_seen;
+      closed_valid <= close && close_hdr_good;
     end
   end
 

@@ -17,12 +17,11 @@ module bnh_rxchk
     input logic               bst_rxc_linked,
     input logic [EPOCH_W-1:0] bst_rxc_epoch,
 
-    // Burst header
-    input logic       hrx_rxc_hdr_valid,
-    input logic       hrx_rxc_hdr_ok,
-    input burst_hdr_t hrx_rxc_hdr,
+    // Burst ends and the header of the region leaving the decoder
+    input logic       hrx_rxc_region_valid,
+    input burst_hdr_t hrx_rxc_region_hdr,
     input logic       hrx_rxc_rx_end,
-    input logic       hrx_rxc_rx_region,  // with rx_end: a decoded region follows
+    input logic       hrx_rxc_rx_region,     // with rx_end: a decoded region follows
 
     // Decoded region
     input logic                  dec_rxc_valid,
@@ -54,6 +53,7 @@ module bnh_rxchk
 
     // Adaptation and counters
     output logic            rxc_la_valid,
+    output logic            rxc_la_hdr_ok,        // the burst closed had a good header
     output logic     [15:0] rxc_la_frags,
     output logic     [15:0] rxc_la_frags_failed,
     output cnt_inc_t        rxc_csr_cnt
@@ -96,26 +96,25 @@ module bnh_rxchk
       .NUM_CLASSES(NUM_CLASSES),
       .ABS_W      (ABS_W)
   ) u_parse (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .abort    (clear),
-      .linked   (bst_rxc_linked),
-      .epoch    (bst_rxc_epoch),
-      .hdr_valid(hrx_rxc_hdr_valid),
-      .hdr_ok   (hrx_rxc_hdr_ok),
-      .hdr      (hrx_rxc_hdr),
-      .in_valid (dec_rxc_valid),
-      .in_data  (dec_rxc_data),
-      .in_fail  (dec_rxc_fail),
-      .in_first (dec_rxc_first),
-      .in_last  (dec_rxc_last),
-      .in_abs   (abs_beat),
-      .fh_valid (fh_valid),
-      .fh_good  (fh_good),
-      .fh       (fh),
-      .fh_off   (fh_off),
-      .fh_stream(fh_stream),
-      .busy     (parse_busy)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .abort       (clear),
+      .linked      (bst_rxc_linked),
+      .epoch       (bst_rxc_epoch),
+      .region_valid(hrx_rxc_region_valid),
+      .region_hdr  (hrx_rxc_region_hdr),
+      .in_valid    (dec_rxc_valid),
+      .in_data     (dec_rxc_data),
+      .in_fail     (dec_rxc_fail),
+      .in_first    (dec_rxc_first),
+      .in_last     (dec_rxc_last),
+      .in_abs      (abs_beat),
+      .fh_valid    (fh_valid),
+      .fh_good     (fh_good),
+      .fh          (fh),
+      .fh_off      (fh_off),
+      .fh_stream   (fh_stream),
+      .busy        (parse_busy)
   );
 
   // ROOM CHECK
@@ -362,12 +361,14 @@ module bnh_rxchk
       burst_failed        <= '0;
       rxc_ack_done        <= 1'b0;
       rxc_la_valid        <= 1'b0;
+      rxc_la_hdr_ok       <= 1'b0;
       rxc_la_frags        <= '0;
       rxc_la_frags_failed <= '0;
     end else begin
       rxc_ack_done <= done_fire;
       rxc_la_valid <= done_fire;
       if (done_fire) begin
+        rxc_la_hdr_ok       <= head_needs;
         rxc_la_frags        <= head_needs ? burst_frags : '0;
         rxc_la_frags_failed <= head_needs ? burst_failed : '0;
       end

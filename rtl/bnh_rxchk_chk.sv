@@ -21,7 +21,7 @@ module bnh_rxchk_chk
     input logic     [PEND_DEPTH-1:0] pend_valid,
     input logic                      pend_check,
     input logic                      search_valid,
-    input logic                      search_found,   // a fresh fragment meets the pending table
+    input logic                      search_found,      // a fresh fragment meets the pending table
     input logic     [     PEND_AW:0] vq_count,
     input logic                      clear,
     input logic                      ack_rd_en,
@@ -39,6 +39,8 @@ module bnh_rxchk_chk
     input logic                      seek,
     input logic                      header_missed,
     input logic     [           2:0] end_count,
+    input logic                      region_first,
+    input logic                      region_hdr_valid,
     input logic                      rx_end
 );
 
@@ -96,6 +98,10 @@ module bnh_rxchk_chk
   statistics_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) la_valid == done);
 
+  // Every region out of the decoder is parsed with its own queued header
+  region_has_header :
+  assert property (@(posedge clk) disable iff (!rst_n) region_first |-> region_hdr_valid);
+
   burst_ends_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) rx_end |-> (end_count < 3'd4));
 
@@ -150,38 +156,40 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .PEND_DEPTH(PEND_DEPTH),
     .WIN_DEPTH (WIN_DEPTH)
 ) u_rxchk_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .frag_valid   (rxc_ror_frag_valid),
-    .data_valid   (rxc_ror_data_valid),
-    .data_last    (rxc_ror_data_last),
-    .verdict_valid(rxc_ror_verdict_valid),
-    .done         (rxc_ack_done),
-    .la_valid     (rxc_la_valid),
-    .base         (rxc_ack_base),
-    .end_seq      (rxc_ack_end),
-    .cnt          (rxc_csr_cnt),
-    .pend_valid   (u_bitmap.pend_valid),
-    .search_valid (u_bitmap.s1_valid),
-    .search_found (u_bitmap.s1_found),
-    .pend_check   (u_bitmap.m_valid && (u_bitmap.m_kind == 2'd0) && u_bitmap.m_fresh),
-    .vq_count     (u_bitmap.vq_count),
-    .clear        (clear),
-    .ack_rd_en    (ack_rxc_bm_rd_en),
-    .ack_rd_addr  (ack_rxc_bm_rd_addr),
-    .ack_rd_gnt   (rxc_ack_bm_rd_gnt),
-    .ram_rd_en    (u_bitmap.u_bitmap.rd_en),
-    .ram_rd_addr  (8'(u_bitmap.u_bitmap.rd_addr)),
-    .vop_valid    (vop_valid),
-    .dq_count     (u_data.dq_count),
-    .desc_valid   (desc_valid),
-    .step         (u_data.step),
-    .beat0_virtual(u_data.beat0_virtual),
-    .beat0_abs    (u_data.beat0_abs),
-    .wr_next      (u_data.wr_next),
-    .seek         (u_parse.state == 2'd1),
-    .header_missed(u_parse.w0_valid && (u_parse.w0_idx > u_parse.end_idx)),
-    .end_count    (end_count),
-    .rx_end       (hrx_rxc_rx_end)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .frag_valid      (rxc_ror_frag_valid),
+    .data_valid      (rxc_ror_data_valid),
+    .data_last       (rxc_ror_data_last),
+    .verdict_valid   (rxc_ror_verdict_valid),
+    .done            (rxc_ack_done),
+    .la_valid        (rxc_la_valid),
+    .base            (rxc_ack_base),
+    .end_seq         (rxc_ack_end),
+    .cnt             (rxc_csr_cnt),
+    .pend_valid      (u_bitmap.pend_valid),
+    .search_valid    (u_bitmap.s1_valid),
+    .search_found    (u_bitmap.s1_found),
+    .pend_check      (u_bitmap.m_valid && (u_bitmap.m_kind == 2'd0) && u_bitmap.m_fresh),
+    .vq_count        (u_bitmap.vq_count),
+    .clear           (clear),
+    .ack_rd_en       (ack_rxc_bm_rd_en),
+    .ack_rd_addr     (ack_rxc_bm_rd_addr),
+    .ack_rd_gnt      (rxc_ack_bm_rd_gnt),
+    .ram_rd_en       (u_bitmap.u_bitmap.rd_en),
+    .ram_rd_addr     (8'(u_bitmap.u_bitmap.rd_addr)),
+    .vop_valid       (vop_valid),
+    .dq_count        (u_data.dq_count),
+    .desc_valid      (desc_valid),
+    .step            (u_data.step),
+    .beat0_virtual   (u_data.beat0_virtual),
+    .beat0_abs       (u_data.beat0_abs),
+    .wr_next         (u_data.wr_next),
+    .seek            (u_parse.state == 2'd1),
+    .header_missed   (u_parse.w0_valid && (u_parse.w0_idx > u_parse.end_idx)),
+    .end_count       (end_count),
+    .region_first    (dec_rxc_valid && dec_rxc_first),
+    .region_hdr_valid(hrx_rxc_region_valid),
+    .rx_end          (hrx_rxc_rx_end)
 );
 `endif

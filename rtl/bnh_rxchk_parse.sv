@@ -9,13 +9,12 @@ module bnh_rxchk_parse
     input logic rst_n,
     input logic abort,
 
-    // Burst context
+    // Burst context, and the header of the region now arriving
     input logic                     linked,
     input logic       [EPOCH_W-1:0] epoch,
-    input logic                     hdr_valid,
-    input logic                     hdr_ok,
+    input logic                     region_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input burst_hdr_t               hdr,
+    input burst_hdr_t               region_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Decoded region
@@ -46,28 +45,6 @@ module bnh_rxchk_parse
     ST_SEEK = 2'd1,
     ST_DEC  = 2'd2
   } state_e;
-
-  // BURST HEADER OF THE NEXT REGION
-  logic                      burst_ok_q;
-  burst_type_e               burst_type_q;
-  logic        [EPOCH_W-1:0] burst_epoch_q;
-  logic        [       15:0] burst_ack_len_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      burst_ok_q      <= 1'b0;
-      burst_type_q    <= BURST_DATA;
-      burst_epoch_q   <= '0;
-      burst_ack_len_q <= '0;
-    end else if (hdr_valid) begin
-      burst_ok_q <= hdr_ok;
-      if (hdr_ok) begin
-        burst_type_q    <= hdr.btype;
-        burst_epoch_q   <= hdr.epoch;
-        burst_ack_len_q <= hdr.ack_len;
-      end
-    end
-  end
 
   // BEAT WINDOW
   logic [    BEAT_W-1:0] w0_data;
@@ -142,9 +119,9 @@ module bnh_rxchk_parse
   assign extract = (state == ST_SEEK) && at_end_beat;
   assign cut_off = (state == ST_SEEK) && w0_valid && w0_last && (w0_idx < end_idx);
 
-  assign start_parse = burst_ok_q && linked && (burst_epoch_q == epoch) &&
-                       ((burst_type_q == BURST_DATA) || (burst_type_q == BURST_ACK_REQ)) &&
-                       (burst_ack_len_q[1:0] == 2'b00);
+  assign start_parse = region_valid && linked && (region_hdr.epoch == epoch) &&
+                       ((region_hdr.btype == BURST_DATA) || (region_hdr.btype == BURST_ACK_REQ)) &&
+                       (region_hdr.ack_len[1:0] == 2'b00);
 
   // EXTRACTION
   logic [WIN_WORDS-1:0][31:0] win_words;
@@ -237,7 +214,7 @@ module bnh_rxchk_parse
       state <= ST_IDLE;
     end else if (new_region) begin
       state      <= start_parse ? ST_SEEK : ST_IDLE;
-      hdr_off    <= BYTE_CNT_W'(burst_ack_len_q);
+      hdr_off    <= BYTE_CNT_W'(region_hdr.ack_len);
       stream_abs <= in_abs;
     end else begin
       case (state)

@@ -173,14 +173,17 @@ module bnh_top
   logic hrx_dec_last;
   logic hrx_dec_trunc;
   fec_mode_e hrx_dec_mode;
-  logic hrx_hdr_valid;  // to bnh_burst, bnh_rxchk, bnh_ack
+  logic hrx_hdr_valid;  // to bnh_burst and bnh_la
   logic hrx_hdr_ok;
   burst_hdr_t hrx_hdr;
   logic hrx_rx_active;
   logic hrx_rx_end;
   logic hrx_rx_end_region;
+  logic hrx_region_valid;  // to bnh_rxchk and bnh_ack
+  burst_hdr_t hrx_region_hdr;
   logic hrx_la_valid;
   logic [5:0] hrx_la_bits_corrected;
+  fec_mode_e hrx_la_mode;
 
   // DECODER OUTPUT (to bnh_rxchk and bnh_ack)
   logic dec_rxc_valid;
@@ -213,6 +216,7 @@ module bnh_top
   logic rxc_ack_done;
   logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] ror_ack_freed;
   logic rxc_la_valid;
+  logic rxc_la_hdr_ok;
   logic [15:0] rxc_la_frags;
   logic [15:0] rxc_la_frags_failed;
 
@@ -460,14 +464,19 @@ module bnh_top
       .hrx_dec_last         (hrx_dec_last),
       .hrx_dec_trunc        (hrx_dec_trunc),
       .hrx_dec_mode         (hrx_dec_mode),
+      .dec_hrx_valid        (dec_rxc_valid),
+      .dec_hrx_last         (dec_rxc_last),
       .hrx_hdr_valid        (hrx_hdr_valid),
       .hrx_hdr_ok           (hrx_hdr_ok),
       .hrx_hdr              (hrx_hdr),
       .hrx_rx_active        (hrx_rx_active),
       .hrx_rx_end           (hrx_rx_end),
       .hrx_rx_end_region    (hrx_rx_end_region),
+      .hrx_region_valid     (hrx_region_valid),
+      .hrx_region_hdr       (hrx_region_hdr),
       .hrx_la_valid         (hrx_la_valid),
       .hrx_la_bits_corrected(hrx_la_bits_corrected),
+      .hrx_la_mode          (hrx_la_mode),
       .hrx_csr_rx_mode      (hrx_csr_rx_mode),
       .hrx_csr_cnt          (hrx_csr_cnt)
   );
@@ -504,9 +513,8 @@ module bnh_top
       .bst_rxc_linkdown     (bst_all_linkdown),
       .bst_rxc_linked       (bst_all_linked),
       .bst_rxc_epoch        (bst_all_epoch),
-      .hrx_rxc_hdr_valid    (hrx_hdr_valid),
-      .hrx_rxc_hdr_ok       (hrx_hdr_ok),
-      .hrx_rxc_hdr          (hrx_hdr),
+      .hrx_rxc_region_valid (hrx_region_valid),
+      .hrx_rxc_region_hdr   (hrx_region_hdr),
       .hrx_rxc_rx_end       (hrx_rx_end),
       .hrx_rxc_rx_region    (hrx_rx_end_region),
       .dec_rxc_valid        (dec_rxc_valid),
@@ -532,6 +540,7 @@ module bnh_top
       .rxc_ack_end          (rxc_ack_end),
       .rxc_ack_done         (rxc_ack_done),
       .rxc_la_valid         (rxc_la_valid),
+      .rxc_la_hdr_ok        (rxc_la_hdr_ok),
       .rxc_la_frags         (rxc_la_frags),
       .rxc_la_frags_failed  (rxc_la_frags_failed),
       .rxc_csr_cnt          (rxc_csr_cnt)
@@ -570,49 +579,48 @@ module bnh_top
       .BUF_BYTES  (BUF_BYTES),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_ack (
-      .clk                (clk),
-      .rst_n              (rst_core_n),
-      .cfg                (cfg),
-      .bst_ack_linkup     (bst_all_linkup),
-      .bst_ack_linkdown   (bst_all_linkdown),
-      .bst_ack_linked     (bst_all_linked),
-      .bst_ack_epoch      (bst_all_epoch),
-      .hrx_ack_hdr_valid  (hrx_hdr_valid),
-      .hrx_ack_hdr_ok     (hrx_hdr_ok),
-      .hrx_ack_hdr        (hrx_hdr),
-      .hrx_ack_rx_end     (hrx_rx_end),
-      .dec_ack_valid      (dec_rxc_valid),
-      .dec_ack_data       (dec_rxc_data),
-      .dec_ack_fail       (dec_rxc_fail),
-      .dec_ack_first      (dec_rxc_first),
-      .dec_ack_last       (dec_rxc_last),
-      .ack_rxc_bm_rd_en   (ack_rxc_bm_rd_en),
-      .ack_rxc_bm_rd_addr (ack_rxc_bm_rd_addr),
-      .rxc_ack_bm_rd_gnt  (rxc_ack_bm_rd_gnt),
-      .rxc_ack_bm_rd_data (rxc_ack_bm_rd_data),
-      .rxc_ack_base       (rxc_ack_base),
-      .rxc_ack_end        (rxc_ack_end),
-      .rxc_ack_done       (rxc_ack_done),
-      .ror_ack_freed      (ror_ack_freed),
-      .ack_bst_sec_valid  (ack_bst_sec_valid),
-      .ack_bst_sec_len    (ack_bst_sec_len),
-      .bst_ack_sec_rd_en  (bst_ack_sec_rd_en),
-      .bst_ack_sec_rd_addr(bst_ack_sec_rd_addr),
-      .ack_bst_sec_rd_data(ack_bst_sec_rd_data),
-      .bst_ack_sec_taken  (bst_ack_sec_taken),
-      .ack_bst_peer_done  (ack_bst_peer_done),
-      .ack_bst_peer_ok    (ack_bst_peer_ok),
-      .ack_bst_peer_freed (ack_bst_peer_freed),
-      .ack_bst_peer_caps  (ack_bst_peer_caps),
-      .ack_buf_peer_valid (ack_buf_peer_valid),
-      .ack_buf_peer       (ack_buf_peer),
-      .buf_ack_pbm_rd_en  (buf_ack_pbm_rd_en),
-      .buf_ack_pbm_rd_addr(buf_ack_pbm_rd_addr),
-      .ack_buf_pbm_rd_data(ack_buf_pbm_rd_data),
-      .ack_la_fail        (ack_la_fail),
-      .ack_csr_lat_valid  (ack_csr_lat_valid),
-      .ack_csr_lat        (ack_csr_lat),
-      .ack_csr_cnt        (ack_csr_cnt)
+      .clk                 (clk),
+      .rst_n               (rst_core_n),
+      .cfg                 (cfg),
+      .bst_ack_linkup      (bst_all_linkup),
+      .bst_ack_linkdown    (bst_all_linkdown),
+      .bst_ack_linked      (bst_all_linked),
+      .bst_ack_epoch       (bst_all_epoch),
+      .hrx_ack_region_valid(hrx_region_valid),
+      .hrx_ack_region_hdr  (hrx_region_hdr),
+      .hrx_ack_rx_end      (hrx_rx_end),
+      .dec_ack_valid       (dec_rxc_valid),
+      .dec_ack_data        (dec_rxc_data),
+      .dec_ack_fail        (dec_rxc_fail),
+      .dec_ack_first       (dec_rxc_first),
+      .dec_ack_last        (dec_rxc_last),
+      .ack_rxc_bm_rd_en    (ack_rxc_bm_rd_en),
+      .ack_rxc_bm_rd_addr  (ack_rxc_bm_rd_addr),
+      .rxc_ack_bm_rd_gnt   (rxc_ack_bm_rd_gnt),
+      .rxc_ack_bm_rd_data  (rxc_ack_bm_rd_data),
+      .rxc_ack_base        (rxc_ack_base),
+      .rxc_ack_end         (rxc_ack_end),
+      .rxc_ack_done        (rxc_ack_done),
+      .ror_ack_freed       (ror_ack_freed),
+      .ack_bst_sec_valid   (ack_bst_sec_valid),
+      .ack_bst_sec_len     (ack_bst_sec_len),
+      .bst_ack_sec_rd_en   (bst_ack_sec_rd_en),
+      .bst_ack_sec_rd_addr (bst_ack_sec_rd_addr),
+      .ack_bst_sec_rd_data (ack_bst_sec_rd_data),
+      .bst_ack_sec_taken   (bst_ack_sec_taken),
+      .ack_bst_peer_done   (ack_bst_peer_done),
+      .ack_bst_peer_ok     (ack_bst_peer_ok),
+      .ack_bst_peer_freed  (ack_bst_peer_freed),
+      .ack_bst_peer_caps   (ack_bst_peer_caps),
+      .ack_buf_peer_valid  (ack_buf_peer_valid),
+      .ack_buf_peer        (ack_buf_peer),
+      .buf_ack_pbm_rd_en   (buf_ack_pbm_rd_en),
+      .buf_ack_pbm_rd_addr (buf_ack_pbm_rd_addr),
+      .ack_buf_pbm_rd_data (ack_buf_pbm_rd_data),
+      .ack_la_fail         (ack_la_fail),
+      .ack_csr_lat_valid   (ack_csr_lat_valid),
+      .ack_csr_lat         (ack_csr_lat),
+      .ack_csr_cnt         (ack_csr_cnt)
   );
 
   bnh_la u_la (
@@ -620,12 +628,14 @@ module bnh_top
       .rst_n                (rst_core_n),
       .cfg                  (cfg),
       .bst_la_linkup        (bst_all_linkup),
+      .hrx_la_hdr_valid     (hrx_hdr_valid),
       .hrx_la_valid         (hrx_la_valid),
       .hrx_la_bits_corrected(hrx_la_bits_corrected),
-      .hrx_la_mode          (hrx_csr_rx_mode),
+      .hrx_la_mode          (hrx_la_mode),
       .dec_la_stat_valid    (dec_la_stat_valid),
       .dec_la_stat          (dec_la_stat),
       .rxc_la_valid         (rxc_la_valid),
+      .rxc_la_hdr_ok        (rxc_la_hdr_ok),
       .rxc_la_frags         (rxc_la_frags),
       .rxc_la_frags_failed  (rxc_la_frags_failed),
       .ack_la_fail          (ack_la_fail),
