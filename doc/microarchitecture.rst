@@ -149,6 +149,12 @@ burst, and ``hrx_rx_end`` pulses at the end of every burst heard, good or not. A
 ``rx_hold_max`` cycles, or that a new ``bb_rx_first`` cuts off, is ended internally: the decoder gets
 ``hrx_dec_last`` with ``hrx_dec_trunc``.
 
+The header of every region sent to the decoder waits in a queue in bnh_hdr_rx until the region's last
+beat leaves the decoder. The head of the queue, ``hrx_region_hdr`` with ``hrx_region_valid``, is
+therefore the header of the region now leaving the decoder, however many bursts have started since.
+bnh_rxchk and bnh_ack read it at the region's first beat. ``hrx_la_valid`` gives bnh_la the header
+of each region as the region ends, with its mode and the bits corrected in the copy used.
+
 The decoder output is the dense region byte stream with pad and parity removed, ``dec_rxc_fail[i]``
 set where byte i belongs to a codeword that failed. It goes to bnh_rxchk and bnh_ack alike.
 
@@ -174,12 +180,17 @@ bnh_rxchk, bnh_reorder and bnh_ack
      - Event: a SKIP for an unresolved seq. The class slot is marked skipped.
    * - ``ror_ack_freed[c]``
      - Cumulative freed-block count of class c, modulo 2^20, for the ACK section.
-   * - ``ack_rxc_bm_*``
+   * - ``ack_rxc_bm_*``, ``rxc_ack_bm_rd_gnt``
      - Read port of the receive bitmap, 64 bits a word; word w holds the seqs whose
-       ``(seq mod 2*WINDOW) / 64`` is w, bit ``seq mod 64``.
+       ``(seq mod 2*WINDOW) / 64`` is w, bit ``seq mod 64``. A read is taken in a cycle with
+       ``rxc_ack_bm_rd_gnt`` high and returns the word in the next cycle. A read that is not granted
+       is asked again, for the same word, in the next cycle.
    * - ``rxc_ack_base``, ``rxc_ack_end``, ``rxc_ack_done``
      - base, end and a pulse once every verdict of the burst just heard is final, for every burst
        heard. bnh_ack then builds the ACK section for our next burst.
+   * - ``rxc_la_valid``, ``rxc_la_hdr_ok``
+     - The same pulse for bnh_la, with the fragment counts of the burst and whether its burst header
+       was good. Bursts are reported in the order heard.
    * - ``ack_bst_sec_*``, ``bst_ack_sec_*``
      - The built section: length in bytes, read by beat, and a pulse when the planner has copied it.
    * - ``ack_bst_peer_*``
@@ -271,6 +282,24 @@ front end decodes both header copies at once, delays the coded beats by three cy
 reaches the decoder with the first coded beat, and ends a burst internally on the hold limit or a
 new ``bb_rx_first``.
 
+The region header queue is a ``bnh_fifo`` of 16 entries of 56 bits (the 50 field bits below the
+spare bits and the 6 corrected bits). An entry is pushed as the region's first beat goes to the
+decoder and popped when its last beat comes out, so the queue holds one entry for each region
+between those two points. We count them at the decoder's stages:
+
+- 2 regions whose last beat has not yet ended a block: one in the front end's output register and
+  one in the decoder's input register.
+- 8 regions in the decoder's block queue. It has 8 entries, every region ends with a block of its
+  own, and its bound assertion checks that it never overflows.
+- 1 region being read out of the codeword buffer.
+- 3 regions in the five stages of the correction pipeline and output packer. A region's last block
+  is never chained to the next block, so region ends leave the read-out at most every second cycle.
+
+That is 14 regions at most, against 16 entries. The receive check's burst-end bookkeeping, which
+holds four ended bursts, keeps the count lower in practice, but the queue does not rely on it. A
+bound assertion checks that a push never meets a full queue, and another that every region leaving
+the decoder has its header.
+
 bnh_irs_enc and bnh_irs_dec
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -344,7 +373,16 @@ assertions report either event.
 
 The ACK builder scans the bitmap from base to end one word per cycle, its word address wrapping
 within the two windows, and builds the BITMAP body and the RANGES body at once, several range edges
-per cycle, and keeps the shorter. The parser checks the peer's section and expands it into the peer
+per cycle, and keeps the shorter. The receive side keeps priority on the bitmap's read port, and
+the builder's read is granted only in a cycle without a receive-side read. A read that is not
+granted is asked again in the next cycle and the scan waits for it, so no word is lost, which a
+bound assertion checks. The build starts when every verdict of the burst is final, so the two only
+meet when the next burst arrives during the scan, and each lost cycle delays the section by one.
+The RAM returns the old word when the receive side writes it in the cycle of the read, so that
+write is forwarded to the builder. A word that base has passed since the builder took base has lost
+its live flag, and it is read as all ones, because every seq below base is resolved. The section
+therefore shows every seq resolved when the build started. A seq resolved during the scan can show
+as resolved too. The parser checks the peer's section and expands it into the peer
 bitmap for the transmit store. A BITMAP body is copied
 one word per cycle. A RANGES body is read ahead two beats at a time, and each cycle either takes a
 beat whose ranges all end in the current word, merging its 16 ranges into that word, or writes the
@@ -374,10 +412,17 @@ fragments that the peer's credit allows. A bound assertion checks that the copy 
 bnh_la and bnh_csr
 ~~~~~~~~~~~~~~~~~~
 
-Adaptation accumulates the decoder's per-block counts and holds the last good burst header's mode
-and corrected bits. When bnh_rxchk reports a burst done, the burst is closed: its figures (symbol
-errors, codewords, failed units and units) are computed in that cycle, so that bursts received in
-different modes can be added together. A burst closed without a good header is dropped. One closed
+Adaptation accumulates the decoder's per-block counts and queues the mode and corrected bits of
+each region's header as the region leaves the decoder. When bnh_rxchk reports a burst done, the
+burst is closed: its figures (symbol errors, codewords, failed units and units) are computed in
+that cycle from the head of the queue, so that bursts received in different modes can be added
+together. Regions leave the decoder in the order heard and each good burst closes after its
+region, so the head is always the header of the burst being closed. The queue has four entries,
+because the receive check keeps at most four ended bursts open. A burst whose header failed is
+reported as such at its close, carries no figures and is dropped, and it leaves the queue to the
+next good burst. Every header decision, failed ones included, is counted until its burst closes,
+so the bursts still open at a link-up, whose headers were heard before it, are dropped at their
+close. One closed
 burst waits while another is evaluated, and a burst closed while one already waits is added into it
 with saturating sums, so none is lost. An evaluation decays and updates the smoothed sums and then
 compares by multiplication on two shared 16-by-16 multipliers. The row changes 13 cycles after the
@@ -480,7 +525,8 @@ Budgets
      - asserted by the decoder's own testbench (``make test TEST=irs_d16``)
    * - ACK section ready after ``bb_rx_last``
      - 384 cycles
-     - header 4, decode up to 128, verdict and done about 11, build up to 163
+     - header 4, decode up to 128, verdict and done about 11, build up to 163, plus one cycle for
+       each bitmap read that meets a receive-side read
    * - Peer ACK expansion after the section's CRC check, RANGES body
      - 160 cycles
      - at most 149 (129 words, 17 beats, 3 to start)
