@@ -28,6 +28,15 @@ class bnh_burst_rec;
     return 0;
   endfunction
   int hdr_copies_spoilt;  // directed: header copies spoilt by a hook
+
+  // Directed: a clean copy followed this burst to the peer, or a header beat cut it off
+  bit replayed;
+  int replay_gap = -1;
+  longint replay_first;  // cycles the copy's first and last beats are due at the peer
+  longint replay_last;
+  bit cut_by_hdr;
+  int cut_gap = -1;
+  int cut_ack_len;  // ack_len named by the cutting header
 endclass
 
 typedef struct {
@@ -291,7 +300,7 @@ class bnh_channel;
     end
     shift[s] = 0;
     trunc_held_valid[s] = 0;
-    walk_on[s] = spoil_seq[s] >= 0 && int'(h.mode) == 0;
+    walk_on[s] = (spoil_seq[s] >= 0 || spoil_pct[s] > 0) && int'(h.mode) == 0;
     walk_off[s] = int'(h.ack_len);
     spoil_at[s] = -1;
     burst_err_len[s] = 0;
@@ -321,6 +330,7 @@ class bnh_channel;
       trunc_held_valid[s] = 0;
     end
     if (r.bad_after_gap >= 0 && !r.cut && !r.dropped) push_bad_after(s, r);
+    rxq_end(s, r);
     last_done[s] = r;
     done_q.push_back(r);
     last_tx_end[s] = bnh_log::cycle;
@@ -398,7 +408,7 @@ class bnh_channel;
       fh = frag_hdr_t'(f);
       case (fh.ftype)
         FRAG_DATA: begin
-          if (int'(fh.seq) == spoil_seq[s]) begin
+          if (int'(fh.seq) == spoil_seq[s] || (spoil_pct[s] > 0 && $urandom_range(99) < spoil_pct[s])) begin
             spoil_at[s] = walk_off[s] + 32 + ((int'(fh.len_m1) + 4) & ~3);
             cur[s].spoiled_seqs.push_back(int'(fh.seq));
             spoil_count[s]++;
@@ -409,6 +419,114 @@ class bnh_channel;
         default: walk_on[s] = 0;
       endcase
     end
+  endfunction
+
+  // REPLAYS AND CUTTING HEADERS
+  // Directed: a clean copy of the next DATA burst of a side reaches the peer replay_gap idle
+  // cycles after that burst's last beat. The copy is paced like the burst itself.
+  int replay_gap[2] = '{-1, -1};
+  longint replays_sent[2];
+
+  // Directed: the next truncated burst of a side (trunc_beats, without bb_rx_last) is cut off by
+  // a header beat alone, cut_gap idle cycles after its last delivered beat. The header repeats the
+  // burst's own fields with ack_len changed by cut_ack_delta, and carries bb_rx_last itself.
+  int cut_gap[2] = '{-1, -1};
+  int cut_ack_delta[2];
+  longint cuts_sent[2];
+
+  // Directed: the CRC of this percentage of DATA fragments is spoilt, FEC off only
+  int spoil_pct[2];
+
+  // Directed: the copy's ACK section fails its CRC, so that the copy brings only its slots
+  bit replay_spoil_ack = 1;
+
+  bit [511:0] beats_copy[$];
+
+  // Flips the last byte of the ACK section in beats_copy, parity recomputed under FEC
+  function void spoil_ack_crc(int mode, int ack_len);
+    int sym;
+    int k;
+    int idx;
+    int lane;
+    byte unsigned data[];
+    byte unsigned par[];
+    if (ack_len < 4) return;
+    if (mode == 0) begin
+      beats_copy[1+(ack_len-1)/64][8*((ack_len-1)%64)+:8] ^= 8'hFF;
+      return;
+    end
+    sym = 64 / irs_depth;
+    k = bnh_codec::mode_k_int(mode);
+    idx = 0;
+    lane = -1;
+    for (int b = 0; b < 4 * irs_depth && lane < 0; b++)
+      for (int i = 0; i < 64 && lane < 0; i++) begin
+        int slot;
+        slot = b * sym + i % sym;
+        if (slot < 1 || slot > k) continue;
+        if (idx == ack_len - 1) begin
+          beats_copy[1+b][8*i+:8] ^= 8'hFF;
+          lane = i / sym;
+        end
+        idx++;
+      end
+    if (lane < 0) return;
+    data = new[k];
+    for (int slot = 1; slot <= k; slot++) data[slot-1] = beats_copy[1+slot/sym][8*(lane*sym+slot%sym)+:8];
+    bnh_codec::rs_parity(mode, data, par);
+    for (int slot = k + 1; slot < 256; slot++) beats_copy[1+slot/sym][8*(lane*sym+slot%sym)+:8] = par[slot-k-1];
+  endfunction
+
+  function void rxq_end(int s, bnh_burst_rec r);
+    bit [103:0] f;
+    burst_hdr_t h;
+    longint t;
+    longint acc;
+    bnh_rx_beat_t b;
+    if (replay_gap[s] < 0 || r.cut || r.dropped || r.rx_beats >= 0 || r.prefix != null) return;
+    if (!bnh_codec::hdr_decode_clean(r.beats[0][255:0], f)) return;
+    h = burst_hdr_t'(f);
+    if (h.btype != BURST_DATA) return;
+    r.replayed = 1;
+    r.replay_gap = replay_gap[s];
+    replay_gap[s] = -1;
+    t = bnh_log::cycle + latency + shift[s] + r.replay_gap + 1;
+    r.replay_first = t;
+    acc = 0;
+    beats_copy = r.beats;
+    if (replay_spoil_ack) spoil_ack_crc(int'(h.mode), int'(h.ack_len));
+    for (int i = 0; i < beats_copy.size(); i++) begin
+      b.data = beats_copy[i];
+      b.first = (i == 0);
+      b.last = (i == beats_copy.size() - 1);
+      b.due = t;
+      pipe[s].push_back(b);
+      t = paced(t, acc);
+    end
+    r.replay_last = t;
+    replays_sent[s]++;
+  endfunction
+
+  function void rxq_cut_after(int s, bnh_burst_rec r, longint last_due);
+    bit [103:0] f;
+    burst_hdr_t h;
+    bit [255:0] blk;
+    bnh_rx_beat_t b;
+    if (cut_gap[s] < 0) return;
+    if (!bnh_codec::hdr_decode_clean(r.beats[0][255:0], f)) return;
+    h = burst_hdr_t'(f);
+    h.ack_len = 16'(int'(h.ack_len) + cut_ack_delta[s]);
+    blk = bnh_codec::hdr_encode(104'(h));
+    r.cut_by_hdr = 1;
+    r.cut_gap = cut_gap[s];
+    r.cut_ack_len = int'(h.ack_len);
+    b.data = {blk, blk};
+    b.first = 1;
+    b.last = 1;
+    b.due = last_due + cut_gap[s] + 1;
+    pipe[s].push_back(b);
+    cut_gap[s] = -1;
+    cuts_sent[s]++;
   endfunction
 
   task tick();
@@ -515,7 +633,10 @@ class bnh_channel;
                   b.last = 1;
                   trunc_held[s] = b;
                   trunc_held_valid[s] = 1;
-                end else if (n < cur[s].rx_beats) pipe[s].push_back(b);
+                end else if (n < cur[s].rx_beats) begin
+                  pipe[s].push_back(b);
+                  if (n == cur[s].rx_beats - 1) rxq_cut_after(s, cur[s], b.due);
+                end
               end
             end
             if (bb[s].tx_last) begin

@@ -34,6 +34,9 @@ class bnh_env;
   bnh_parsed parsed_q[2][$];
   longint setups_sent[2];  // SETUP bursts seen on air
 
+  // ACK section prediction, for the tests that create it
+  bnh_ack_pred ackp;
+
   function new(int buf_bytes, int irs_depth, int num_classes, virtual bnh_bb_if bb_a,
                virtual bnh_bb_if bb_b, virtual bnh_apb_if apb_a, virtual bnh_apb_if apb_b,
                virtual bnh_axis_if ing[2][4], virtual bnh_axis_if egr[2][4]);
@@ -107,6 +110,7 @@ class bnh_env;
     end
     arq[s].on_send(p);
     arq[1-s].on_ack(p, 1'b1);
+    if (ackp != null) ackp.on_burst(p);
   endfunction
 
   function longint progress_signature();
@@ -145,6 +149,7 @@ class bnh_env;
     // Burst starts, for goodput windows
     for (int s = 0; s < 2; s++)
       if (ch.state[s] == 0 && bb[s].tx_valid && bb[s].rst_n) begin
+        if (ackp != null) ackp.on_start(s, ch.bursts[s]);
         start_cycle[s].push_back(bnh_log::cycle);
         start_bytes[s].push_back(sb.total_delivered_bytes(s));
         start_data[s].push_back(0);

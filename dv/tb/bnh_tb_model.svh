@@ -1254,3 +1254,5 @@ class bnh_beat_hook;
     end
   endfunction
 endclass
+
+`include "bnh_tb_ackpred.svh"

@@ -1,0 +1,469 @@
+  // ACK SECTIONS UNDER RECEIVE LOAD, CUT-OFF REGIONS AND ADAPTATION
+
+  localparam int RXQ_CNT_CW_CORRECTED = 4;
+  localparam int RXQ_CNT_CW_FAILED = 5;
+  localparam int RXQ_CNT_SYM_CORRECTED = 6;
+  localparam int RXQ_CNT_ACK_FAIL = 13;
+  localparam int RXQ_CNT_BURST_RX = 16;
+  localparam int RXQ_CNT_NOSPACE = 21;
+  localparam int RXQ_CNT_TRUNC = 29;
+
+  // Response timeouts doubled, because a replay holds the answer back by up to a burst
+  task rxq_slow_timeouts();
+    for (int s = 0; s < 2; s++) begin
+      env.apb[s].t_init *= 2;
+      env.apb[s].t_resp *= 2;
+      env.apb[s].write(REG_TIMEOUT_INIT, 32'(env.apb[s].t_init));
+      env.apb[s].write(REG_TIMEOUT_RESP, 32'(env.apb[s].t_resp));
+      env.ch.timeout_cycles[s] = s == SIDE_A ? env.apb[s].t_init : env.apb[s].t_resp;
+    end
+  endtask
+
+  // A new fixed mode once the link is idle, so that no burst on air is planned in the old one
+  task rxq_switch_mode(int mode, string what);
+    stop_all();
+    wait_quiet(3000000, what);
+    fixed_mode_both(mode);
+    for (int i = 0; i < 2; i++) wait_burst_start(SIDE_A);
+    for (int s = 0; s < 2; s++) begin
+      set_gaps(s, 16, 40);
+      traffic(s, 1000000, 40, 700, 0, 0);
+    end
+  endtask
+
+  task rxq_counter(int side, int i, output longint v);
+    env.apb[side].read_counter(i, v);
+  endtask
+
+  function void rxq_summary();
+    for (int s = 0; s < 2; s++) bnh_log::info(env.ackp.summary(s));
+  endfunction
+
+  // Every section compared byte for byte at least this often, with holes in it
+  function void rxq_expect_sections(int dir, int min_exact, string what);
+    bnh_ack_dir x;
+    x = env.ackp.d[dir];
+    expect_true(x.sections_exact >= min_exact, {what, " sections"},
+                $sformatf("at least %0d sections of %s compared byte for byte", min_exact, x.name),
+                $sformatf("%0d", x.sections_exact));
+  endfunction
+
+  // Test 1: verdicts and SKIPs reach the receiver while its ACK sections are built, and every
+  // section sent is compared with the receiver's state at the start of the burst that carries it
+  task t_ack_read_collide();
+    int bursts;
+    int gap_bins[2][3];
+    longint nospace;
+    bnh_ack_dir x;
+    burst_max = 16 * 1024;
+    frag = 256;
+    lifetime_us = 60000;
+    exp_timeouts = '{-1, -1};
+    env.ackp = new(env.buf_bytes / 256, env.irs_depth, env.ch);
+    bring_up(fec_given ? fec : 2);
+    rxq_slow_timeouts();
+    flush_idle_both(16);
+    tx_limit_both(backlog_blocks());
+    egress_ready(100);
+    rx_start_watchers();
+
+    // Short flushed fragments both ways, and longer frames cut at 256 B
+    for (int s = 0; s < 2; s++) begin
+      set_gaps(s, 16, 40);
+      traffic(s, 1000000, 40, 700, 0, 0);
+    end
+    wait_data_bursts(SIDE_A, 2, 1000000);
+    wait_data_bursts(SIDE_B, 2, 1000000);
+
+    // A lifetime of about two exchanges, so lost fragments that wait for a resend expire as SKIPs
+    for (int s = 0; s < 2; s++) env.arq[s].stream_check = 0;
+    set_lifetime_both(24);
+    bursts = env.irs_depth == 8 ? 48 : 36;
+    for (int b = 0; b < bursts && !env.stop_requested; b++) begin
+      // Second half with FEC off and single fragments spoilt, which leaves holes inside [base, end)
+      if (b == bursts / 2) begin
+        for (int s = 0; s < 2; s++) begin
+          env.ch.kill_block_next[s] = -1;
+          env.ch.replay_gap[s] = -1;
+        end
+        rxq_switch_mode(0, "ack_read_collide under FEC");
+        for (int s = 0; s < 2; s++) env.ch.spoil_pct[s] = 6;
+      end
+
+      // Each side's next burst: a destroyed block (1 or 2) now and then under FEC, and a copy
+      // after it 1 to 360 idle cycles later, inside the turnaround of the peer
+      for (int s = 0; s < 2; s++) begin
+        int gap;
+        env.ch.kill_block_next[s] = (b < bursts / 2 && $urandom_range(99) < 45) ? $urandom_range(2, 1) : -1;
+        gap = $urandom_range(360, 1);
+        env.ch.replay_gap[s] = ($urandom_range(99) < 65) ? gap : -1;
+        if (env.ch.replay_gap[s] > 0) gap_bins[s][gap <= 128 ? 0 : (gap <= 256 ? 1 : 2)]++;
+      end
+      wait_burst_start(SIDE_A);
+      wait_burst_start(SIDE_B);
+    end
+    for (int s = 0; s < 2; s++) begin
+      env.ch.kill_block_next[s] = -1;
+      env.ch.replay_gap[s] = -1;
+      env.ch.spoil_pct[s] = 0;
+    end
+    set_lifetime_both(lifetime_us);
+    stop_all();
+    for (int s = 0; s < 2; s++) tail_frames(s, 40);
+    wait_quiet(3000000, "ack_read_collide");
+    drain();
+
+    // At rest every slot is delivered, so the freed counts are exact
+    env.ackp.freed_final = 1;
+    for (int i = 0; i < 3; i++) begin
+      wait_burst_start(SIDE_A);
+      wait_burst_start(SIDE_B);
+    end
+    cycles(20000);
+    env.ackp.freed_final = 0;
+    check_counters();
+    rxq_summary();
+    for (int s = 0; s < 2; s++) begin
+      string dir;
+      dir = s ? "B->A" : "A->B";
+      x = env.ackp.d[s];
+      bnh_log::info($sformatf("%s replays armed by gap 1-128 %0d, 129-256 %0d, 257-360 %0d, sent %0d", dir,
+                              gap_bins[s][0], gap_bins[s][1], gap_bins[s][2], env.ch.replays_sent[s]));
+      rxq_expect_sections(s, 20, dir);
+      expect_true(x.form_exact[1] + x.form_exact[2] > 0, {dir, " holes"}, "a BITMAP or RANGES section compared",
+                  "only ALL");
+      expect_true(x.holes_compared > 0, {dir, " holes"}, "missing seqs inside compared sections", "none");
+      expect_true(x.replays_applied >= 8, {dir, " replays"}, "at least 8 copies heard during a turnaround",
+                  $sformatf("%0d", x.replays_applied));
+      expect_true(x.skips_applied > 0, {dir, " SKIPs"}, "SKIPs received", "none");
+      expect_true(x.freed_exact > 0, {dir, " freed"}, "freed counts compared at rest", "none");
+      rxq_counter(1 - s, RXQ_CNT_NOSPACE, nospace);
+      expect_true(nospace == 0, {dir, " room"}, "no fragment dropped without room", $sformatf("%0d", nospace));
+    end
+  endtask
+
+  // Test 2: under each FEC mode a short region cut off by the next burst's header, still in the
+  // decoder when that header arrives
+  task t_cut_short_fec();
+    int modes[4] = '{1, 2, 3, 0};
+    int done[4];
+    int bpb;
+    longint checked;
+    longint resend_checked;
+    burst_max = 6 * 1024;
+    frag = 256;
+    lifetime_us = 60000;
+    exp_timeouts = '{-1, -1};
+    env.ackp = new(env.buf_bytes / 256, env.irs_depth, env.ch);
+    bring_up(1);
+    flush_idle_both(16);
+    tx_limit_both(backlog_blocks());
+    egress_ready(100);
+    rx_start_watchers();
+    bpb = 4 * env.irs_depth;
+    for (int s = 0; s < 2; s++) begin
+      set_gaps(s, 16, 40);
+      traffic(s, 1000000, 40, 700, 0, 0);
+    end
+    wait_data_bursts(SIDE_A, 2, 1000000);
+
+    foreach (modes[m]) begin
+      int mode;
+      mode = modes[m];
+      if (m > 0) rxq_switch_mode(mode, $sformatf("cut_short_fec before mode %0d", mode));
+      for (int i = 0; i < 2; i++) wait_burst_start(SIDE_A);
+
+      for (int attempt = 0; done[m] < 2 && attempt < 8 && !env.stop_requested; attempt++) begin
+        bnh_burst_rec rb;
+        bnh_burst_rec rec;
+        bnh_parsed pa;
+        bnh_parsed pb;
+        bnh_parsed pn;
+        longint parsed_a;
+        longint parsed_b;
+        longint ack_fail0;
+        longint ack_fail1;
+        longint trunc0;
+        longint trunc1;
+        int n;
+        int gap;
+        int unit;
+        int b_next;
+        int missing[$];
+        bit in_pb[int];
+        string tag;
+
+        // B's next burst loses block 1 onwards, so the section of A's cut burst shows new holes
+        env.ch.kill_block_next[SIDE_B] = 1;
+        wait_burst_start(SIDE_B);
+        rb = env.ch.cur[SIDE_B];
+        env.ch.kill_block_next[SIDE_B] = -1;
+
+        // A's answer: header, block 0 and 1 to 4 beats of block 1 reach B, then a header beat alone
+        n = 1 + bpb + $urandom_range(4, 1);
+        gap = $urandom_range(8);
+        env.ch.target_btype[SIDE_A] = int'(BURST_DATA);
+        env.ch.trunc_beats[SIDE_A] = n;
+        env.ch.trunc_with_last[SIDE_A] = 0;
+        env.ch.cut_gap[SIDE_A] = gap;
+        env.ch.cut_ack_delta[SIDE_A] = 4 * $urandom_range(3, 1);
+        rxq_counter(SIDE_B, RXQ_CNT_ACK_FAIL, ack_fail0);
+        rxq_counter(SIDE_B, RXQ_CNT_TRUNC, trunc0);
+        wait_burst_start(SIDE_A);
+        rec = env.ch.cur[SIDE_A];
+        parsed_a = env.bursts_parsed[SIDE_A];
+        while (env.ch.last_done[SIDE_A] != rec && !env.stop_requested) cycles(1);
+        env.ch.trunc_beats[SIDE_A] = 0;
+        env.ch.cut_gap[SIDE_A] = -1;
+        env.ch.target_btype[SIDE_A] = -1;
+        wait_parsed(SIDE_A, parsed_a, 100000, pa);
+        b_next = env.arq[1].next_seq;
+        parsed_b = env.bursts_parsed[SIDE_B];
+        wait_parsed(SIDE_B, parsed_b, 400000, pb);
+        rxq_counter(SIDE_B, RXQ_CNT_ACK_FAIL, ack_fail1);
+        rxq_counter(SIDE_B, RXQ_CNT_TRUNC, trunc1);
+        tag = $sformatf("mode %0d cut %0d", mode, done[m]);
+        if (!rec.cut_by_hdr || rec.beats.size() <= n || pa == null || pa.rec != rec || !pa.ack_ok ||
+            pa.mode != mode || rb.killed_block != 1) begin
+          bnh_log::info($sformatf("%s: burst %0d of %0d beats in mode %0d not cut as planned (B block kill %0d), tried again",
+                                  tag, rec.index, rec.beats.size(), pa == null ? -1 : pa.mode, rb.killed_block));
+          continue;
+        end
+        if (pb == null || !pb.ack_ok) begin
+          bnh_log::error({tag, " answer"}, "B's answer parsed", "missing");
+          continue;
+        end
+
+        // Fragments complete before the cut: in block 0 (in 4 * IRS_DEPTH beats with FEC off)
+        unit = mode == 0 ? 64 * bpb : pa.block_bytes;
+        foreach (pa.frags[i]) begin
+          int crc_end;
+          crc_end = pa.frags[i].off + 36 + ((int'(pa.frags[i].h.len_m1) + 4) & ~3);
+          if (pa.frags[i].h.ftype == FRAG_SKIP) crc_end = pa.frags[i].off + 32;
+          if (crc_end > unit) break;
+          checked++;
+          if (!pb.is_resolved(int'(pa.frags[i].h.seq)))
+            bnh_log::error({tag, " delivered"},
+                           $sformatf("seq %0d, complete before the cut, resolved in B's answer", pa.frags[i].h.seq),
+                           $sformatf("missing (base %0d end %0d)", pb.ack_base, pb.ack_end));
+        end
+
+        // The cut burst's section is accepted: B resends what it shows missing among B's own seqs
+        for (int x = pa.ack_base; seq_before(x & 'hFFFF, b_next); x++)
+          if (!pa.is_resolved(x & 'hFFFF) && env.arq[1].sent.exists(x & 'hFFFF)) missing.push_back(x & 'hFFFF);
+        foreach (pb.frags[i]) in_pb[int'(pb.frags[i].h.seq)] = 1;
+        foreach (missing[i]) begin
+          resend_checked++;
+          if (!in_pb.exists(missing[i]) && pb.used + 32 + 292 <= burst_max) begin
+            bnh_log::error({tag, " section accepted"},
+                           $sformatf("seq %0d, missing in the cut burst's section, resent in B's answer", missing[i]),
+                           $sformatf("not in it (%0d slots, %0d of %0d bytes)", pb.frags.size(), pb.used + 32, burst_max));
+            break;
+          end
+        end
+        expect_true(missing.size() > 0, {tag, " holes"}, "B seqs shown missing by the cut burst's section", "none");
+        // The cutting header's own section never arrives, so it may count as failed
+        expect_true(ack_fail1 - ack_fail0 <= 1, {tag, " B ACK sections failed"},
+                    $sformatf("%0d or %0d (the cutting header's)", ack_fail0, ack_fail0 + 1), $sformatf("%0d", ack_fail1));
+        expect_true(trunc1 == trunc0 + 1, {tag, " B bursts cut off"}, $sformatf("%0d", trunc0 + 1),
+                    $sformatf("%0d", trunc1));
+
+        // A does not resend what was complete before the cut
+        parsed_a = env.bursts_parsed[SIDE_A];
+        wait_parsed(SIDE_A, parsed_a, 400000, pn);
+        foreach (pn.frags[i])
+          foreach (pa.frags[j])
+            if (pn.frags[i].h.seq == pa.frags[j].h.seq && pa.frags[j].off + 36 + int'(pa.frags[j].h.len_m1) < unit)
+              bnh_log::error({tag, " not resent"}, $sformatf("seq %0d, complete before the cut, left alone",
+                                                          pa.frags[j].h.seq), "resent by A");
+        bnh_log::info($sformatf("%s: burst %0d (%0d beats, block %0d bytes) cut after %0d beats, header %0d idle cycles later with ack_len %0d for %0d, %0d slots, %0d B seqs to resend",
+                                tag, rec.index, rec.beats.size(), unit, n, gap, rec.cut_ack_len, pa.hdr.ack_len,
+                                pa.frags.size(), missing.size()));
+        done[m]++;
+      end
+    end
+    stop_all();
+    for (int s = 0; s < 2; s++) tail_frames(s, 40);
+    wait_quiet(3000000, "cut_short_fec");
+    drain();
+    check_counters();
+    rxq_summary();
+    foreach (modes[m])
+      expect_true(done[m] == 2, $sformatf("mode %0d cuts", modes[m]), "2 cut cases", $sformatf("%0d", done[m]));
+    expect_true(checked > 0, "cuts", "fragments complete before a cut checked", "none");
+    expect_true(resend_checked > 0, "cuts", "B seqs missing in a cut burst's section checked", "none");
+    bnh_log::info($sformatf("%0d fragments complete before a cut checked, %0d missing B seqs checked resent",
+                            checked, resend_checked));
+  endtask
+
+  // Test 3: a burst cut off by the next burst's header is evaluated by adaptation in its own mode,
+  // and the next burst in its own
+  task rxq_la_rows(int side, real enter3, int hold3);
+    env.apb[side].write(REG_LA_SHIFT, 0);
+    env.apb[side].write(REG_LA_FAIL_LIMIT, 32'hC000);
+    env.apb[side].bnh_la_table(0, 0.0, 0.0, 255);
+    env.apb[side].bnh_la_table(1, 0.25, 0.05, 255);
+    env.apb[side].bnh_la_table(2, 1.0, 0.5, 255);
+    env.apb[side].bnh_la_table(3, enter3, 1.0, hold3);
+  endtask
+
+  // A data burst of A in the given mode with at least two blocks
+  task rxq_find_burst(int mode, output bnh_parsed p);
+    p = null;
+    for (int i = 0; i < 40 && !env.stop_requested; i++) begin
+      bnh_parsed q;
+      wait_parsed(SIDE_A, env.bursts_parsed[SIDE_A], 400000, q);
+      if (q != null && q.mode == mode && q.has_frags() && q.region.size() >= 2 * q.block_bytes) begin
+        p = q;
+        return;
+      end
+    end
+    bnh_log::error("la_cut_burst", $sformatf("a burst of A in mode %0d with two blocks", mode), "none");
+  endtask
+
+  // One case: x replayed and cut off inside block 1 by A's next burst, which carries cw_errors
+  // symbol errors in every codeword. Returns B's answer and the counter changes at B.
+  task rxq_la_case(string tag, bnh_parsed x, int cw_errors, int exp_req, output bnh_parsed pb);
+    bnh_burst_rec rec;
+    bnh_parsed py;
+    longint c0[7];
+    longint c1[7];
+    int ids[7] = '{RXQ_CNT_CW_CORRECTED, RXQ_CNT_CW_FAILED, RXQ_CNT_SYM_CORRECTED, RXQ_CNT_ACK_FAIL,
+                   RXQ_CNT_BURST_RX, RXQ_CNT_TRUNC, 8};
+    longint parsed_a;
+    longint parsed_b;
+    longint cws;
+    bit [31:0] status;
+    int bpb;
+    int beats;
+    bpb = 4 * env.irs_depth;
+    beats = 1 + bpb + $urandom_range(bpb - 1, 1);
+
+    // B's counters are read during its answer, once it has taken in A's last burst, and before A's
+    // next burst, which is the one armed here
+    wait_burst_start(SIDE_B);
+    env.ch.target_btype[SIDE_A] = int'(BURST_DATA);
+    env.ch.prefix_rec[SIDE_A] = x.rec;
+    env.ch.prefix_beats[SIDE_A] = beats;
+    env.ch.prefix_gap[SIDE_A] = $urandom_range(40, 1);
+    for (int i = 0; i < 7; i++) rxq_counter(SIDE_B, ids[i], c0[i]);
+    expect_true(env.ch.prefix_rec[SIDE_A] != null, {tag, " counters"}, "read before A's next burst", "too late");
+    while (env.ch.prefix_rec[SIDE_A] != null && !env.stop_requested) cycles(1);
+    rec = env.ch.cur[SIDE_A];
+    env.ch.cw_errors = cw_errors;
+    parsed_a = env.bursts_parsed[SIDE_A];
+    while (env.ch.last_done[SIDE_A] != rec && !env.stop_requested) cycles(1);
+    env.ch.cw_errors = 0;
+    env.ch.target_btype[SIDE_A] = -1;
+    wait_parsed(SIDE_A, parsed_a, 100000, py);
+    parsed_b = env.bursts_parsed[SIDE_B];
+    wait_parsed(SIDE_B, parsed_b, 400000, pb);
+    for (int i = 0; i < 7; i++) rxq_counter(SIDE_B, ids[i], c1[i]);
+    env.apb[SIDE_B].read(REG_STATUS, status);
+    if (py == null || py.rec != rec || pb == null) begin
+      bnh_log::error({tag, " bursts"}, "the cutting burst and B's answer parsed", "missing");
+      return;
+    end
+    cws = longint'(py.region.size() / py.block_bytes) * env.irs_depth;
+    bnh_log::info($sformatf("%s: burst %0d (mode %0d) replayed for %0d beats and cut off by burst %0d (mode %0d, %0d codewords, %0d errors each); B asks for %0d, STATUS %08h, counters corrected %0d failed %0d symbols %0d ACK failed %0d heard %0d cut %0d fragment headers failed %0d",
+                            tag, x.rec.index, x.mode, beats, rec.index, py.mode, cws, cw_errors, pb.hdr.req_mode,
+                            status, c1[0] - c0[0], c1[1] - c0[1], c1[2] - c0[2], c1[3] - c0[3], c1[4] - c0[4],
+                            c1[5] - c0[5], c1[6] - c0[6]));
+    expect_true(int'(pb.hdr.req_mode) == exp_req, {tag, " request"}, $sformatf("B requests mode %0d", exp_req),
+                $sformatf("%0d", pb.hdr.req_mode));
+    expect_true(int'(status[21:20]) == exp_req, {tag, " STATUS"}, $sformatf("B's mode requested %0d", exp_req),
+                $sformatf("%0d", status[21:20]));
+    expect_true(int'(status[19:18]) == py.mode, {tag, " STATUS"}, $sformatf("B's last header mode %0d", py.mode),
+                $sformatf("%0d", status[19:18]));
+    audit_eq({tag, " B bursts heard"}, 2, c1[4] - c0[4]);
+    audit_eq({tag, " B bursts cut off"}, 1, c1[5] - c0[5]);
+    audit_eq({tag, " B codewords failed (the unfinished block)"}, env.irs_depth, c1[1] - c0[1]);
+    audit_eq({tag, " B codewords corrected"}, cw_errors > 0 ? cws : 0, c1[0] - c0[0]);
+    audit_eq({tag, " B symbols corrected"}, cws * cw_errors, c1[2] - c0[2]);
+  endtask
+
+  task t_la_cut_burst();
+    bnh_parsed x1;
+    bnh_parsed x2;
+    bnh_parsed pb;
+    bnh_parsed pn;
+    bnh_burst_rec rec;
+    bit [31:0] status;
+    longint parsed_b;
+    burst_max = 16 * 1024;
+    frag = 1024;
+    lifetime_us = 60000;
+    env.ackp = new(env.buf_bytes / 256, env.irs_depth, env.ch);
+    reset_all();
+    configure_both(FEC_ADAPTIVE);
+    // Adaptive, RS(255,249) after link-up; rows below RS(255,223) never move down within the test
+    for (int s = 0; s < 2; s++) begin
+      env.apb[s].write(REG_FEC, 32'h19);
+      rxq_la_rows(s, 5.0, 2);
+    end
+    link_up_both();
+    env.ch.quiet_bursts[SIDE_B] = 1000000;
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    wait_data_bursts(SIDE_A, 2, 1000000);
+
+    // A clean burst of RS(255,249), kept for a replay
+    rxq_find_burst(1, x1);
+    if (x1 == null) return;
+
+    // Two symbol errors per codeword in one burst: metric 2.0, above RS(255,239)'s 1.0 only
+    wait_burst_start(SIDE_A);
+    rec = env.ch.cur[SIDE_A];
+    env.ch.cw_errors = 2;
+    while (env.ch.last_done[SIDE_A] != rec && !env.stop_requested) cycles(1);
+    env.ch.cw_errors = 0;
+    parsed_b = env.bursts_parsed[SIDE_B];
+    wait_parsed(SIDE_B, parsed_b, 400000, pb);
+    expect_true(pb != null && int'(pb.hdr.req_mode) == 2, "step to RS(255,239)", "B requests mode 2",
+                $sformatf("%0d", pb == null ? -1 : int'(pb.hdr.req_mode)));
+    rxq_find_burst(2, x2);
+    if (x2 == null) return;
+
+    // Case 1: RS(255,223) entered above 5.0. The cut burst in RS(255,239) reads (0 + 9) / 2 = 4.5
+    // errors per codeword and asks for no move; the cutting burst carries 6 errors per codeword
+    // and must move B to RS(255,223).
+    rxq_la_case("next in own mode", x2, 6, 3, pb);
+
+    // A follows the request
+    parsed_b = env.bursts_parsed[SIDE_A];
+    wait_parsed(SIDE_A, parsed_b, 400000, pn);
+    env.apb[SIDE_A].read(REG_STATUS, status);
+    expect_true(pn != null && (!pn.has_frags() || pn.mode == 3), "A after the request", "data burst in mode 3",
+                $sformatf("mode %0d", pn == null ? -1 : pn.mode));
+    expect_true(int'(status[17:16]) == 3, "A STATUS", "TX mode of the next data burst 3",
+                $sformatf("%0d", status[17:16]));
+
+    // Back to RS(255,239) after two clean bursts, with RS(255,223) entered above 3.0 from now on
+    rxq_la_rows(SIDE_B, 3.0, 2);
+    for (int i = 0; i < 12 && !env.stop_requested; i++) begin
+      parsed_b = env.bursts_parsed[SIDE_B];
+      wait_parsed(SIDE_B, parsed_b, 400000, pb);
+      if (pb != null && int'(pb.hdr.req_mode) == 2) break;
+    end
+    expect_true(pb != null && int'(pb.hdr.req_mode) == 2, "move down", "B back at RS(255,239)",
+                $sformatf("%0d", pb == null ? -1 : int'(pb.hdr.req_mode)));
+    rxq_la_rows(SIDE_B, 3.0, 255);
+
+    // Case 2: the cut burst in RS(255,249) reads (0 + 4) / 2 = 2.0 in its own mode, so B stays at
+    // RS(255,239). Read in the cutting burst's RS(255,239) it would read 4.5, above 3.0.
+    rxq_la_case("cut in own mode", x1, 0, 2, pb);
+    stop_traffic();
+    drain();
+    check_counters();
+    rxq_summary();
+  endtask
+
+  // Tests of this group, dispatched by name
+  task run_rxq(output bit found);
+    found = 1;
+    case (name)
+      "ack_read_collide": t_ack_read_collide();
+      "cut_short_fec": t_cut_short_fec();
+      "la_cut_burst": t_la_cut_burst();
+      default: found = 0;
+    endcase
+  endtask
