@@ -51,7 +51,8 @@ module bnh_hdr_rx
     logic head;   // header beat of a new burst, never forwarded
     logic beat;   // region beat of the open burst
     logic fin;    // the burst ends in this slot
-    logic trunc;  // the end is a cut-off, sent as a zero beat
+    logic trunc;  // the end is sent as a zero beat
+    logic cut;    // the burst was cut off or held too long, not ended by bb_rx_last
   } slot_t;
 
   // INPUT SIDE
@@ -75,6 +76,7 @@ module bnh_hdr_rx
     slot_in.beat = rx_region;
     slot_in.fin = (rx_region && bb_rx_last) || rx_timeout || (rx_open && rx_first) || rx_head_only;
     slot_in.trunc = rx_timeout || (rx_open && rx_first) || rx_head_only;
+    slot_in.cut = rx_timeout || (rx_open && rx_first);
   end
 
   always_comb begin
@@ -334,7 +336,7 @@ module bnh_hdr_rx
     end else begin
       cnt_burst <= rx_first;
       cnt_fail  <= dec_a_valid && !hdr_good;
-      cnt_trunc <= slot_s2.fin && slot_s2.trunc;
+      cnt_trunc <= slot_s2.fin && slot_s2.cut;
     end
   end
 
