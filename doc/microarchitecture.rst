@@ -373,24 +373,23 @@ assertions report either event.
 
 The ACK builder scans the bitmap from base to end one word per cycle, its word address wrapping
 within the two windows, and builds the BITMAP body and the RANGES body at once, several range edges
-per cycle, and keeps the shorter. The receive side keeps priority on the bitmap's read port, and
-the builder's read is granted only in a cycle without a receive-side read. A read that is not
-granted is asked again in the next cycle and the scan waits for it, so no word is lost, which a
-bound assertion checks. The build starts when every verdict of the burst is final, so the two only
-meet when the next burst arrives during the scan, and each lost cycle delays the section by one.
-The RAM returns the old word when the receive side writes it in the cycle of the read, so that
-write is forwarded to the builder. A word that base has passed since the builder took base has lost
-its live flag, and it is read as all ones, because every seq below base is resolved. The section
-therefore shows every seq resolved when the build started. A seq resolved during the scan can show
-as resolved too. The parser checks the peer's section and expands it into the peer
-bitmap for the transmit store. A BITMAP body is copied
-one word per cycle. A RANGES body is read ahead two beats at a time, and each cycle either takes a
-beat whose ranges all end in the current word, merging its 16 ranges into that word, or writes the
-word. The expansion therefore takes one cycle per word plus one per beat. A full window from an
-unaligned base is 129 words, and a RANGES body shorter than the BITMAP body has at most 255 ranges in
-17 beats, so the peer ACK is handed on at most 149 cycles after the section's CRC check (129 + 17
-and 3 cycles to start). A RANGES body whose ranges are empty, out of order or past end is not
-applied.
+per cycle, and keeps the shorter. The receive side keeps priority on the bitmap's read port, and the
+builder's read is granted only in a cycle without a receive-side read. A read that is not granted is
+asked again in the next cycle and the scan waits for it, so no word is lost, which a bound assertion
+checks. The build starts when every verdict of the burst is final, so the two only meet when the
+next burst arrives during the scan, and each lost cycle delays the section by one. The RAM returns
+the old word when the receive side writes it in the cycle of the read, so that write is forwarded to
+the builder. A word that base has passed since the builder took its copy of base has lost its live
+flag, and it is read as all ones, because every seq below base is resolved. The section therefore
+shows every seq resolved when the build started. A seq resolved during the scan can show as resolved
+too. The parser checks the peer's section and expands it into the peer bitmap for the transmit
+store. A BITMAP body is copied one word per cycle. A RANGES body is read ahead two beats at a time,
+and each cycle either takes a beat whose ranges all end in the current word, merging its 16 ranges
+into that word, or writes the word. The expansion therefore takes one cycle per word plus one per
+beat. A full window from an unaligned base is 129 words, and a RANGES body shorter than the BITMAP
+body has at most 255 ranges in 17 beats, so the peer ACK is handed on at most 149 cycles after the
+section's CRC check (129 + 17 and 3 cycles to start). A RANGES body whose ranges are empty, out of
+order or past end is not applied.
 
 bnh_reorder
 ~~~~~~~~~~~
@@ -412,19 +411,18 @@ fragments that the peer's credit allows. A bound assertion checks that the copy 
 bnh_la and bnh_csr
 ~~~~~~~~~~~~~~~~~~
 
-Adaptation accumulates the decoder's per-block counts and queues the mode and corrected bits of
-each region's header as the region leaves the decoder. When bnh_rxchk reports a burst done, the
-burst is closed: its figures (symbol errors, codewords, failed units and units) are computed in
-that cycle from the head of the queue, so that bursts received in different modes can be added
-together. Regions leave the decoder in the order heard and each good burst closes after its
-region, so the head is always the header of the burst being closed. The queue has four entries,
-because the receive check keeps at most four ended bursts open. A burst whose header failed is
-reported as such at its close, carries no figures and is dropped, and it leaves the queue to the
-next good burst. Every header decision, failed ones included, is counted until its burst closes,
-so the bursts still open at a link-up, whose headers were heard before it, are dropped at their
-close. One closed
-burst waits while another is evaluated, and a burst closed while one already waits is added into it
-with saturating sums, so none is lost. An evaluation decays and updates the smoothed sums and then
+Adaptation accumulates the decoder's per-block counts and queues the mode and corrected bits of each
+region's header as the region leaves the decoder. When bnh_rxchk reports a burst done, the burst is
+closed: its figures (symbol errors, codewords, failed units and units) are computed in that cycle
+from the head of the queue, so that bursts received in different modes can be added together.
+Regions leave the decoder in the order heard and each good burst closes after its region, so the
+head is always the header of the burst being closed. The queue has four entries, because the receive
+check keeps at most four ended bursts open. A burst whose header failed is reported as such at its
+close, carries no figures and is dropped, and it leaves the queue to the next good burst. Every
+header decision, failed ones included, is counted until its burst closes, so the bursts still open
+at a link-up, whose headers were heard before it, are dropped at their close. One closed burst waits
+while another is evaluated, and a burst closed while one already waits is added into it with
+saturating sums, so none is lost. An evaluation decays and updates the smoothed sums and then
 compares by multiplication on two shared 16-by-16 multipliers. The row changes 13 cycles after the
 close. The register block sits in clk behind the APB bridge. Counters add their increment into the
 low half and carry into the high half a cycle later, so no adder is longer than 32 bits.
