@@ -18,7 +18,6 @@ module bnh_ack
     input logic [EPOCH_W-1:0] bst_ack_epoch,
 
     // Burst ends and the header of the region leaving the decoder
-    input logic       hrx_ack_region_valid,
     input burst_hdr_t hrx_ack_region_hdr,
     input logic       hrx_ack_rx_end,
 
@@ -106,26 +105,25 @@ module bnh_ack
       .WINDOW     (WINDOW),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_parse (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .linked      (bst_ack_linked),
-      .epoch       (bst_ack_epoch),
-      .region_valid(hrx_ack_region_valid),
-      .region_hdr  (hrx_ack_region_hdr),
-      .in_valid    (dec_ack_valid),
-      .in_data     (dec_ack_data),
-      .in_fail     (dec_ack_fail),
-      .in_first    (dec_ack_first),
-      .in_last     (dec_ack_last),
-      .peer_done   (ack_bst_peer_done),
-      .peer_ok     (ack_bst_peer_ok),
-      .peer_freed  (ack_bst_peer_freed),
-      .peer_caps   (ack_bst_peer_caps),
-      .peer_valid  (ack_buf_peer_valid),
-      .peer        (ack_buf_peer),
-      .pbm_rd_en   (buf_ack_pbm_rd_en),
-      .pbm_rd_addr (buf_ack_pbm_rd_addr),
-      .pbm_rd_data (ack_buf_pbm_rd_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .linked     (bst_ack_linked),
+      .epoch      (bst_ack_epoch),
+      .region_hdr (hrx_ack_region_hdr),
+      .in_valid   (dec_ack_valid),
+      .in_data    (dec_ack_data),
+      .in_fail    (dec_ack_fail),
+      .in_first   (dec_ack_first),
+      .in_last    (dec_ack_last),
+      .peer_done  (ack_bst_peer_done),
+      .peer_ok    (ack_bst_peer_ok),
+      .peer_freed (ack_bst_peer_freed),
+      .peer_caps  (ack_bst_peer_caps),
+      .peer_valid (ack_buf_peer_valid),
+      .peer       (ack_buf_peer),
+      .pbm_rd_en  (buf_ack_pbm_rd_en),
+      .pbm_rd_addr(buf_ack_pbm_rd_addr),
+      .pbm_rd_data(ack_buf_pbm_rd_data)
   );
 
   assign ack_la_fail = ack_bst_peer_done && !ack_bst_peer_ok;

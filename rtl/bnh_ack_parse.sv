@@ -11,7 +11,6 @@ module bnh_ack_parse
     // Burst context, and the header of the region now arriving
     input logic                     linked,
     input logic       [EPOCH_W-1:0] epoch,
-    input logic                     region_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input burst_hdr_t               region_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -72,7 +71,7 @@ module bnh_ack_parse
   logic [      15:0] len_now;
 
   assign start_len = region_hdr.ack_len;
-  assign cap_start = in_valid && in_first && region_valid;
+  assign cap_start = in_valid && in_first;
   assign take_beat = in_first ? '0 : cap_beat;
   assign cap_take = in_valid && (cap_start || cap_active) && cap_len_ok_now &&
                     (take_beat <= last_beat_now);
