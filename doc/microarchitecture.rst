@@ -121,7 +121,11 @@ bnh_burst and bnh_txbuf
        planner reads no candidate.
    * - ``buf_bst_oldest_seq``, ``bst_buf_next_seq``
      - The oldest unresolved seq and the next seq to assign. The planner keeps
-       ``next_seq - oldest < WINDOW``.
+       ``next_seq - oldest < WINDOW`` in every cycle. Both return to 0 at link-down.
+   * - ``buf_bst_drain``
+     - High from the cycle after ``bst_all_linkdown`` until the link-down walk has returned every
+       dropped chain. The planner takes no new fragment while it is high, because a bind could
+       overwrite a seq map entry that is still being read.
 
 bnh_burst and bnh_irs_enc
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -224,7 +228,10 @@ The free walk frees one fragment per cycle behind the scan. The candidate walk w
 complete, re-reads each candidate's state before offering it, and checks its lifetime there.
 ``buf_bst_oldest_seq`` is the lower of the last scan's base and the oldest seq not yet freed, so a
 bind can never overwrite a seq the free walk still has to read. Binds arriving during a scan wait in
-a 16-entry queue.
+a 16-entry queue. At link-down the scan walks every state word and marks each live seq for release,
+and the walker then returns every chain from seq 0 up to ``WINDOW``. The oldest seq is 0 from the
+link-down on, and ``buf_bst_drain`` shuts the window until the walk is done. The planner restarts its
+next seq at link-down as well as at link-up, so the span is 0 when the link comes back.
 
 bnh_burst
 ~~~~~~~~~

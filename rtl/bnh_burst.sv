@@ -48,6 +48,7 @@ module bnh_burst
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                   bst_buf_data_ready,
     input  logic      [ SEQ_W-1:0] buf_bst_oldest_seq,
+    input  logic                   buf_bst_drain,
     output logic      [ SEQ_W-1:0] bst_buf_next_seq,
 
     // ACK sections
@@ -159,6 +160,7 @@ module bnh_burst
       .rst_n            (rst_n),
       .cfg              (cfg),
       .linkup           (linkup),
+      .linkdown         (linkdown),
       .caps_load        (caps_load),
       .freed_load       (freed_load),
       .req_load         (req_load),
@@ -189,6 +191,7 @@ module bnh_burst
       .buf_fetch        (bst_buf_fetch),
       .buf_fetch_ready  (buf_bst_fetch_ready),
       .buf_oldest_seq   (buf_bst_oldest_seq),
+      .buf_drain        (buf_bst_drain),
       .buf_next_seq     (bst_buf_next_seq),
       .slot_valid       (slot_valid),
       .slot_hdr         (slot_hdr),

@@ -46,6 +46,7 @@ module bnh_burst_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [          SEQ_W-1:0]                bst_buf_next_seq,
     input logic [          SEQ_W-1:0]                buf_bst_oldest_seq,
+    input logic                                      buf_bst_drain,
 
     // Internal queues
     input logic       slot_push,
@@ -172,14 +173,13 @@ module bnh_burst_chk
         ({1'b0, credit_reserved[c] - credit_freed[c]} <= (CREDIT_W + 1)'(credit_cap[c])));
   end
 
-  // The store reports oldest as 0 - WINDOW while it drains after a relink, which
-  // shuts the window on purpose. Those cycles are left out here, and the store's
-  // checker tests each bind against the window.
+  // Both seqs restart at 0 at link-down, so the rule holds linked or not
   ap_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bst_all_linked && (settle_q == '0) &&
-      (buf_bst_oldest_seq != (SEQ_W'(0) - SEQ_W'(WINDOW))) |->
-      ({1'b0, bst_buf_next_seq - buf_bst_oldest_seq} < 17'(WINDOW)));
+      {1'b0, bst_buf_next_seq - buf_bst_oldest_seq} < 17'(WINDOW));
+
+  ap_drain_shut :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_bst_drain |-> !bst_ing_new_take);
 
   // QUEUES
   ap_slot_queue_room :
@@ -261,6 +261,7 @@ bind bnh_burst bnh_burst_chk #(
     .credit_cap         (u_plan.caps_q),
     .bst_buf_next_seq   (bst_buf_next_seq),
     .buf_bst_oldest_seq (buf_bst_oldest_seq),
+    .buf_bst_drain      (buf_bst_drain),
     .slot_push          (u_plan.queue_push),
     .slot_pop           (u_plan.queue_pop),
     .slot_count         (u_plan.queue_count),

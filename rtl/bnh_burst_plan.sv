@@ -14,6 +14,7 @@ module bnh_burst_plan
 
     // Exchange
     input logic                                           linkup,
+    input logic                                           linkdown,
     input logic                                           caps_load,
     input logic                                           freed_load,
     input logic                                           req_load,
@@ -51,6 +52,7 @@ module bnh_burst_plan
     output fetch_t                buf_fetch,
     input  logic                  buf_fetch_ready,
     input  logic      [SEQ_W-1:0] buf_oldest_seq,
+    input  logic                  buf_drain,
     output logic      [SEQ_W-1:0] buf_next_seq,
 
     // Slots to the assembler
@@ -244,14 +246,19 @@ module bnh_burst_plan
       headroom_q   <= '0;
       window_ok_q  <= 1'b0;
     end else begin
+      // The store drops every seq at link-down, so next seq restarts there
+      // as well and meets oldest at 0 until the link is up again
+      if (linkup || linkdown) begin
+        next_seq_q <= '0;
+      end else if (take_new) begin
+        next_seq_q <= next_seq_q + 1'b1;
+      end
       if (linkup) begin
-        next_seq_q   <= '0;
         class_next_q <= '0;
         reserved_q   <= '0;
         freed_q      <= '0;
       end else begin
         if (take_new) begin
-          next_seq_q                <= next_seq_q + 1'b1;
           class_next_q[ing_new.cls] <= class_next_q[ing_new.cls] + 1'b1;
           reserved_q[ing_new.cls]   <= reserved_q[ing_new.cls] + CREDIT_W'(ing_new.nblk);
         end
@@ -265,7 +272,7 @@ module bnh_burst_plan
       for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
         headroom_q[c] <= (CREDIT_W + 1)'(caps_q[c]) - {1'b0, reserved_q[c] - freed_q[c]};
       end
-      window_ok_q <= ({1'b0, window_span} + 17'd1 < 17'(WINDOW));
+      window_ok_q <= !buf_drain && ({1'b0, window_span} + 17'd1 < 17'(WINDOW));
     end
   end
 

@@ -154,6 +154,7 @@ module bnh_top
   logic buf_bst_data_last;
   logic bst_buf_data_ready;
   logic [SEQ_W-1:0] buf_bst_oldest_seq;
+  logic buf_bst_drain;
   logic [SEQ_W-1:0] bst_buf_next_seq;
 
   // PLANNER TO ENCODER
@@ -347,6 +348,7 @@ module bnh_top
       .buf_bst_data_last  (buf_bst_data_last),
       .bst_buf_data_ready (bst_buf_data_ready),
       .buf_bst_oldest_seq (buf_bst_oldest_seq),
+      .buf_bst_drain      (buf_bst_drain),
       .bst_buf_next_seq   (bst_buf_next_seq),
       .bst_buf_linkdown   (bst_all_linkdown),
       .ack_buf_peer_valid (ack_buf_peer_valid),
@@ -395,6 +397,7 @@ module bnh_top
       .buf_bst_data_last    (buf_bst_data_last),
       .bst_buf_data_ready   (bst_buf_data_ready),
       .buf_bst_oldest_seq   (buf_bst_oldest_seq),
+      .buf_bst_drain        (buf_bst_drain),
       .bst_buf_next_seq     (bst_buf_next_seq),
       .ack_bst_sec_valid    (ack_bst_sec_valid),
       .ack_bst_sec_len      (ack_bst_sec_len),

@@ -51,6 +51,7 @@ module bnh_txbuf
     output logic                   buf_bst_data_last,
     input  logic                   bst_buf_data_ready,
     output logic      [ SEQ_W-1:0] buf_bst_oldest_seq,
+    output logic                   buf_bst_drain,        // window shut, link-down chains returning
     input  logic      [ SEQ_W-1:0] bst_buf_next_seq,
     input  logic                   bst_buf_linkdown,
 
@@ -527,6 +528,7 @@ module bnh_txbuf
   // while a link-down drop leaves none
   assign buf_bst_rtx_idle   = (rtx_walk_idle && !scan_busy) || drain || linkdown_busy;
   assign buf_bst_scan_start = scan_start;
+  assign buf_bst_drain      = drain;
 
   // CHAIN RETURN
   // Expiry first (the candidate path waits on it), then unsent drops, then

@@ -47,7 +47,6 @@ module bnh_txbuf_scan
 );
 
   localparam logic [SEQ_W-1:0] BLOCK_STEP = SEQ_W'(64);
-  localparam logic [SEQ_W-1:0] WINDOW_SEQ = SEQ_W'(WINDOW);
 
   // Bits b of the 64-seq block at v whose seq v + b precedes x
   function automatic logic [63:0] below_mask(logic [SEQ_W-1:0] x, logic [SEQ_W-1:0] v);
@@ -197,7 +196,8 @@ module bnh_txbuf_scan
 
   // OLDEST SEQ
   // Held below every slot whose chain is not yet back, so a bind never
-  // overwrites a slot the walker still has to read.
+  // overwrites a slot the walker still has to read. After a link-down it
+  // stays at 0 while drain keeps the window shut.
   logic [SEQ_W-1:0] oldest_q;
   logic [SEQ_W-1:0] oldest_cand;
 
@@ -213,6 +213,6 @@ module bnh_txbuf_scan
     end
   end
 
-  assign oldest_seq = drain ? (SEQ_W'(0) - WINDOW_SEQ) : oldest_q;
+  assign oldest_seq = oldest_q;
 
 endmodule
