@@ -268,6 +268,15 @@ after the acceptance and 376 cycles after the planner had started, and the next 
 255 missing seqs (``make test TEST=ack_scale_256 PARAMS=default``). That burst began 1,038 cycles
 after the start of the peer burst it answered, 351 cycles later than an answer that needs no wait.
 
+The state machine raises one link-down event for every passage from up to down: the last of
+``TRIES`` timeouts in a row while linked, ``CTRL.LINK_EN`` cleared while linked, or a restart. That
+event both sets ``bst_all_linkdown`` in the next cycle and counts a link-down, so the counter and the
+pulse never disagree. A SETUP epoch given up while setting up drops no sent state, so it is neither.
+The timeout counter takes every expiry, the last of ``TRIES`` included, but only the first
+``TRIES - 1`` queue an ACK_REQ or a repeated SETUP. The planner counts a fragment as sent when it
+takes a new fragment and gives it a seq, and as resent when it takes a retransmission candidate
+that has not expired.
+
 bnh_hdr
 ~~~~~~~
 

@@ -48,6 +48,13 @@ module bnh_burst_chk
     input logic [          SEQ_W-1:0]                buf_bst_oldest_seq,
     input logic                                      buf_bst_drain,
 
+    // Link counters
+    input logic        cnt_link_down,
+    input logic        cnt_restart,
+    input logic        cnt_timeout,
+    input logic        send_q,
+    input burst_type_e send_type,
+
     // Internal queues
     input logic       slot_push,
     input logic       slot_pop,
@@ -165,6 +172,27 @@ module bnh_burst_chk
   ap_linkdown_unlinked :
   assert property (@(posedge clk) disable iff (!rst_n) bst_all_linkdown |-> !bst_all_linked);
 
+  // Every link-down is counted once, and only a passage from up to down is one
+  ap_linkdown_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_link_down |=> bst_all_linkdown);
+
+  ap_linkdown_from_count :
+  assert property (@(posedge clk) disable iff (!rst_n) bst_all_linkdown |-> $past(cnt_link_down));
+
+  ap_linkdown_was_up :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_link_down |-> bst_all_linked);
+
+  ap_restart_linkdown :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_restart |-> cnt_link_down);
+
+  // The last of TRIES timeouts while linked takes the link down without an ACK_REQ
+  ap_timeout_down_no_send :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_timeout && cnt_link_down |=> !send_q);
+
+  ap_ack_req_linked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_q && (send_type == BURST_ACK_REQ) |-> bst_all_linked);
+
   // CREDIT AND WINDOW
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_credit
     ap_credit :
@@ -256,6 +284,11 @@ bind bnh_burst bnh_burst_chk #(
     .bst_all_linkup     (bst_all_linkup),
     .bst_all_linkdown   (bst_all_linkdown),
     .bst_all_linked     (bst_all_linked),
+    .cnt_link_down      (cnt_link_down),
+    .cnt_restart        (cnt_restart),
+    .cnt_timeout        (cnt_timeout),
+    .send_q             (u_fsm.send_q),
+    .send_type          (u_fsm.send_type_q),
     .credit_reserved    (u_plan.reserved_q),
     .credit_freed       (u_plan.freed_q),
     .credit_cap         (u_plan.caps_q),

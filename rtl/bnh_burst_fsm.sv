@@ -104,6 +104,7 @@ module bnh_burst_fsm
   logic                          ev_timeout;
   logic                          tries_spent;
   logic                          ev_tries_down;
+  logic                          ev_down;
 
   assign link_en = cfg.link_en;
   assign responder = cfg.role_responder;
@@ -181,6 +182,9 @@ module bnh_burst_fsm
   assign tries_spent = ({1'b0, tries_q} + 9'd1) >= {1'b0, cfg.tries};
   assign ev_tries_down = ev_timeout && tries_spent;
 
+  // Link taken down from up: TRIES timeouts, LINK_EN cleared or a restart
+  assign ev_down = (state_q == LINK_UP) && (ev_disable || ev_tries_down || setup_restart);
+
   assign ev_send = send_q && ack_sec_valid && settled && !tx_busy_q && !answer_q && link_en &&
       !hearing;
 
@@ -203,11 +207,10 @@ module bnh_burst_fsm
       burst_num_q     <= '0;
     end else begin
       linkup_q   <= 1'b0;
-      linkdown_q <= 1'b0;
+      linkdown_q <= ev_down;
 
       if (ev_disable) begin
-        state_q    <= LINK_DOWN;
-        linkdown_q <= (state_q == LINK_UP);
+        state_q <= LINK_DOWN;
       end else if (ev_init) begin
         state_q     <= LINK_SETUP;
         epoch_q     <= epoch_q + 1'b1;
@@ -230,13 +233,11 @@ module bnh_burst_fsm
         burst_num_q  <= '0;
       end else if (setup_restart) begin
         state_q         <= LINK_DOWN;
-        linkdown_q      <= 1'b1;
         restart_q       <= 1'b1;
         restart_epoch_q <= rec_epoch_q;
       end else if (ev_tries_down) begin
-        state_q    <= LINK_DOWN;
-        linkdown_q <= (state_q == LINK_UP);
-        tries_q    <= '0;
+        state_q <= LINK_DOWN;
+        tries_q <= '0;
       end else begin
         if (ev_timeout) begin
           tries_q <= tries_q + 1'b1;
@@ -390,7 +391,7 @@ module bnh_burst_fsm
       ((hrx_btype == BURST_DATA) || (hrx_btype == BURST_ACK_REQ));
 
   assign cnt_timeout = ev_timeout;
-  assign cnt_link_down = ev_tries_down || (ev_disable && (state_q == LINK_UP));
+  assign cnt_link_down = ev_down;
   assign cnt_epoch_drop = hdr_good && (state_q != LINK_DOWN) && !hdr_current &&
       ((hrx_btype == BURST_DATA) || (hrx_btype == BURST_ACK_REQ));
   assign cnt_restart = setup_restart;

@@ -384,7 +384,7 @@ module bnh_burst_plan
   assign has_slot           = has_slot_q;
   assign data_mode          = cfg.fec_adaptive ? req_mode_q : cfg.fec_fixed;
 
-  assign cnt_frag_sent      = (take_rtx && !buf_rtx.expired) || take_new;
+  assign cnt_frag_sent      = take_new;
   assign cnt_frag_resent    = take_rtx && !buf_rtx.expired;
   assign cnt_skip_sent      = take_rtx && buf_rtx.expired;
 
