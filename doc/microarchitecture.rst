@@ -400,6 +400,13 @@ compares by multiplication on two shared 16-by-16 multipliers. The row changes 1
 close. The register block sits in clk behind the APB bridge. Counters add their increment into the
 low half and carry into the high half a cycle later, so no adder is longer than 32 bits.
 
+Most interrupt bits are raised by a nonzero increment of their counter. The link-up bit is raised
+when ``STATUS`` enters the linked state, which a restart also does after its one cycle down. The
+mode-change bit comes from ``bst_csr_mode_change``, a registered pulse from the planner in the cycle
+in which an accepted peer request under ``FEC.ADAPTIVE`` changes the mode of the next data burst.
+The mode loaded at link-up and a write of ``FEC`` change that mode without the pulse, and a change of
+the mode heard never raises the bit.
+
 RAMs
 ----
 

@@ -13,6 +13,7 @@ module bnh_burst
     output link_state_e               bst_csr_link_state,
     output logic        [EPOCH_W-1:0] bst_csr_epoch,
     output fec_mode_e                 bst_csr_tx_mode,
+    output logic                      bst_csr_mode_change,
     output logic                      bst_all_linkup,
     output logic                      bst_all_linkdown,
     output logic                      bst_all_linked,
@@ -148,6 +149,7 @@ module bnh_burst
   logic      slot_ready;
   logic      has_slot;
   fec_mode_e data_mode;
+  logic      mode_change;
   logic      cnt_frag_sent;
   logic      cnt_frag_resent;
   logic      cnt_skip_sent;
@@ -198,6 +200,7 @@ module bnh_burst
       .slot_ready       (slot_ready),
       .has_slot         (has_slot),
       .data_mode        (data_mode),
+      .mode_change      (mode_change),
       .cnt_frag_sent    (cnt_frag_sent),
       .cnt_frag_resent  (cnt_frag_resent),
       .cnt_skip_sent    (cnt_skip_sent)
@@ -261,8 +264,10 @@ module bnh_burst
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bst_csr_cnt <= '0;
+      bst_csr_cnt         <= '0;
+      bst_csr_mode_change <= 1'b0;
     end else begin
+      bst_csr_mode_change          <= mode_change;
       bst_csr_cnt                  <= '0;
       bst_csr_cnt[CNT_FRAG_SENT]   <= CNT_INC_W'(cnt_frag_sent);
       bst_csr_cnt[CNT_FRAG_RESENT] <= CNT_INC_W'(cnt_frag_resent);

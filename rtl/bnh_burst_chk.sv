@@ -48,12 +48,16 @@ module bnh_burst_chk
     input logic [          SEQ_W-1:0]                buf_bst_oldest_seq,
     input logic                                      buf_bst_drain,
 
-    // Link counters
+    // Link counters and the mode of the next data burst
     input logic        cnt_link_down,
     input logic        cnt_restart,
     input logic        cnt_timeout,
     input logic        send_q,
     input burst_type_e send_type,
+    input fec_mode_e   bst_csr_tx_mode,
+    input logic        bst_csr_mode_change,
+    input logic        fec_adaptive,
+    input fec_mode_e   fec_fixed,
 
     // Internal queues
     input logic       slot_push,
@@ -193,6 +197,43 @@ module bnh_burst_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       send_q && (send_type == BURST_ACK_REQ) |-> bst_all_linked);
 
+  // MODE CHANGE
+  // Last cycle's link, mode and FEC settings
+  logic      linked_q;
+  logic      linkup_q;
+  logic      adaptive_q;
+  fec_mode_e fixed_q;
+  fec_mode_e tx_mode_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      linked_q   <= 1'b0;
+      linkup_q   <= 1'b0;
+      adaptive_q <= 1'b0;
+      fixed_q    <= MODE_OFF;
+      tx_mode_q  <= MODE_OFF;
+    end else begin
+      linked_q   <= bst_all_linked;
+      linkup_q   <= bst_all_linkup;
+      adaptive_q <= fec_adaptive;
+      fixed_q    <= fec_fixed;
+      tx_mode_q  <= bst_csr_tx_mode;
+    end
+  end
+
+  ap_mode_change_adaptive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_csr_mode_change |-> linked_q && adaptive_q);
+
+  ap_mode_change_moved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_csr_mode_change && (fec_adaptive == adaptive_q) |-> (bst_csr_tx_mode != tx_mode_q));
+
+  ap_mode_moved_raised :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      linked_q && !linkup_q && (fec_adaptive == adaptive_q) && (fec_fixed == fixed_q) &&
+      (bst_csr_tx_mode != tx_mode_q) |-> bst_csr_mode_change);
+
   // CREDIT AND WINDOW
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_credit
     ap_credit :
@@ -289,6 +330,10 @@ bind bnh_burst bnh_burst_chk #(
     .cnt_timeout        (cnt_timeout),
     .send_q             (u_fsm.send_q),
     .send_type          (u_fsm.send_type_q),
+    .bst_csr_tx_mode    (bst_csr_tx_mode),
+    .bst_csr_mode_change(bst_csr_mode_change),
+    .fec_adaptive       (cfg.fec_adaptive),
+    .fec_fixed          (cfg.fec_fixed),
     .credit_reserved    (u_plan.reserved_q),
     .credit_freed       (u_plan.freed_q),
     .credit_cap         (u_plan.caps_q),

@@ -61,6 +61,7 @@ module bnh_burst_plan
     input  logic      slot_ready,
     output logic      has_slot,
     output fec_mode_e data_mode,
+    output logic      mode_change, // data_mode moved by an accepted peer request
 
     // Counter events
     output logic cnt_frag_sent,
@@ -315,6 +316,10 @@ module bnh_burst_plan
       end
     end
   end
+
+  // MODE CHANGE
+  // Raised only by an accepted request, never by link-up or a write of FEC
+  assign mode_change = req_load && !linkup && cfg.fec_adaptive && (req_mode_in != req_mode_q);
 
   // SLOT QUEUE
   bnh_fifo #(

@@ -22,6 +22,7 @@ module bnh_csr
     output cfg_t                     csr_all_cfg,
     input  status_t                  all_csr_status,
     input  cnt_inc_t                 all_csr_cnt_inc,
+    input  logic                     bst_csr_mode_change,
     output logic     [TIME_US_W-1:0] csr_all_now_us
 );
 
@@ -269,26 +270,16 @@ module bnh_csr
   logic        [NUM_IRQ-1:0] irq_enable_q;
   logic        [NUM_IRQ-1:0] irq_event;
   link_state_e               link_state_q;
-  fec_mode_e                 tx_mode_q;
-  fec_mode_e                 rx_mode_q;
 
   function automatic logic any_inc(cnt_inc_t inc, cnt_id_e id);
     return inc[id] != '0;
   endfunction
 
-  logic status_seen_q;  // the modes below hold a sampled value
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      status_seen_q <= 1'b0;
-      link_state_q  <= LINK_DOWN;
-      tx_mode_q     <= MODE_OFF;
-      rx_mode_q     <= MODE_OFF;
+      link_state_q <= LINK_DOWN;
     end else begin
-      status_seen_q <= 1'b1;
-      link_state_q  <= all_csr_status.link_state;
-      tx_mode_q     <= all_csr_status.tx_mode;
-      rx_mode_q     <= all_csr_status.rx_mode;
+      link_state_q <= all_csr_status.link_state;
     end
   end
 
@@ -299,8 +290,7 @@ module bnh_csr
     irq_event[IRQ_TIMEOUT] = any_inc(all_csr_cnt_inc, CNT_TIMEOUT);
     irq_event[IRQ_HDR_FAIL] = any_inc(all_csr_cnt_inc, CNT_HDR_FAIL);
     irq_event[IRQ_CRC_FAIL] = any_inc(all_csr_cnt_inc, CNT_CRC_FAIL);
-    irq_event[IRQ_MODE_CHANGE] = status_seen_q && ((all_csr_status.tx_mode != tx_mode_q) ||
-                                                   (all_csr_status.rx_mode != rx_mode_q));
+    irq_event[IRQ_MODE_CHANGE] = bst_csr_mode_change;
     irq_event[IRQ_EXPIRED] = any_inc(all_csr_cnt_inc, CNT_FRAG_EXPIRED) ||
         any_inc(all_csr_cnt_inc, CNT_UNSENT_EXPIRED);
     irq_event[IRQ_ACK_FAIL] = any_inc(all_csr_cnt_inc, CNT_ACK_FAIL);

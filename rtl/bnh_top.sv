@@ -79,6 +79,7 @@ module bnh_top
   link_state_e                    bst_csr_link_state;
   logic        [     EPOCH_W-1:0] bst_csr_epoch;
   fec_mode_e                      bst_csr_tx_mode;
+  logic                           bst_csr_mode_change;
   fec_mode_e                      hrx_csr_rx_mode;
   fec_mode_e                      la_bst_req_mode;
   logic        [FRAG_UNITS_W-1:0] la_bst_req_frag;
@@ -239,23 +240,24 @@ module bnh_top
       .IRS_DEPTH  (IRS_DEPTH),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_csr (
-      .clk            (clk),
-      .rst_n          (rst_core_n),
-      .pclk           (pclk),
-      .presetn        (presetn),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .paddr          (paddr),
-      .pwdata         (pwdata),
-      .prdata         (prdata),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .irq            (irq),
-      .csr_all_cfg    (cfg),
-      .all_csr_status (status),
-      .all_csr_cnt_inc(cnt_inc),
-      .csr_all_now_us (csr_all_now_us)
+      .clk                (clk),
+      .rst_n              (rst_core_n),
+      .pclk               (pclk),
+      .presetn            (presetn),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .paddr              (paddr),
+      .pwdata             (pwdata),
+      .prdata             (prdata),
+      .pready             (pready),
+      .pslverr            (pslverr),
+      .irq                (irq),
+      .csr_all_cfg        (cfg),
+      .all_csr_status     (status),
+      .all_csr_cnt_inc    (cnt_inc),
+      .bst_csr_mode_change(bst_csr_mode_change),
+      .csr_all_now_us     (csr_all_now_us)
   );
 
   bnh_ingress #(
@@ -369,6 +371,7 @@ module bnh_top
       .bst_csr_link_state   (bst_csr_link_state),
       .bst_csr_epoch        (bst_csr_epoch),
       .bst_csr_tx_mode      (bst_csr_tx_mode),
+      .bst_csr_mode_change  (bst_csr_mode_change),
       .bst_all_linkup       (bst_all_linkup),
       .bst_all_linkdown     (bst_all_linkdown),
       .bst_all_linked       (bst_all_linked),
