@@ -33,6 +33,7 @@ class bnh_ack_dir;
 
   bnh_ack_snap snaps[int];  // by index of the receiver's burst
   string heard = "no copy heard";
+  string where[int];  // where each seq last reached the receiver, for messages
   bnh_ack_snap pre_copy;
 
   // Counts and cover
@@ -69,6 +70,7 @@ class bnh_ack_dir;
       freed_max[c] = 0;
     end
     snaps.delete();
+    where.delete();
   endfunction
 
   function bit is_poss(int seq);
@@ -205,6 +207,9 @@ class bnh_ack_dir;
         continue;
       end
       resolve(int'(fr.h.seq), surely && !hdr_some && !body_some);
+      where[int'(fr.h.seq)] = $sformatf("slot %0d to %0d of burst %0d (mode %0d, first error at %0d, %0d delivered)",
+                                        fr.off, crc_end, r.index, p.mode, p.mode == 0 ? p.first_err_off : -1,
+                                        delivered);
       if (fr.h.ftype == FRAG_SKIP) skips_applied++;
       else fragments_good++;
       // Past a header that may have failed, nothing further is sure
@@ -322,13 +327,15 @@ class bnh_ack_dir;
     // Every sure seq resolved, every resolved seq possible
     for (int x = s.base_sure; seq_before(x & 'hFFFF, s.base_poss); x++)
       if (!p.is_resolved(x & 'hFFFF)) begin
-        if (!exact) fail({tag, " received"}, $sformatf("seq %0d resolved (received before the burst started)", x & 'hFFFF),
+        if (!exact) fail({tag, " received"}, $sformatf("seq %0d resolved (received before the burst started, %s)",
+                                                     x & 'hFFFF, where.exists(x & 'hFFFF) ? where[x&'hFFFF] : "?"),
                          $sformatf("missing, base %0d end %0d", p.ack_base, p.ack_end));
         break;
       end
     foreach (s.sure[x])
       if (!p.is_resolved(x)) begin
-        if (!exact) fail({tag, " received"}, $sformatf("seq %0d resolved (received before the burst started)", x),
+        if (!exact) fail({tag, " received"}, $sformatf("seq %0d resolved (received before the burst started, %s)", x,
+                                                     where.exists(x) ? where[x] : "?"),
                          $sformatf("missing, base %0d end %0d", p.ack_base, p.ack_end));
         break;
       end
