@@ -325,13 +325,10 @@ class bnh_ack_dir;
     exact = s.base_sure == s.base_poss && s.sure.size() == s.poss.size();
 
     // Every sure seq resolved, every resolved seq possible
-    for (int x = s.base_sure; seq_before(x & 'hFFFF, s.base_poss); x++)
-      if (!p.is_resolved(x & 'hFFFF)) begin
-        if (!exact) fail({tag, " received"}, $sformatf("seq %0d resolved (received before the burst started, %s)",
-                                                     x & 'hFFFF, where.exists(x & 'hFFFF) ? where[x&'hFFFF] : "?"),
-                         $sformatf("missing, base %0d end %0d", p.ack_base, p.ack_end));
-        break;
-      end
+    if (seq_before(p.ack_base, s.base_sure) && !exact)
+      fail({tag, " received"}, $sformatf("seq %0d resolved (received before the burst started, %s)", p.ack_base,
+                                         where.exists(p.ack_base) ? where[p.ack_base] : "?"),
+           $sformatf("missing, base %0d end %0d", p.ack_base, p.ack_end));
     foreach (s.sure[x])
       if (!p.is_resolved(x)) begin
         if (!exact) fail({tag, " received"}, $sformatf("seq %0d resolved (received before the burst started, %s)", x,

@@ -282,6 +282,29 @@
         done[m]++;
       end
     end
+    // Control: a header beat alone with bb_rx_last ends normally and is not a burst cut off
+    begin
+      longint trunc0;
+      longint trunc1;
+      bnh_burst_rec rec;
+      rxq_counter(SIDE_B, RXQ_CNT_TRUNC, trunc0);
+      env.ch.target_btype[SIDE_A] = int'(BURST_DATA);
+      env.ch.trunc_beats[SIDE_A] = 1;
+      env.ch.trunc_with_last[SIDE_A] = 1;
+      wait_burst_start(SIDE_A);
+      rec = env.ch.cur[SIDE_A];
+      while (env.ch.last_done[SIDE_A] != rec && !env.stop_requested) cycles(1);
+      env.ch.trunc_beats[SIDE_A] = 0;
+      env.ch.target_btype[SIDE_A] = -1;
+      wait_burst_start(SIDE_B);
+      rxq_counter(SIDE_B, RXQ_CNT_TRUNC, trunc1);
+      bnh_log::info($sformatf("header beat alone: burst %0d, B bursts cut off %0d before and %0d after", rec.index,
+                              trunc0, trunc1));
+      if (rec.rx_beats == 1)
+        expect_true(trunc1 == trunc0, "header alone B bursts cut off", $sformatf("%0d, unchanged", trunc0),
+                    $sformatf("%0d", trunc1));
+    end
+
     stop_all();
     for (int s = 0; s < 2; s++) tail_frames(s, 40);
     wait_quiet(3000000, "cut_short_fec");
