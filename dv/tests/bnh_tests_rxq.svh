@@ -22,6 +22,8 @@
   // A new fixed mode once the link is idle, so that no burst on air is planned in the old one
   task rxq_switch_mode(int mode, string what);
     stop_all();
+    // A short frame per class after the last, so that frames lost before it are passed over
+    for (int s = 0; s < 2; s++) tail_frames(s, 40);
     wait_quiet(3000000, what);
     fixed_mode_both(mode);
     for (int i = 0; i < 2; i++) wait_burst_start(SIDE_A);
