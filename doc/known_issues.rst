@@ -19,6 +19,20 @@ Failing tests
   regression also saw B skip class 0 frames 407 to 409 and later ones at about cycle 148,400, after
   the relink, where the test expects them delivered. The cause is not yet known.
 
+- ``ack_read_collide`` fails because a side's ACK section does not show a burst heard during its
+  turnaround. The channel sends a clean copy of the peer's burst 1 to 360 idle cycles after it.
+  The side waits a turnaround after the copy, as it must, but the section it then sends matches the
+  receiver's state before the copy (37 of 38 mismatched sections at the minimum build, seed 2).
+  "Acknowledgment" asks for the section built after the last burst heard. One other section (A's
+  burst 45, same run) held some of the copy's slots and not others, so it was built while the copy
+  was still arriving. The same mismatches are seen with and without the receive header queue.
+- ``cut_short_fec`` fails because B counts a burst cut off for a header beat that arrives alone with
+  ``bb_rx_last``. Such a burst ends at ``bb_rx_last``, so it is not a burst cut off. The test's
+  control step sends one such burst on its own, and B's count rises by one. Each cut case then
+  counts two where one is expected. Without the receive header queue the test also fails on the
+  cut itself: the cut region is parsed with the cutting header's ``ack_len``, so its fragments are
+  neither acknowledged nor delivered until resent, and its ACK section is rejected.
+
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
@@ -83,6 +97,13 @@ Weaknesses found in the design
   not delivered wrong, because every fragment header and the section carry their own checks. A
   queue of good headers, taken at each region start and handed from the receive check to the ACK
   parser, would fix both.
+- A peer ACK section accepted twice queues its missing seqs for retransmission twice, and the next
+  burst carries each of them twice (B's burst 5 sent seqs 224 to 248 twice at the minimum build,
+  seed 2, cycle 18,522). "Acknowledgment" queues a missing fragment once, and "Burst planning" sends
+  no fragment twice in one burst. It was seen in ``ack_read_collide`` when the copies of the
+  peer's bursts still carried their ACK sections (``+RXQ_COPY_ACK`` now). By reasoning, not by a
+  test, the same repeat arrives when the peer's ACK_REQ after a timeout follows a burst whose answer
+  was lost, since the peer heard nothing in between.
 - An ACK bitmap read that meets a receive-side read of the same bitmap in one cycle may return zero,
   which reports received seqs as missing, so they are resent. This was found by reading the code and
   is not shown by a test.

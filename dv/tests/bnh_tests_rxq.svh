@@ -62,6 +62,8 @@
     lifetime_us = 60000;
     exp_timeouts = '{-1, -1};
     env.ackp = new(env.buf_bytes / 256, env.irs_depth, env.ch);
+    // With +RXQ_COPY_ACK the copies keep their ACK section, so each is accepted twice
+    if ($test$plusargs("RXQ_COPY_ACK")) env.ch.replay_spoil_ack = 0;
     bring_up(fec_given ? fec : 2);
     rxq_slow_timeouts();
     flush_idle_both(16);
