@@ -20,17 +20,26 @@
   endtask
 
   // A new fixed mode once the link is idle, so that no burst on air is planned in the old one
+  int rxq_gap_lo = 16;
+  int rxq_gap_hi = 40;
+
+  task rxq_traffic();
+    for (int s = 0; s < 2; s++) begin
+      set_gaps(s, rxq_gap_lo, rxq_gap_hi);
+      traffic(s, 1000000, 40, 700, 0, 0);
+    end
+  endtask
+
   task rxq_switch_mode(int mode, string what);
+    // The long lifetime while the link drains, so that the last frames are not lost to expiry
+    if (life_cycles.size() != 0 && life_cycles[$] != longint'(lifetime_us) * 384) set_lifetime_both(lifetime_us);
     stop_all();
     // A short frame per class after the last, so that frames lost before it are passed over
     for (int s = 0; s < 2; s++) tail_frames(s, 40);
     wait_quiet(3000000, what);
     fixed_mode_both(mode);
     for (int i = 0; i < 2; i++) wait_burst_start(SIDE_A);
-    for (int s = 0; s < 2; s++) begin
-      set_gaps(s, 16, 40);
-      traffic(s, 1000000, 40, 700, 0, 0);
-    end
+    rxq_traffic();
   endtask
 
   task rxq_counter(int side, int i, output longint v);
@@ -71,11 +80,11 @@
     egress_ready(100);
     rx_start_watchers();
 
-    // Short flushed fragments both ways, and longer frames cut at 256 B
-    for (int s = 0; s < 2; s++) begin
-      set_gaps(s, 16, 40);
-      traffic(s, 1000000, 40, 700, 0, 0);
-    end
+    // Short flushed fragments both ways, and longer frames cut at 256 B, at about the rate the link
+    // carries with the copies, so that most fragments are sent before their lifetime ends
+    rxq_gap_lo = 50 * num_classes;
+    rxq_gap_hi = 110 * num_classes;
+    rxq_traffic();
     wait_data_bursts(SIDE_A, 2, 1000000);
     wait_data_bursts(SIDE_B, 2, 1000000);
 
@@ -91,6 +100,7 @@
           env.ch.replay_gap[s] = -1;
         end
         rxq_switch_mode(0, "ack_read_collide under FEC");
+        set_lifetime_both(24);
         for (int s = 0; s < 2; s++) env.ch.spoil_pct[s] = 6;
       end
 
@@ -165,10 +175,9 @@
     egress_ready(100);
     rx_start_watchers();
     bpb = 4 * env.irs_depth;
-    for (int s = 0; s < 2; s++) begin
-      set_gaps(s, 16, 40);
-      traffic(s, 1000000, 40, 700, 0, 0);
-    end
+    rxq_gap_lo = 16;
+    rxq_gap_hi = 40;
+    rxq_traffic();
     wait_data_bursts(SIDE_A, 2, 1000000);
 
     foreach (modes[m]) begin
