@@ -59,7 +59,7 @@
                 $sformatf("%0d", x.sections_exact));
   endfunction
 
-  // Test 1: verdicts and SKIPs reach the receiver while its ACK sections are built, and every
+  // Verdicts and SKIPs reach the receiver while its ACK sections are built, and every
   // section sent is compared with the receiver's state at the start of the burst that carries it
   task t_ack_read_collide();
     int bursts;
@@ -156,7 +156,7 @@
     end
   endtask
 
-  // Test 2: under each FEC mode a short region cut off by the next burst's header, still in the
+  // Under each FEC mode a short region cut off by the next burst's header, still in the
   // decoder when that header arrives
   task t_cut_short_fec();
     int modes[4] = '{1, 2, 3, 0};
@@ -332,7 +332,7 @@
                             checked, resend_checked));
   endtask
 
-  // Test 3: a burst cut off by the next burst's header is evaluated by adaptation in its own mode,
+  // A burst cut off by the next burst's header is evaluated by adaptation in its own mode,
   // and the next burst in its own
   task rxq_la_rows(int side, real enter3, int hold3);
     env.apb[side].write(REG_LA_SHIFT, 0);
