@@ -408,7 +408,9 @@ class bnh_channel;
       fh = frag_hdr_t'(f);
       case (fh.ftype)
         FRAG_DATA: begin
-          if (int'(fh.seq) == spoil_seq[s] || (spoil_pct[s] > 0 && $urandom_range(99) < spoil_pct[s])) begin
+          // One spoil at a time: a random pick waits until the previous spoilt byte has gone out
+          if (int'(fh.seq) == spoil_seq[s] ||
+              (spoil_pct[s] > 0 && spoil_at[s] < region_bytes - 64 && $urandom_range(99) < spoil_pct[s])) begin
             spoil_at[s] = walk_off[s] + 32 + ((int'(fh.len_m1) + 4) & ~3);
             cur[s].spoiled_seqs.push_back(int'(fh.seq));
             spoil_count[s]++;
