@@ -18,20 +18,14 @@ Failing tests
   every frame not in flight at the link-down is delivered. At the default build (seed 1) the final
   regression also saw B skip class 0 frames 407 to 409 and later ones at about cycle 148,400, after
   the relink, where the test expects them delivered. The cause is not yet known.
-
 - ``ack_read_collide`` fails because a side's ACK section does not show a burst heard during its
   turnaround. The channel sends a clean copy of the peer's burst 1 to 360 idle cycles after it.
-  The side waits a turnaround after the copy, as it must, but the section it then sends matches the
-  receiver's state before the copy (37 of 38 mismatched sections at the minimum build, seed 2).
-  "Acknowledgment" asks for the section built after the last burst heard. One other section (A's
-  burst 45, same run) held some of the copy's slots and not others, so it was built while the copy
-  was still arriving. The same mismatches are seen with and without the receive header queue.
-- ``cut_short_fec`` fails because B counts a burst cut off for a header beat that arrives alone with
-  ``bb_rx_last``. Such a burst ends at ``bb_rx_last``, so it is not a burst cut off. The test's
-  control step sends one such burst on its own, and B's count rises by one. Each cut case then
-  counts two where one is expected. Without the receive header queue the test also fails on the
-  cut itself: the cut region is parsed with the cutting header's ``ack_len``, so its fragments are
-  neither acknowledged nor delivered until resent, and its ACK section is rejected.
+  The side waits a turnaround after the copy, as it must, but the section it then sends is exactly
+  the receiver's state before the copy. At the minimum build (seed 2) all 36 mismatched sections
+  are of this kind, after copies that began 78 to 338 idle cycles after the burst, and no section
+  after a copy that began earlier differed. "Acknowledgment" asks for the section built after the
+  last burst heard. This is the weakness below of a section read when the answer is decided. The
+  same mismatches are seen with and without the receive header queue.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
