@@ -105,11 +105,12 @@
       end
 
       // Each side's next burst: a destroyed block (1 or 2) now and then under FEC, and a copy
-      // after it 1 to 360 idle cycles later, inside the turnaround of the peer
+      // after it 1 to 360 idle cycles later, inside the turnaround of the peer. Half the copies
+      // start 30 to 130 cycles after the burst, while the peer builds its section.
       for (int s = 0; s < 2; s++) begin
         int gap;
         env.ch.kill_block_next[s] = (b < bursts / 2 && $urandom_range(99) < 45) ? $urandom_range(2, 1) : -1;
-        gap = $urandom_range(360, 1);
+        gap = $urandom_range(1) ? $urandom_range(130, 30) : $urandom_range(360, 1);
         env.ch.replay_gap[s] = ($urandom_range(99) < 65) ? gap : -1;
         if (env.ch.replay_gap[s] > 0) gap_bins[s][gap <= 128 ? 0 : (gap <= 256 ? 1 : 2)]++;
       end
