@@ -21,11 +21,12 @@ Failing tests
 - ``ack_read_collide`` fails because a side's ACK section does not show a burst heard during its
   turnaround. The channel sends a clean copy of the peer's burst 1 to 360 idle cycles after it.
   The side waits a turnaround after the copy, as it must, but the section it then sends is exactly
-  the receiver's state before the copy. At the minimum build (seed 2) all 36 mismatched sections
-  are of this kind, after copies that began 78 to 338 idle cycles after the burst, and no section
-  after a copy that began earlier differed. "Acknowledgment" asks for the section built after the
-  last burst heard. This is the weakness below of a section read when the answer is decided. The
-  same mismatches are seen with and without the receive header queue.
+  the receiver's state before the copy. All mismatched sections are of this kind: 36 at the minimum
+  build (seed 2), after copies that began 67 to 350 idle cycles after the burst, and 12 at the
+  default build (seed 1), after copies that began 101 to 350 cycles after it. No section after a
+  copy that began earlier differed. "Acknowledgment" asks for the section built after the last
+  burst heard. This is the weakness below of a section read when the answer is decided. The runs
+  with and without the receive header queue are identical.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
