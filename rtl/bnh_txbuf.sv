@@ -490,6 +490,7 @@ module bnh_txbuf
       .pause             (scan_busy || drain || linkdown_busy),
       .floor_seq         (floor_seq),
       .limit_seq         (limit_seq),
+      .next_seq          (bst_buf_next_seq),
       .now_us            (now_us),
       .lifetime_us       (cfg.lifetime_us),
       .take_valid        (take_valid),

@@ -335,6 +335,32 @@ module bnh_txbuf_chk
   assert property (@(posedge clk) disable iff (in_reset)
       drop_go |-> (unsent[BLK_AW'(ing_buf_drop_handle)] === 1'b1));
 
+  // ONE TAKE PER BURST
+  // Every seq goes at most once into a burst, new or resent
+  logic [WINDOW-1:0] burst_taken;
+  logic              take_again;
+
+  assign take_again = (bst_buf_rtx_take && (burst_taken[SLOT_W'(buf_bst_rtx.seq)] !== 1'b0)) ||
+      (bst_buf_bind_valid && (burst_taken[SLOT_W'(bst_buf_bind.seq)] !== 1'b0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_taken <= '0;
+    end else if (bst_buf_burst_start || bst_buf_linkdown) begin
+      burst_taken <= '0;
+    end else begin
+      if (bst_buf_rtx_take) begin
+        burst_taken[SLOT_W'(buf_bst_rtx.seq)] <= 1'b1;
+      end
+      if (bst_buf_bind_valid) begin
+        burst_taken[SLOT_W'(bst_buf_bind.seq)] <= 1'b1;
+      end
+    end
+  end
+
+  assert_take_once :
+  assert property (@(posedge clk) disable iff (in_reset) !take_again);
+
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_chk;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -16,6 +16,7 @@ module bnh_txbuf_rtx
     input logic                 pause,
     input logic [    SEQ_W-1:0] floor_seq,
     input logic [    SEQ_W-1:0] limit_seq,
+    input logic [    SEQ_W-1:0] next_seq,
     input logic [TIME_US_W-1:0] now_us,
     input logic [TIME_US_W-1:0] lifetime_us,
 
@@ -75,6 +76,9 @@ module bnh_txbuf_rtx
   logic      [           1:0] gen;  // flush generation; older results are dropped
   logic      [     SEQ_W-1:0] pres_seq;  // next seq to consider
   logic      [     SEQ_W-1:0] resume_seq;  // first seq not taken in this burst
+  logic      [     SEQ_W-1:0] burst_seq;  // first seq bound in this burst
+  logic      [     SEQ_W-1:0] walk_limit;
+  logic      [     SEQ_W-1:0] limit_distance;
   logic                       word_valid;
   logic      [          63:0] word_bits;
   logic      [     SEQ_W-1:0] word_seq;
@@ -108,14 +112,32 @@ module bnh_txbuf_rtx
   assign flush = burst_start || scan_start || linkdown;
   assign take_go = rtx_valid && rtx_take;
 
+  // WALK LIMIT
+  // A newer ACK accepted while a burst is planned finds that burst's new
+  // fragments missing and queues them. They are left for the next burst, so
+  // that no fragment goes twice in one burst.
+  assign walk_limit = seq_lt(burst_seq, limit_seq) ? burst_seq : limit_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_seq <= '0;
+    end else if (linkdown) begin
+      burst_seq <= '0;
+    end else if (burst_start) begin
+      burst_seq <= next_seq;
+    end
+  end
+
   // QUEUED WORD READ
   assign pres_block = pres_seq & ~(BLOCK_STEP - SEQ_W'(1));
-  assign peek_valid = !pause && !flush && !word_valid && !peek_pend && seq_lt(pres_seq, limit_seq);
+  assign peek_valid = !pause && !flush && !word_valid && !peek_pend && seq_lt(pres_seq, walk_limit);
   assign peek_word = pres_seq[SLOT_W-1:6];
+  assign limit_distance = walk_limit - pres_block;
 
   always_comb begin
     for (int b = 0; b < 64; b++) begin
-      peek_keep[b] = (6'(b) >= pres_seq[5:0]);
+      peek_keep[b] = (6'(b) >= pres_seq[5:0]) &&
+          ((limit_distance[SEQ_W-1:6] != '0) || (6'(b) < limit_distance[5:0]));
     end
   end
 
@@ -316,7 +338,7 @@ module bnh_txbuf_rtx
   // The walk has passed the limit and nothing is in the pipeline or the
   // candidate queue
   assign rtx_idle = !flush && !seq_lt(
-      pres_seq, limit_seq
+      pres_seq, walk_limit
   ) && !word_valid && !peek_pend && !s1_valid && !s2_valid && !c1_valid && !c2_valid && !rtx_valid;
 
   // TAKE
