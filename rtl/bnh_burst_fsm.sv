@@ -75,7 +75,6 @@ module bnh_burst_fsm
   logic                          rec_ok_q;
   burst_type_e                   rec_type_q;
   logic        [    EPOCH_W-1:0] rec_epoch_q;
-  logic                          rec_sec_done_q;
 
   // EVENTS
   logic                          link_en;
@@ -92,7 +91,6 @@ module bnh_burst_fsm
   logic                          setup_repeat;
   logic                          setup_restart;
   logic                          setup_ack_good;
-  logic                          rec_settled;
   logic                          sec_fresh;
   logic                          settled;
   logic                          turn_done;
@@ -141,16 +139,15 @@ module bnh_burst_fsm
   // ANSWER
   // The ACK section stays valid from the previous burst until bnh_ack starts
   // the rebuild for the burst just heard, so the answer waits for the valid to
-  // drop and come back. A SETUP or SETUP_ACK is answered only once its section
-  // result is known, unless the turnaround has already run out. Nothing is
-  // decided while a burst arrives, so that the answer covers that burst too.
+  // drop and come back. Nothing is decided while a burst arrives or before the
+  // turnaround has passed. The region is built from the decision on, ACK
+  // section first, so a burst that starts within the turnaround must restart
+  // the wait for the answer to carry the section built after it.
   assign turn_done = (turn_q >= cfg.turnaround);
   assign settled = (settle_q == '0) && !linkup_q && !linkdown_q && !restart_q;
   assign sec_fresh = ack_sec_valid && settled && (sec_low_q || turn_q[SEC_WAIT_BIT]);
-  assign rec_settled = !(rec_ok_q && ((rec_type_q == BURST_SETUP) ||
-                                      (rec_type_q == BURST_SETUP_ACK)) && !rec_sec_done_q);
-  assign ev_decide = answer_q && sec_fresh && !tx_busy_q && !ack_peer_done &&
-      !restart_q && link_en && !hearing && (rec_settled || turn_done);
+  assign ev_decide = answer_q && sec_fresh && turn_done && !tx_busy_q && !ack_peer_done &&
+      !restart_q && link_en && !hearing;
 
   always_comb begin
     answer_yes  = 1'b0;
@@ -257,19 +254,15 @@ module bnh_burst_fsm
   // RECORD OF THE BURST HEARD
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_ok_q       <= 1'b0;
-      rec_type_q     <= BURST_DATA;
-      rec_epoch_q    <= '0;
-      rec_sec_done_q <= 1'b0;
-      setup_ack_q    <= 1'b0;
+      rec_ok_q    <= 1'b0;
+      rec_type_q  <= BURST_DATA;
+      rec_epoch_q <= '0;
+      setup_ack_q <= 1'b0;
     end else begin
       if (hrx_hdr_valid) begin
-        rec_ok_q       <= hrx_hdr_ok;
-        rec_type_q     <= hrx_btype;
-        rec_epoch_q    <= hrx_epoch;
-        rec_sec_done_q <= 1'b0;
-      end else if (ack_peer_done) begin
-        rec_sec_done_q <= 1'b1;
+        rec_ok_q    <= hrx_hdr_ok;
+        rec_type_q  <= hrx_btype;
+        rec_epoch_q <= hrx_epoch;
       end
 
       if (hrx_hdr_valid || ev_decide || ev_disable || ev_tries_down) begin
