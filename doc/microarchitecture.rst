@@ -234,39 +234,48 @@ blocks (handle included) while its SKIP is still pending.
 
 Per-seq state (live, queued, skip pending, awaiting free) is kept in 64-seq words. The ACK scan
 reads one word per cycle from the oldest unresolved seq up to the next_seq latched when the ACK was
-accepted, and sends resolved seqs to the free walk and missing ones to the retransmission queue.
-The free walk frees one fragment per cycle behind the scan. The candidate walk waits for the scan to
-complete, re-reads each candidate's state before offering it, and checks its lifetime there.
-``buf_bst_oldest_seq`` is the lower of the last scan's base and the oldest seq not yet freed, so a
-bind can never overwrite a seq the free walk still has to read. Binds arriving during a scan wait in
-a 16-entry queue. At link-down the scan walks every state word and marks each live seq for release,
-and the walker then returns every chain from seq 0 up to ``WINDOW``. The oldest seq is 0 from the
-link-down on, and ``buf_bst_drain`` shuts the window until the walk is done. The planner restarts its
-next seq at link-down as well as at link-up, so the span is 0 when the link comes back.
+accepted, and sends resolved seqs to the free walk and missing ones to the retransmission queue. The
+free walk frees one fragment per cycle behind the scan. The candidate walk waits for the scan to
+complete, re-reads each candidate's state before offering it, and checks its lifetime there. After a
+newer ACK the walk resumes at the first seq not yet taken in the burst, and it stops at the first
+seq bound in the burst. An ACK accepted while a burst is planned cannot show that burst's new
+fragments, so it queues them as missing, and they wait for the next burst instead of going twice
+into this one. ``buf_bst_oldest_seq`` is the lower of the last scan's base and the oldest seq not
+yet freed, so a bind can never overwrite a seq the free walk still has to read. Binds arriving
+during a scan wait in a 16-entry queue. At link-down the scan walks every state word and marks each
+live seq for release, and the walker then returns every chain from seq 0 up to ``WINDOW``. The
+oldest seq is 0 from the link-down on, and ``buf_bst_drain`` shuts the window until the walk is
+done. The planner restarts its next seq at link-down as well as at link-up, so the span is 0 when
+the link comes back.
 
 bnh_burst
 ~~~~~~~~~
 
-The exchange state machine owns the link state, the epoch, the response timer and the tries. A
-burst counts as heard from ``hrx_rx_active`` until its ``hrx_rx_end``, which comes a few cycles after
-the last beat, and no answer is decided while one is heard. A cut-off burst therefore gets no answer
-of its own when the next burst follows at once: the answer covers both. A burst whose end is reported
-before our header has gone out restarts the turnaround, so we never transmit during a reception.
-The planner starts when the answer is decided, usually during the turnaround, takes retransmissions
-first and then new fragments under per-class credit, the window and ``BURST_MAX``, at most one take
-every two cycles, and queues slot headers for the assembler. The assembler builds the header beat
-with two header encoders and builds the coded region one full beat per cycle. It holds the next
-slot header in a lookahead register, so the slot that owns the first word of a beat and the slot
-that starts inside it are both known. Each beat is merged word by word from the ACK section, the
-rotated header, the payload beat of each of the two slots (each rotated by its own offset), the
-payload words carried over from the previous store beat and up to two CRC words, with zero fill
-elsewhere. The payload intake in front of it trims each fragment's last beat, computes the CRC-32 as
-the beats arrive and keeps up to four beats, because a beat that ends one fragment and starts the
-next takes two store beats. The intake takes one store beat per cycle, so only fragments of 257 to
-260 bytes can outrun it: five store beats feed 4.6 region beats, which bounds back-to-back slots of
-that length to 0.925 region beats per cycle, above the 0.9 that FEC off needs at 90 % baseband
-duty. A 128-beat prefetch FIFO is filled before the header beat goes out, so the encoder input never
-runs dry between the header and the last region beat.
+The exchange state machine owns the link state, the epoch, the response timer and the tries. A burst
+counts as heard from ``hrx_rx_active`` until its ``hrx_rx_end``, which comes a few cycles after the
+last beat. The answer is decided only once the turnaround has passed and no burst is heard. A
+cut-off burst therefore gets no answer of its own when the next burst follows at once: the answer
+covers both. The region is built from the decision on, starting with the ACK section, so deciding at
+the end of the turnaround lets a burst that starts within it (a repeated burst, or the peer's
+ACK_REQ after a timeout) restart the wait, and the answer carries the section built after that
+burst. The header then waits for the prefetch FIFO below to hold 96 beats or the whole region, so an
+answer with fragments starts that fill time after the turnaround. A burst whose end is reported
+after the decision and before our header has gone out still restarts the turnaround, so we never
+transmit during a reception, but that answer carries the older section. The planner starts when the
+answer is decided, takes retransmissions first and then new fragments under per-class credit, the
+window and ``BURST_MAX``, at most one take every two cycles, and queues slot headers for the
+assembler. The assembler builds the header beat with two header encoders and builds the coded region
+one full beat per cycle. It holds the next slot header in a lookahead register, so the slot that
+owns the first word of a beat and the slot that starts inside it are both known. Each beat is merged
+word by word from the ACK section, the rotated header, the payload beat of each of the two slots
+(each rotated by its own offset), the payload words carried over from the previous store beat and up
+to two CRC words, with zero fill elsewhere. The payload intake in front of it trims each fragment's
+last beat, computes the CRC-32 as the beats arrive and keeps up to four beats, because a beat that
+ends one fragment and starts the next takes two store beats. The intake takes one store beat per
+cycle, so only fragments of 257 to 260 bytes can outrun it: five store beats feed 4.6 region beats,
+which bounds back-to-back slots of that length to 0.925 region beats per cycle, above the 0.9 that
+FEC off needs at 90 % baseband duty. A 128-beat prefetch FIFO is filled before the header beat goes
+out, so the encoder input never runs dry between the header and the last region beat.
 
 A peer ACK is accepted at its section's CRC check, but bnh_txbuf scans it only once bnh_ack has
 expanded the peer bitmap, which takes up to about 420 cycles for a RANGES body with the most
@@ -278,6 +287,7 @@ turnaround (384 cycles), after a section of 255 ranges over 8,191 seqs, the scan
 after the acceptance and 376 cycles after the planner had started, and the next burst resent all
 255 missing seqs (``make test TEST=ack_scale_256 PARAMS=default``). That burst began 1,038 cycles
 after the start of the peer burst it answered, 351 cycles later than an answer that needs no wait.
+These figures were taken while the answer was still decided before the end of the turnaround.
 
 The state machine raises one link-down event for every passage from up to down: the last of
 ``TRIES`` timeouts in a row while linked, ``CTRL.LINK_EN`` cleared while linked, or a restart. That
