@@ -75,7 +75,6 @@ module bnh_burst_fsm
   logic                          rec_ok_q;
   burst_type_e                   rec_type_q;
   logic        [    EPOCH_W-1:0] rec_epoch_q;
-  logic                          rec_sec_done_q;
 
   // EVENTS
   logic                          link_en;
@@ -92,7 +91,6 @@ module bnh_burst_fsm
   logic                          setup_repeat;
   logic                          setup_restart;
   logic                          setup_ack_good;
-  logic                          rec_settled;
   logic                          sec_fresh;
   logic                          settled;
   logic                          turn_done;
@@ -104,6 +102,7 @@ module bnh_burst_fsm
   logic                          ev_timeout;
   logic                          tries_spent;
   logic                          ev_tries_down;
+  logic                          ev_down;
 
   assign link_en = cfg.link_en;
   assign responder = cfg.role_responder;
@@ -140,16 +139,15 @@ module bnh_burst_fsm
   // ANSWER
   // The ACK section stays valid from the previous burst until bnh_ack starts
   // the rebuild for the burst just heard, so the answer waits for the valid to
-  // drop and come back. A SETUP or SETUP_ACK is answered only once its section
-  // result is known, unless the turnaround has already run out. Nothing is
-  // decided while a burst arrives, so that the answer covers that burst too.
+  // drop and come back. Nothing is decided while a burst arrives or before the
+  // turnaround has passed. The region is built from the decision on, ACK
+  // section first, so a burst that starts within the turnaround must restart
+  // the wait for the answer to carry the section built after it.
   assign turn_done = (turn_q >= cfg.turnaround);
   assign settled = (settle_q == '0) && !linkup_q && !linkdown_q && !restart_q;
   assign sec_fresh = ack_sec_valid && settled && (sec_low_q || turn_q[SEC_WAIT_BIT]);
-  assign rec_settled = !(rec_ok_q && ((rec_type_q == BURST_SETUP) ||
-                                      (rec_type_q == BURST_SETUP_ACK)) && !rec_sec_done_q);
-  assign ev_decide = answer_q && sec_fresh && !tx_busy_q && !ack_peer_done &&
-      !restart_q && link_en && !hearing && (rec_settled || turn_done);
+  assign ev_decide = answer_q && sec_fresh && turn_done && !tx_busy_q && !ack_peer_done &&
+      !restart_q && link_en && !hearing;
 
   always_comb begin
     answer_yes  = 1'b0;
@@ -181,6 +179,9 @@ module bnh_burst_fsm
   assign tries_spent = ({1'b0, tries_q} + 9'd1) >= {1'b0, cfg.tries};
   assign ev_tries_down = ev_timeout && tries_spent;
 
+  // Link taken down from up: TRIES timeouts, LINK_EN cleared or a restart
+  assign ev_down = (state_q == LINK_UP) && (ev_disable || ev_tries_down || setup_restart);
+
   assign ev_send = send_q && ack_sec_valid && settled && !tx_busy_q && !answer_q && link_en &&
       !hearing;
 
@@ -203,11 +204,10 @@ module bnh_burst_fsm
       burst_num_q     <= '0;
     end else begin
       linkup_q   <= 1'b0;
-      linkdown_q <= 1'b0;
+      linkdown_q <= ev_down;
 
       if (ev_disable) begin
-        state_q    <= LINK_DOWN;
-        linkdown_q <= (state_q == LINK_UP);
+        state_q <= LINK_DOWN;
       end else if (ev_init) begin
         state_q     <= LINK_SETUP;
         epoch_q     <= epoch_q + 1'b1;
@@ -230,13 +230,11 @@ module bnh_burst_fsm
         burst_num_q  <= '0;
       end else if (setup_restart) begin
         state_q         <= LINK_DOWN;
-        linkdown_q      <= 1'b1;
         restart_q       <= 1'b1;
         restart_epoch_q <= rec_epoch_q;
       end else if (ev_tries_down) begin
-        state_q    <= LINK_DOWN;
-        linkdown_q <= (state_q == LINK_UP);
-        tries_q    <= '0;
+        state_q <= LINK_DOWN;
+        tries_q <= '0;
       end else begin
         if (ev_timeout) begin
           tries_q <= tries_q + 1'b1;
@@ -256,19 +254,15 @@ module bnh_burst_fsm
   // RECORD OF THE BURST HEARD
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_ok_q       <= 1'b0;
-      rec_type_q     <= BURST_DATA;
-      rec_epoch_q    <= '0;
-      rec_sec_done_q <= 1'b0;
-      setup_ack_q    <= 1'b0;
+      rec_ok_q    <= 1'b0;
+      rec_type_q  <= BURST_DATA;
+      rec_epoch_q <= '0;
+      setup_ack_q <= 1'b0;
     end else begin
       if (hrx_hdr_valid) begin
-        rec_ok_q       <= hrx_hdr_ok;
-        rec_type_q     <= hrx_btype;
-        rec_epoch_q    <= hrx_epoch;
-        rec_sec_done_q <= 1'b0;
-      end else if (ack_peer_done) begin
-        rec_sec_done_q <= 1'b1;
+        rec_ok_q    <= hrx_hdr_ok;
+        rec_type_q  <= hrx_btype;
+        rec_epoch_q <= hrx_epoch;
       end
 
       if (hrx_hdr_valid || ev_decide || ev_disable || ev_tries_down) begin
@@ -390,7 +384,7 @@ module bnh_burst_fsm
       ((hrx_btype == BURST_DATA) || (hrx_btype == BURST_ACK_REQ));
 
   assign cnt_timeout = ev_timeout;
-  assign cnt_link_down = ev_tries_down || (ev_disable && (state_q == LINK_UP));
+  assign cnt_link_down = ev_down;
   assign cnt_epoch_drop = hdr_good && (state_q != LINK_DOWN) && !hdr_current &&
       ((hrx_btype == BURST_DATA) || (hrx_btype == BURST_ACK_REQ));
   assign cnt_restart = setup_restart;

@@ -79,6 +79,7 @@ module bnh_top
   link_state_e                    bst_csr_link_state;
   logic        [     EPOCH_W-1:0] bst_csr_epoch;
   fec_mode_e                      bst_csr_tx_mode;
+  logic                           bst_csr_mode_change;
   fec_mode_e                      hrx_csr_rx_mode;
   fec_mode_e                      la_bst_req_mode;
   logic        [FRAG_UNITS_W-1:0] la_bst_req_frag;
@@ -154,6 +155,7 @@ module bnh_top
   logic buf_bst_data_last;
   logic bst_buf_data_ready;
   logic [SEQ_W-1:0] buf_bst_oldest_seq;
+  logic buf_bst_drain;
   logic [SEQ_W-1:0] bst_buf_next_seq;
 
   // PLANNER TO ENCODER
@@ -243,23 +245,24 @@ module bnh_top
       .IRS_DEPTH  (IRS_DEPTH),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_csr (
-      .clk            (clk),
-      .rst_n          (rst_core_n),
-      .pclk           (pclk),
-      .presetn        (presetn),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .paddr          (paddr),
-      .pwdata         (pwdata),
-      .prdata         (prdata),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .irq            (irq),
-      .csr_all_cfg    (cfg),
-      .all_csr_status (status),
-      .all_csr_cnt_inc(cnt_inc),
-      .csr_all_now_us (csr_all_now_us)
+      .clk                (clk),
+      .rst_n              (rst_core_n),
+      .pclk               (pclk),
+      .presetn            (presetn),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .paddr              (paddr),
+      .pwdata             (pwdata),
+      .prdata             (prdata),
+      .pready             (pready),
+      .pslverr            (pslverr),
+      .irq                (irq),
+      .csr_all_cfg        (cfg),
+      .all_csr_status     (status),
+      .all_csr_cnt_inc    (cnt_inc),
+      .bst_csr_mode_change(bst_csr_mode_change),
+      .csr_all_now_us     (csr_all_now_us)
   );
 
   bnh_ingress #(
@@ -352,6 +355,7 @@ module bnh_top
       .buf_bst_data_last  (buf_bst_data_last),
       .bst_buf_data_ready (bst_buf_data_ready),
       .buf_bst_oldest_seq (buf_bst_oldest_seq),
+      .buf_bst_drain      (buf_bst_drain),
       .bst_buf_next_seq   (bst_buf_next_seq),
       .bst_buf_linkdown   (bst_all_linkdown),
       .ack_buf_peer_valid (ack_buf_peer_valid),
@@ -372,6 +376,7 @@ module bnh_top
       .bst_csr_link_state   (bst_csr_link_state),
       .bst_csr_epoch        (bst_csr_epoch),
       .bst_csr_tx_mode      (bst_csr_tx_mode),
+      .bst_csr_mode_change  (bst_csr_mode_change),
       .bst_all_linkup       (bst_all_linkup),
       .bst_all_linkdown     (bst_all_linkdown),
       .bst_all_linked       (bst_all_linked),
@@ -400,6 +405,7 @@ module bnh_top
       .buf_bst_data_last    (buf_bst_data_last),
       .bst_buf_data_ready   (bst_buf_data_ready),
       .buf_bst_oldest_seq   (buf_bst_oldest_seq),
+      .buf_bst_drain        (buf_bst_drain),
       .bst_buf_next_seq     (bst_buf_next_seq),
       .ack_bst_sec_valid    (ack_bst_sec_valid),
       .ack_bst_sec_len      (ack_bst_sec_len),

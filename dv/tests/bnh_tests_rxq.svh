@@ -20,15 +20,26 @@
   endtask
 
   // A new fixed mode once the link is idle, so that no burst on air is planned in the old one
+  int rxq_gap_lo = 16;
+  int rxq_gap_hi = 40;
+
+  task rxq_traffic();
+    for (int s = 0; s < 2; s++) begin
+      set_gaps(s, rxq_gap_lo, rxq_gap_hi);
+      traffic(s, 1000000, 40, 700, 0, 0);
+    end
+  endtask
+
   task rxq_switch_mode(int mode, string what);
+    // The long lifetime while the link drains, so that the last frames are not lost to expiry
+    if (life_cycles.size() != 0 && life_cycles[$] != longint'(lifetime_us) * 384) set_lifetime_both(lifetime_us);
     stop_all();
+    // A short frame per class after the last, so that frames lost before it are passed over
+    for (int s = 0; s < 2; s++) tail_frames(s, 40);
     wait_quiet(3000000, what);
     fixed_mode_both(mode);
     for (int i = 0; i < 2; i++) wait_burst_start(SIDE_A);
-    for (int s = 0; s < 2; s++) begin
-      set_gaps(s, 16, 40);
-      traffic(s, 1000000, 40, 700, 0, 0);
-    end
+    rxq_traffic();
   endtask
 
   task rxq_counter(int side, int i, output longint v);
@@ -48,7 +59,7 @@
                 $sformatf("%0d", x.sections_exact));
   endfunction
 
-  // Test 1: verdicts and SKIPs reach the receiver while its ACK sections are built, and every
+  // Verdicts and SKIPs reach the receiver while its ACK sections are built, and every
   // section sent is compared with the receiver's state at the start of the burst that carries it
   task t_ack_read_collide();
     int bursts;
@@ -60,6 +71,8 @@
     lifetime_us = 60000;
     exp_timeouts = '{-1, -1};
     env.ackp = new(env.buf_bytes / 256, env.irs_depth, env.ch);
+    // With +RXQ_COPY_ACK the copies keep their ACK section, so each is accepted twice
+    if ($test$plusargs("RXQ_COPY_ACK")) env.ch.replay_spoil_ack = 0;
     bring_up(fec_given ? fec : 2);
     rxq_slow_timeouts();
     flush_idle_both(16);
@@ -67,11 +80,11 @@
     egress_ready(100);
     rx_start_watchers();
 
-    // Short flushed fragments both ways, and longer frames cut at 256 B
-    for (int s = 0; s < 2; s++) begin
-      set_gaps(s, 16, 40);
-      traffic(s, 1000000, 40, 700, 0, 0);
-    end
+    // Short flushed fragments both ways, and longer frames cut at 256 B, at about the rate the link
+    // carries with the copies, so that most fragments are sent before their lifetime ends
+    rxq_gap_lo = 50 * num_classes;
+    rxq_gap_hi = 110 * num_classes;
+    rxq_traffic();
     wait_data_bursts(SIDE_A, 2, 1000000);
     wait_data_bursts(SIDE_B, 2, 1000000);
 
@@ -87,15 +100,17 @@
           env.ch.replay_gap[s] = -1;
         end
         rxq_switch_mode(0, "ack_read_collide under FEC");
+        set_lifetime_both(24);
         for (int s = 0; s < 2; s++) env.ch.spoil_pct[s] = 6;
       end
 
       // Each side's next burst: a destroyed block (1 or 2) now and then under FEC, and a copy
-      // after it 1 to 360 idle cycles later, inside the turnaround of the peer
+      // after it 1 to 360 idle cycles later, inside the turnaround of the peer. Half the copies
+      // start 30 to 130 cycles after the burst, while the peer builds its section.
       for (int s = 0; s < 2; s++) begin
         int gap;
         env.ch.kill_block_next[s] = (b < bursts / 2 && $urandom_range(99) < 45) ? $urandom_range(2, 1) : -1;
-        gap = $urandom_range(360, 1);
+        gap = $urandom_range(1) ? $urandom_range(130, 30) : $urandom_range(360, 1);
         env.ch.replay_gap[s] = ($urandom_range(99) < 65) ? gap : -1;
         if (env.ch.replay_gap[s] > 0) gap_bins[s][gap <= 128 ? 0 : (gap <= 256 ? 1 : 2)]++;
       end
@@ -142,7 +157,7 @@
     end
   endtask
 
-  // Test 2: under each FEC mode a short region cut off by the next burst's header, still in the
+  // Under each FEC mode a short region cut off by the next burst's header, still in the
   // decoder when that header arrives
   task t_cut_short_fec();
     int modes[4] = '{1, 2, 3, 0};
@@ -161,10 +176,9 @@
     egress_ready(100);
     rx_start_watchers();
     bpb = 4 * env.irs_depth;
-    for (int s = 0; s < 2; s++) begin
-      set_gaps(s, 16, 40);
-      traffic(s, 1000000, 40, 700, 0, 0);
-    end
+    rxq_gap_lo = 16;
+    rxq_gap_hi = 40;
+    rxq_traffic();
     wait_data_bursts(SIDE_A, 2, 1000000);
 
     foreach (modes[m]) begin
@@ -282,6 +296,29 @@
         done[m]++;
       end
     end
+    // Control: a header beat alone with bb_rx_last ends normally and is not a burst cut off
+    begin
+      longint trunc0;
+      longint trunc1;
+      bnh_burst_rec rec;
+      rxq_counter(SIDE_B, RXQ_CNT_TRUNC, trunc0);
+      env.ch.target_btype[SIDE_A] = int'(BURST_DATA);
+      env.ch.trunc_beats[SIDE_A] = 1;
+      env.ch.trunc_with_last[SIDE_A] = 1;
+      wait_burst_start(SIDE_A);
+      rec = env.ch.cur[SIDE_A];
+      while (env.ch.last_done[SIDE_A] != rec && !env.stop_requested) cycles(1);
+      env.ch.trunc_beats[SIDE_A] = 0;
+      env.ch.target_btype[SIDE_A] = -1;
+      wait_burst_start(SIDE_B);
+      rxq_counter(SIDE_B, RXQ_CNT_TRUNC, trunc1);
+      bnh_log::info($sformatf("header beat alone: burst %0d, B bursts cut off %0d before and %0d after", rec.index,
+                              trunc0, trunc1));
+      if (rec.rx_beats == 1)
+        expect_true(trunc1 == trunc0, "header alone B bursts cut off", $sformatf("%0d, unchanged", trunc0),
+                    $sformatf("%0d", trunc1));
+    end
+
     stop_all();
     for (int s = 0; s < 2; s++) tail_frames(s, 40);
     wait_quiet(3000000, "cut_short_fec");
@@ -296,7 +333,7 @@
                             checked, resend_checked));
   endtask
 
-  // Test 3: a burst cut off by the next burst's header is evaluated by adaptation in its own mode,
+  // A burst cut off by the next burst's header is evaluated by adaptation in its own mode,
   // and the next burst in its own
   task rxq_la_rows(int side, real enter3, int hold3);
     env.apb[side].write(REG_LA_SHIFT, 0);
