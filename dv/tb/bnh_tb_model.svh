@@ -568,6 +568,7 @@ class bnh_arq_dir;
   endfunction
 
   function void reset(int new_epoch);
+    if (link_track) link_close();
     active = 1;
     epoch = new_epoch;
     peer_joined = 0;
@@ -597,6 +598,73 @@ class bnh_arq_dir;
     last_req = -1;
     resend_count.delete();
     for (int c = 0; c < 4; c++) resume_due[c] = 0;
+  endfunction
+
+  // LINK-DOWN ACCOUNTING
+  // Every new fragment of the epoch is kept by its class stream range. When the next epoch starts,
+  // both ends have passed their link-down, so the frames with a byte in one of them that were not
+  // yet delivered are the frames in flight. Any other frame must survive the link-down.
+  bit link_track;
+  int link_margin = 32768;  // egress bytes that may sit past the delivery pointer at a flush
+  int link_cls[$];
+  longint link_first[$];
+  int link_len[$];
+  int link_seq[$];
+  longint link_sent_frags[4];  // new fragments of every epoch, by class
+  longint link_held[4];  // fragments the receiver surely held at a link-down, by class
+  longint link_epochs_closed;
+  longint link_frames_marked;
+  bit link_untracked;  // a fragment whose stream offset was unknown
+
+  function void link_note(int c, longint first, int len, int seq);
+    link_cls.push_back(c);
+    link_first.push_back(first);
+    link_len.push_back(len);
+    link_seq.push_back(seq);
+    link_sent_frags[c]++;
+  endfunction
+
+  // Stream offset of the first frame of a class not yet delivered, or the stream end
+  function longint link_delivered_end(int c);
+    if (sb != null && sb.exp_q[dir][c].size() != 0)
+      for (int i = spans[c].size() - 1; i >= 0; i--) if (spans[c][i].frame == sb.exp_q[dir][c][0]) return spans[c][i].first;
+    return stream_pos[c] + exp_stream[c].size();
+  endfunction
+
+  function void link_close();
+    longint done_end[4];
+    int from[4];
+    if (link_cls.size() == 0) return;
+    for (int c = 0; c < 4; c++) begin
+      done_end[c] = link_delivered_end(c);
+      from[c] = 0;
+    end
+
+    // Fragments of a class go out in stream order, as do the spans of its frames
+    foreach (link_cls[i]) begin
+      int c;
+      c = link_cls[i];
+      if (link_first[i] < 0) begin
+        link_untracked = 1;
+        continue;
+      end
+      while (from[c] < spans[c].size() && spans[c][from[c]].last <= link_first[i]) from[c]++;
+      for (int k = from[c]; k < spans[c].size() && spans[c][k].first < link_first[i] + link_len[i]; k++)
+        if (!spans[c][k].frame.may_lose) begin
+          spans[c][k].frame.may_lose = 1;
+          link_frames_marked++;
+        end
+      if (sb != null) sb.lossy[dir] = 1;
+      if (is_resolved(link_seq[i]) && link_first[i] >= done_end[c] + link_margin) link_held[c]++;
+    end
+    if (trace)
+      bnh_log::info($sformatf("%s epoch %0d closed: %0d fragments, held %0d/%0d/%0d/%0d", name, epoch,
+                              link_cls.size(), link_held[0], link_held[1], link_held[2], link_held[3]));
+    link_cls.delete();
+    link_first.delete();
+    link_len.delete();
+    link_seq.delete();
+    link_epochs_closed++;
   endfunction
 
   function string cover_line();
@@ -771,6 +839,7 @@ class bnh_arq_dir;
         s = new();
         s.stream_start = stream_check ? stream_pos[c] : -1;
         stream_take(p, fr, tag);
+        if (link_track) link_note(c, s.stream_start, int'(fr.h.len_m1) + 1, seq);
         class_seq_next[c] = (class_seq_next[c] + 1) & 'hFFFF;
         brk_due[c] = 0;
         s.h = fr.h;

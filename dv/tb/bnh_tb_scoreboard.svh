@@ -13,6 +13,37 @@ class bnh_scoreboard;
   longint cut_by_reset[2][4];
   longint last_delivery_cycle;
 
+  // Deferred verdicts: a frame skipped or cut short before the test has decided whether it was in
+  // flight at a link-down is judged by judge_deferred() once every epoch is closed
+  bit defer;
+  bnh_frame deferred_frame[$];
+  string deferred_tag[$];
+  string deferred_expected[$];
+  string deferred_seen[$];
+  longint deferred_judged;
+
+  function void fault(int rx_side, int cls, bnh_frame f, string expected, string seen);
+    string tag;
+    tag = $sformatf("delivery side %0d class %0d", rx_side, cls);
+    if (defer) begin
+      deferred_frame.push_back(f);
+      deferred_tag.push_back(tag);
+      deferred_expected.push_back(expected);
+      deferred_seen.push_back($sformatf("%s at cycle %0d", seen, bnh_log::cycle));
+    end else bnh_log::error(tag, expected, seen);
+  endfunction
+
+  function void judge_deferred();
+    foreach (deferred_frame[i]) begin
+      deferred_judged++;
+      if (!deferred_frame[i].may_lose) bnh_log::error(deferred_tag[i], deferred_expected[i], deferred_seen[i]);
+    end
+    deferred_frame.delete();
+    deferred_tag.delete();
+    deferred_expected.delete();
+    deferred_seen.delete();
+  endfunction
+
   function void add(bnh_frame f);
     exp_q[f.side][f.cls].push_back(f);
     expected_cnt[f.side][f.cls]++;
@@ -108,15 +139,13 @@ class bnh_scoreboard;
     for (int i = 0; i < found; i++) begin
       bnh_frame f;
       f = exp_q[src][cls].pop_front();
-      if (!f.may_lose)
-        bnh_log::error($sformatf("delivery side %0d class %0d", rx_side, cls),
-                       $sformatf("%s delivered", f.describe()), "skipped over");
+      if (!f.may_lose) fault(rx_side, cls, f, $sformatf("%s delivered", f.describe()), "skipped over");
     end
     if (kind == 2) begin
       partial[src][cls]++;
       if (!exp_q[src][cls][0].may_lose)
-        bnh_log::error($sformatf("delivery side %0d class %0d", rx_side, cls),
-                       $sformatf("%s whole", exp_q[src][cls][0].describe()), "cut short with tuser");
+        fault(rx_side, cls, exp_q[src][cls][0], $sformatf("%s whole", exp_q[src][cls][0].describe()),
+              "cut short with tuser");
     end
     else begin
       delivered[src][cls]++;

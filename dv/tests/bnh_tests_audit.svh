@@ -43,7 +43,6 @@
     longint exp_cw;
     longint exp_slots;
     longint frag_less;
-    longint frag_less_data;
     longint v[32];
     bit [31:0] status;
     bnh_parsed own_last;
@@ -85,14 +84,7 @@
     end
     done = 1;
     own_last = audit_last_heard(side);
-    frag_less = 0;
-    frag_less_data = 0;
-    for (int i = 0; i < env.parsed_q[side].size(); i++)
-      if (env.parsed_q[side][i].ok && !env.parsed_q[side][i].has_frags()) begin
-        frag_less++;
-        if (env.parsed_q[side][i].hdr.btype == BURST_DATA || env.parsed_q[side][i].hdr.btype == BURST_ACK_REQ)
-          frag_less_data++;
-      end
+    frag_less = ev_frag_less(side);
 
     bnh_log::info($sformatf(
                   "snapshot %s: heard %0d, codewords corrected %0d symbols %0d failed %0d, frags received %0d, sent %0d/%0d resent %0d",
@@ -105,20 +97,13 @@
     audit_eq({who, " fragments received"}, exp_slots, v[CNT_FRAG_RCVD]);
     audit_eq({who, " duplicates dropped"}, 0, v[CNT_DUP_DROP]);
     audit_eq({who, " bursts sent"}, env.ch.bursts[side], v[CNT_BURST_TX]);
-    // The register list does not say whether fragments sent include resends, so either count passes
-    if (v[CNT_FRAG_SENT] != env.arq[side].new_frags &&
-        v[CNT_FRAG_SENT] != env.arq[side].new_frags + env.arq[side].resent)
-      bnh_log::error({who, " fragments sent"},
-                     $sformatf("%0d new, or %0d with resends", env.arq[side].new_frags,
-                               env.arq[side].new_frags + env.arq[side].resent),
-                     $sformatf("%0d", v[CNT_FRAG_SENT]));
+    // First transmissions only, and every later one as a resend
+    audit_eq({who, " fragments sent"}, env.arq[side].new_frags, v[CNT_FRAG_SENT]);
     audit_eq({who, " fragments resent"}, env.arq[side].resent, v[CNT_FRAG_RESENT]);
     audit_eq({who, " SKIPs sent"}, env.arq[side].skips, v[CNT_SKIP_SENT]);
     audit_eq({who, " SETUPs sent"}, env.setups_sent[side], v[CNT_SETUP_TX]);
-    if (v[CNT_ACK_ONLY_TX] != frag_less && v[CNT_ACK_ONLY_TX] != frag_less_data)
-      bnh_log::error({who, " bursts without fragments"},
-                     $sformatf("%0d, or %0d without SETUP and SETUP_ACK", frag_less, frag_less_data),
-                     $sformatf("%0d", v[CNT_ACK_ONLY_TX]));
+    // Every burst sent without a fragment, SETUP and SETUP_ACK included
+    audit_eq({who, " bursts without fragments"}, frag_less, v[CNT_ACK_ONLY_TX]);
 
     // STATUS fields against the bursts on air
     audit_eq({who, " STATUS link"}, 2, status[1:0]);
@@ -177,9 +162,8 @@
                       CNT_DROP_C1, CNT_DROP_C2, CNT_DROP_C3, CNT_TRUNC_RX, CNT_SKIP_SENT};
       foreach (zero[i])
         audit_eq($sformatf("%s counter %0d", s ? "B" : "A", zero[i]), 0, env.apb[s].cnt[zero[i]]);
-      // The specification does not say which change raises bit 5, and both ends raise it with FEC
-      // fixed, so it is left out here
-      env.apb[s].read_expect(REG_IRQ_STATUS, (s == SIDE_A && drops > 0) ? 32'h5 : 32'h1, ~32'h20);
+      // Link-up, timeouts at A only, and no mode change with FEC fixed
+      env.apb[s].read_expect(REG_IRQ_STATUS, (s == SIDE_A && drops > 0) ? 32'h5 : 32'h1, 32'h1FF);
     end
     expect_true(drops >= 2, "lost bursts", "at least 2 bursts of A lost", $sformatf("%0d", drops));
     expect_true(env.arq[0].resent > 0, "resends", "A resent fragments of a lost burst", "none");
@@ -257,9 +241,13 @@
     reset_all();
     for (int s = 0; s < 2; s++) audit_irq_regs(s);
 
-    // Link-up, and a mode change as adaptation leaves the initial RS(255,223)
+    // Link-up, and mode changes as adaptation leaves the initial RS(255,223). Bit 5 follows the
+    // TX mode changed by the peer's requests, read while the peer's next header is still to come.
+    ev_mode_up = 3;
+    ev_adaptive = 1;
     configure_both(FEC_ADAPTIVE);
     link_up_both();
+    ev_linked(ev_epoch_of(SIDE_A));
     for (int s = 0; s < 2; s++) begin
       env.apb[s].read(REG_IRQ_STATUS, st);
       audit_irq_pin(s, st, 32'h1FF, "link-up");
@@ -270,23 +258,17 @@
     wait_data_bursts(SIDE_A, 8, 2000000);
     wait_data_bursts(SIDE_B, 8, 2000000);
     for (int s = 0; s < 2; s++) begin
-      int modes[int];
-      int reqs[int];
-      for (int i = 0; i < env.parsed_q[s].size(); i++) begin
-        bnh_parsed p;
-        p = env.parsed_q[s][i];
-        if (!p.ok || p.hdr.btype == BURST_SETUP || p.hdr.btype == BURST_SETUP_ACK) continue;
-        if (p.has_frags()) modes[p.mode] = 1;
-        reqs[int'(p.hdr.req_mode)] = 1;
-      end
+      int changes;
+      wait_burst_start(1 - s);
       env.apb[s].read(REG_IRQ_STATUS, st);
-      expect_true(modes.num() > 1 || reqs.num() > 1, $sformatf("%s mode change", s ? "B" : "A"),
-                  "a change of TX mode or request on air", "none");
-      if (modes.num() > 1 || reqs.num() > 1)
-        expect_true(st[IRQ_MODE_CHANGE], $sformatf("%s IRQ mode change", s ? "B" : "A"), "bit 5 set",
-                    $sformatf("%03h", st));
+      changes = ev_follow_modes(s, env.ch.bursts[1-s] - 1);
+      expect_true(st[IRQ_MODE_CHANGE] == (changes != 0), $sformatf("%s IRQ mode change", s ? "B" : "A"),
+                  $sformatf("bit 5 %s after %0d TX mode changes by peer requests", changes ? "set" : "clear", changes),
+                  $sformatf("%03h", st));
       audit_irq_pin(s, st, 32'h1FF, "mode change");
     end
+    expect_true(ev_mode_changes[0] + ev_mode_changes[1] > 0, "mode change", "a TX mode changed by a peer request",
+                "none");
 
     // Burst header failed at B
     env.apb[SIDE_B].write(REG_IRQ_STATUS, 32'h1FF);
@@ -648,10 +630,9 @@
     end
     bnh_log::info($sformatf("ACK requests before link-down: A %0d with TRIES %0d, B %0d with TRIES %0d",
                             n_areq[SIDE_A], tries[SIDE_A], n_areq[SIDE_B], tries[SIDE_B]));
-    // Both ends read TRIES the same way, whether the last timeout sends a request or not
-    audit_eq("B ACK requests", n_areq[SIDE_A] - tries[SIDE_A] + tries[SIDE_B], n_areq[SIDE_B]);
-    expect_true(n_areq[SIDE_A] == tries[SIDE_A] || n_areq[SIDE_A] == tries[SIDE_A] - 1, "A ACK requests",
-                $sformatf("%0d or %0d", tries[SIDE_A] - 1, tries[SIDE_A]), $sformatf("%0d", n_areq[SIDE_A]));
+    // The TRIES-th timeout sends no ACK_REQ
+    audit_eq("A ACK requests", tries[SIDE_A] - 1, n_areq[SIDE_A]);
+    audit_eq("B ACK requests", tries[SIDE_B] - 1, n_areq[SIDE_B]);
 
     // The channel clears and the link comes back by itself
     env.ch.drop_pct = 0;
@@ -674,11 +655,9 @@
       if (env.parsed_q[SIDE_A][k].hdr.btype == BURST_SETUP && env.parsed_q[SIDE_A][k-1].hdr.btype == BURST_SETUP &&
           env.parsed_q[SIDE_A][k].hdr.epoch != env.parsed_q[SIDE_A][k-1].hdr.epoch)
         epochs_given_up++;
-    // Whether a new SETUP epoch after TRIES more timeouts counts as another link-down is not
-    // specified, so A may count one per epoch it gave up
-    if (env.apb[SIDE_A].cnt[CNT_LINK_DOWN] != 1 && env.apb[SIDE_A].cnt[CNT_LINK_DOWN] != 1 + epochs_given_up)
-      bnh_log::error("A link-downs", $sformatf("1, or %0d with one per SETUP epoch given up", 1 + epochs_given_up),
-                     $sformatf("%0d", env.apb[SIDE_A].cnt[CNT_LINK_DOWN]));
+    // A SETUP epoch given up while setting up is not a link-down
+    bnh_log::info($sformatf("A gave up %0d SETUP epochs", epochs_given_up));
+    audit_eq("A link-downs", 1, env.apb[SIDE_A].cnt[CNT_LINK_DOWN]);
     audit_eq("B link-downs", 1, env.apb[SIDE_B].cnt[CNT_LINK_DOWN]);
     for (int s = 0; s < 2; s++) begin
       audit_eq($sformatf("%s restarts", s ? "B" : "A"), 0, env.apb[s].cnt[CNT_RESTART]);
@@ -910,10 +889,8 @@
       env.apb[SIDE_B].read_counter(CNT_RESTART, r);
       env.apb[SIDE_B].read_counter(CNT_LINK_DOWN, d);
       audit_eq("B restarts after A's clk reset", n + 1, r);
-      // A restart runs the responder's link-down, but whether it also counts as one is not specified
-      if (d != down0[SIDE_B] && d != down0[SIDE_B] + 1)
-        bnh_log::error("B link-downs after A's clk reset", $sformatf("%0d or %0d", down0[SIDE_B], down0[SIDE_B] + 1),
-                       $sformatf("%0d", d));
+      // A restart counts as a link-down
+      audit_eq("B link-downs after A's clk reset", down0[SIDE_B] + 1, d);
     end
     env.apb[SIDE_A].read(REG_STATUS, st);
     begin
