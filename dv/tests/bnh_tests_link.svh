@@ -198,12 +198,24 @@
     return -1;
   endfunction
 
-  task ev_wait_up(string tag, longint limit);
-    bit ok_a;
-    bit ok_b;
-    wait_link(2, SIDE_A, limit, ok_a);
-    wait_link(2, SIDE_B, limit, ok_b);
-    expect_true(ok_a && ok_b, {tag, " link-up"}, "both ends up", $sformatf("A %0d B %0d", ok_a, ok_b));
+  // Waits until both ends are up in one epoch other than old_epoch (-1 any)
+  task ev_wait_up(string tag, longint limit, int old_epoch = -1);
+    bit [31:0] sa;
+    bit [31:0] sb;
+    longint t0;
+    t0 = bnh_log::cycle;
+    forever begin
+      env.apb[SIDE_A].read(REG_STATUS, sa);
+      env.apb[SIDE_B].read(REG_STATUS, sb);
+      if (sa[1:0] == 2 && sb[1:0] == 2 && sa[15:8] == sb[15:8] && int'(sa[15:8]) != old_epoch) break;
+      if (bnh_log::cycle - t0 > limit || env.stop_requested) begin
+        bnh_log::error({tag, " link-up"}, "both ends up in a new epoch",
+                       $sformatf("A state %0d epoch %0d, B state %0d epoch %0d", sa[1:0], sa[15:8], sb[1:0],
+                                 sb[15:8]));
+        break;
+      end
+      cycles(500);
+    end
   endtask
 
   // Waits until neither side is on air and no burst has ended for gap cycles
@@ -311,7 +323,7 @@
     ev_downs[SIDE_B]++;
     ev_to_extra[SIDE_B]++;
     env.ch.drop_pct = 0;
-    ev_wait_up("dead link", 8 * env.apb[SIDE_A].t_init + 400000);
+    ev_wait_up("dead link", 8 * env.apb[SIDE_A].t_init + 400000, epoch0);
     ev_linked(ev_epoch_of(SIDE_A));
     ev_snap_both("dead link");
 
@@ -337,7 +349,7 @@
     ev_to_extra[SIDE_B]++;
     ev_write_setup(SIDE_A);
     env.apb[SIDE_A].write(REG_CTRL, 32'(1 | (ROLE_INITIATOR << 1)));
-    ev_wait_up("LINK_EN", 400000);
+    ev_wait_up("LINK_EN", 400000, ev_epoch[SIDE_A]);
     ev_linked(ev_epoch_of(SIDE_A));
     ev_snap_both("LINK_EN");
 
@@ -359,7 +371,7 @@
     ev_downs[SIDE_A]++;
     ev_downs[SIDE_B]++;
     ev_restarts[SIDE_B]++;
-    ev_wait_up("restart", 400000);
+    ev_wait_up("restart", 400000, ev_epoch[SIDE_A]);
     ev_linked(ev_epoch_of(SIDE_A));
     ev_snap_both("restart");
 
@@ -414,7 +426,10 @@
     int state;
     longint t0;
     string tag;
+    int old_epoch;
     tag = $sformatf("relink %0d", kind);
+    env.apb[SIDE_A].read(REG_STATUS, st);
+    old_epoch = int'(st[15:8]);
     for (int s = 0; s < 2; s++) env.apb[s].write(REG_IRQ_STATUS, 32'h3);
     cycles($urandom_range(3000));
     bnh_log::info($sformatf("%s: LINK_EN cleared at %s", tag, kind == 2 ? "B" : (kind == 3 ? "both" : "A")));
@@ -459,7 +474,7 @@
     endcase
     ev_downs[SIDE_A]++;
     ev_downs[SIDE_B]++;
-    ev_wait_up(tag, 8 * env.apb[SIDE_A].t_init + 400000);
+    ev_wait_up(tag, 8 * env.apb[SIDE_A].t_init + 400000, old_epoch);
 
     // Link-down and link-up bits rose at both ends, and the counters counted exactly once
     for (int s = 0; s < 2; s++) begin
@@ -504,13 +519,28 @@
     kinds = '{0, 1, 2, 3, 0, 2};
     kinds.shuffle();
     foreach (kinds[i]) begin
+      int stall[2];
       if (env.stop_requested) break;
-      wait_data_bursts(SIDE_A, env.bursts_with_frags[SIDE_A] + 2 + $urandom_range(3), 2000000);
-      wait_data_bursts(SIDE_B, env.bursts_with_frags[SIDE_B] + 1, 2000000);
-      // New egress backpressure for each round
-      for (int s = 0; s < 2; s++)
+      // New egress backpressure for each round, and at times one port of a side held still, so
+      // that its reorder store is full of in-order data at the link-down
+      for (int s = 0; s < 2; s++) begin
         for (int c = 0; c < 4; c++) env.snk[s][c].ready_pct = $urandom_range(100, 20);
+        stall[s] = ($urandom_range(1) != 0) ? $urandom_range(num_classes - 1) : -1;
+        if (stall[s] >= 0) env.snk[s][stall[s]].stalled = 1;
+      end
+      // A held port stops its class once the peer's credit is used up, so the wait is bounded
+      begin
+        longint t0;
+        longint want[2];
+        t0 = bnh_log::cycle;
+        want[0] = env.bursts_with_frags[SIDE_A] + 2 + $urandom_range(3);
+        want[1] = env.bursts_with_frags[SIDE_B] + 1;
+        while ((env.bursts_with_frags[SIDE_A] < want[0] || env.bursts_with_frags[SIDE_B] < want[1]) &&
+               bnh_log::cycle - t0 < 200000 && !env.stop_requested)
+          cycles(200);
+      end
       rl_relink(kinds[i]);
+      for (int s = 0; s < 2; s++) if (stall[s] >= 0) env.snk[s][stall[s]].stalled = 0;
     end
     wait_data_bursts(SIDE_A, env.bursts_with_frags[SIDE_A] + 3, 2000000);
     stop_traffic();
