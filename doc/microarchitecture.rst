@@ -121,7 +121,11 @@ bnh_burst and bnh_txbuf
        planner reads no candidate.
    * - ``buf_bst_oldest_seq``, ``bst_buf_next_seq``
      - The oldest unresolved seq and the next seq to assign. The planner keeps
-       ``next_seq - oldest < WINDOW``.
+       ``next_seq - oldest < WINDOW`` in every cycle. Both return to 0 at link-down.
+   * - ``buf_bst_drain``
+     - High from the cycle after ``bst_all_linkdown`` until the link-down walk has returned every
+       dropped chain. The planner takes no new fragment while it is high, because a bind could
+       overwrite a seq map entry that is still being read.
 
 bnh_burst and bnh_irs_enc
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -224,7 +228,10 @@ The free walk frees one fragment per cycle behind the scan. The candidate walk w
 complete, re-reads each candidate's state before offering it, and checks its lifetime there.
 ``buf_bst_oldest_seq`` is the lower of the last scan's base and the oldest seq not yet freed, so a
 bind can never overwrite a seq the free walk still has to read. Binds arriving during a scan wait in
-a 16-entry queue.
+a 16-entry queue. At link-down the scan walks every state word and marks each live seq for release,
+and the walker then returns every chain from seq 0 up to ``WINDOW``. The oldest seq is 0 from the
+link-down on, and ``buf_bst_drain`` shuts the window until the walk is done. The planner restarts its
+next seq at link-down as well as at link-up, so the span is 0 when the link comes back.
 
 bnh_burst
 ~~~~~~~~~
@@ -260,6 +267,15 @@ turnaround (384 cycles), after a section of 255 ranges over 8,191 seqs, the scan
 after the acceptance and 376 cycles after the planner had started, and the next burst resent all
 255 missing seqs (``make test TEST=ack_scale_256 PARAMS=default``). That burst began 1,038 cycles
 after the start of the peer burst it answered, 351 cycles later than an answer that needs no wait.
+
+The state machine raises one link-down event for every passage from up to down: the last of
+``TRIES`` timeouts in a row while linked, ``CTRL.LINK_EN`` cleared while linked, or a restart. That
+event both sets ``bst_all_linkdown`` in the next cycle and counts a link-down, so the counter and the
+pulse never disagree. A SETUP epoch given up while setting up drops no sent state, so it is neither.
+The timeout counter takes every expiry, the last of ``TRIES`` included, but only the first
+``TRIES - 1`` queue an ACK_REQ or a repeated SETUP. The planner counts a fragment as sent when it
+takes a new fragment and gives it a seq, and as resent when it takes a retransmission candidate
+that has not expired.
 
 bnh_hdr
 ~~~~~~~
@@ -383,6 +399,13 @@ with saturating sums, so none is lost. An evaluation decays and updates the smoo
 compares by multiplication on two shared 16-by-16 multipliers. The row changes 13 cycles after the
 close. The register block sits in clk behind the APB bridge. Counters add their increment into the
 low half and carry into the high half a cycle later, so no adder is longer than 32 bits.
+
+Most interrupt bits are raised by a nonzero increment of their counter. The link-up bit is raised
+when ``STATUS`` enters the linked state, which a restart also does after its one cycle down. The
+mode-change bit comes from ``bst_csr_mode_change``, a registered pulse from the planner in the cycle
+in which an accepted peer request under ``FEC.ADAPTIVE`` changes the mode of the next data burst.
+The mode loaded at link-up and a write of ``FEC`` change that mode without the pulse, and a change of
+the mode heard never raises the bit.
 
 RAMs
 ----

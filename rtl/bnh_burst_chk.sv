@@ -46,6 +46,18 @@ module bnh_burst_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [          SEQ_W-1:0]                bst_buf_next_seq,
     input logic [          SEQ_W-1:0]                buf_bst_oldest_seq,
+    input logic                                      buf_bst_drain,
+
+    // Link counters and the mode of the next data burst
+    input logic        cnt_link_down,
+    input logic        cnt_restart,
+    input logic        cnt_timeout,
+    input logic        send_q,
+    input burst_type_e send_type,
+    input fec_mode_e   bst_csr_tx_mode,
+    input logic        bst_csr_mode_change,
+    input logic        fec_adaptive,
+    input fec_mode_e   fec_fixed,
 
     // Internal queues
     input logic       slot_push,
@@ -164,6 +176,64 @@ module bnh_burst_chk
   ap_linkdown_unlinked :
   assert property (@(posedge clk) disable iff (!rst_n) bst_all_linkdown |-> !bst_all_linked);
 
+  // Every link-down is counted once, and only a passage from up to down is one
+  ap_linkdown_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_link_down |=> bst_all_linkdown);
+
+  ap_linkdown_from_count :
+  assert property (@(posedge clk) disable iff (!rst_n) bst_all_linkdown |-> $past(cnt_link_down));
+
+  ap_linkdown_was_up :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_link_down |-> bst_all_linked);
+
+  ap_restart_linkdown :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_restart |-> cnt_link_down);
+
+  // The last of TRIES timeouts while linked takes the link down without an ACK_REQ
+  ap_timeout_down_no_send :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_timeout && cnt_link_down |=> !send_q);
+
+  ap_ack_req_linked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_q && (send_type == BURST_ACK_REQ) |-> bst_all_linked);
+
+  // MODE CHANGE
+  // Last cycle's link, mode and FEC settings
+  logic      linked_q;
+  logic      linkup_q;
+  logic      adaptive_q;
+  fec_mode_e fixed_q;
+  fec_mode_e tx_mode_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      linked_q   <= 1'b0;
+      linkup_q   <= 1'b0;
+      adaptive_q <= 1'b0;
+      fixed_q    <= MODE_OFF;
+      tx_mode_q  <= MODE_OFF;
+    end else begin
+      linked_q   <= bst_all_linked;
+      linkup_q   <= bst_all_linkup;
+      adaptive_q <= fec_adaptive;
+      fixed_q    <= fec_fixed;
+      tx_mode_q  <= bst_csr_tx_mode;
+    end
+  end
+
+  ap_mode_change_adaptive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_csr_mode_change |-> linked_q && adaptive_q);
+
+  ap_mode_change_moved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_csr_mode_change && (fec_adaptive == adaptive_q) |-> (bst_csr_tx_mode != tx_mode_q));
+
+  ap_mode_moved_raised :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      linked_q && !linkup_q && (fec_adaptive == adaptive_q) && (fec_fixed == fixed_q) &&
+      (bst_csr_tx_mode != tx_mode_q) |-> bst_csr_mode_change);
+
   // CREDIT AND WINDOW
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_credit
     ap_credit :
@@ -172,14 +242,13 @@ module bnh_burst_chk
         ({1'b0, credit_reserved[c] - credit_freed[c]} <= (CREDIT_W + 1)'(credit_cap[c])));
   end
 
-  // The store reports oldest as 0 - WINDOW while it drains after a relink, which
-  // shuts the window on purpose. Those cycles are left out here, and the store's
-  // checker tests each bind against the window.
+  // Both seqs restart at 0 at link-down, so the rule holds linked or not
   ap_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bst_all_linked && (settle_q == '0) &&
-      (buf_bst_oldest_seq != (SEQ_W'(0) - SEQ_W'(WINDOW))) |->
-      ({1'b0, bst_buf_next_seq - buf_bst_oldest_seq} < 17'(WINDOW)));
+      {1'b0, bst_buf_next_seq - buf_bst_oldest_seq} < 17'(WINDOW));
+
+  ap_drain_shut :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_bst_drain |-> !bst_ing_new_take);
 
   // QUEUES
   ap_slot_queue_room :
@@ -256,11 +325,21 @@ bind bnh_burst bnh_burst_chk #(
     .bst_all_linkup     (bst_all_linkup),
     .bst_all_linkdown   (bst_all_linkdown),
     .bst_all_linked     (bst_all_linked),
+    .cnt_link_down      (cnt_link_down),
+    .cnt_restart        (cnt_restart),
+    .cnt_timeout        (cnt_timeout),
+    .send_q             (u_fsm.send_q),
+    .send_type          (u_fsm.send_type_q),
+    .bst_csr_tx_mode    (bst_csr_tx_mode),
+    .bst_csr_mode_change(bst_csr_mode_change),
+    .fec_adaptive       (cfg.fec_adaptive),
+    .fec_fixed          (cfg.fec_fixed),
     .credit_reserved    (u_plan.reserved_q),
     .credit_freed       (u_plan.freed_q),
     .credit_cap         (u_plan.caps_q),
     .bst_buf_next_seq   (bst_buf_next_seq),
     .buf_bst_oldest_seq (buf_bst_oldest_seq),
+    .buf_bst_drain      (buf_bst_drain),
     .slot_push          (u_plan.queue_push),
     .slot_pop           (u_plan.queue_pop),
     .slot_count         (u_plan.queue_count),

@@ -14,6 +14,7 @@ module bnh_burst_plan
 
     // Exchange
     input logic                                           linkup,
+    input logic                                           linkdown,
     input logic                                           caps_load,
     input logic                                           freed_load,
     input logic                                           req_load,
@@ -51,6 +52,7 @@ module bnh_burst_plan
     output fetch_t                buf_fetch,
     input  logic                  buf_fetch_ready,
     input  logic      [SEQ_W-1:0] buf_oldest_seq,
+    input  logic                  buf_drain,
     output logic      [SEQ_W-1:0] buf_next_seq,
 
     // Slots to the assembler
@@ -59,6 +61,7 @@ module bnh_burst_plan
     input  logic      slot_ready,
     output logic      has_slot,
     output fec_mode_e data_mode,
+    output logic      mode_change, // data_mode moved by an accepted peer request
 
     // Counter events
     output logic cnt_frag_sent,
@@ -244,14 +247,19 @@ module bnh_burst_plan
       headroom_q   <= '0;
       window_ok_q  <= 1'b0;
     end else begin
+      // The store drops every seq at link-down, so next seq restarts there
+      // as well and meets oldest at 0 until the link is up again
+      if (linkup || linkdown) begin
+        next_seq_q <= '0;
+      end else if (take_new) begin
+        next_seq_q <= next_seq_q + 1'b1;
+      end
       if (linkup) begin
-        next_seq_q   <= '0;
         class_next_q <= '0;
         reserved_q   <= '0;
         freed_q      <= '0;
       end else begin
         if (take_new) begin
-          next_seq_q                <= next_seq_q + 1'b1;
           class_next_q[ing_new.cls] <= class_next_q[ing_new.cls] + 1'b1;
           reserved_q[ing_new.cls]   <= reserved_q[ing_new.cls] + CREDIT_W'(ing_new.nblk);
         end
@@ -265,7 +273,7 @@ module bnh_burst_plan
       for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
         headroom_q[c] <= (CREDIT_W + 1)'(caps_q[c]) - {1'b0, reserved_q[c] - freed_q[c]};
       end
-      window_ok_q <= ({1'b0, window_span} + 17'd1 < 17'(WINDOW));
+      window_ok_q <= !buf_drain && ({1'b0, window_span} + 17'd1 < 17'(WINDOW));
     end
   end
 
@@ -308,6 +316,10 @@ module bnh_burst_plan
       end
     end
   end
+
+  // MODE CHANGE
+  // Raised only by an accepted request, never by link-up or a write of FEC
+  assign mode_change = req_load && !linkup && cfg.fec_adaptive && (req_mode_in != req_mode_q);
 
   // SLOT QUEUE
   bnh_fifo #(
@@ -377,7 +389,7 @@ module bnh_burst_plan
   assign has_slot           = has_slot_q;
   assign data_mode          = cfg.fec_adaptive ? req_mode_q : cfg.fec_fixed;
 
-  assign cnt_frag_sent      = (take_rtx && !buf_rtx.expired) || take_new;
+  assign cnt_frag_sent      = take_new;
   assign cnt_frag_resent    = take_rtx && !buf_rtx.expired;
   assign cnt_skip_sent      = take_rtx && buf_rtx.expired;
 
