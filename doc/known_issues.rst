@@ -65,13 +65,12 @@ Weaknesses found in the design
 - With the simulator the regression counts the design's bound assertions, but a Verilator run of
   ``dv/scripts/run_test.sh`` does not: its filter drops every line naming ``tb_top``, and every
   design assertion message names its instance under ``tb_top``.
-- The interface specification leaves these counter and interrupt events open, and the tests accept
-  either reading: whether fragments sent include resends (the design counts them), whether a SETUP
-  epoch given up after ``TRIES`` more timeouts counts as another link-down (the design counts one
-  per epoch), whether a restart counts as a link-down (the design does not), and whether the
-  ``TRIES``-th timeout still sends an ACK_REQ (the design sends ``TRIES`` - 1 and then goes down).
-  It does not say which change raises the mode-change interrupt (bit 5), and both ends raise it with
-  FEC fixed, so ``stats_exact`` leaves that bit out.
+- The interface specification does not say whether the response timer of an end runs while its
+  ``CTRL.LINK_EN`` is clear, so ``stats_events`` takes the timeout count of that end up again from
+  the register after such a step, and does not check its timeout interrupt for that step. The drops
+  of a class at a link-down are taken to count fragments, the unit of the drops while looking for a
+  frame start. ``relink_traffic`` bounds them from below only by the fragments held at least 32 KiB
+  of class stream past the last frame delivered, so the bound is zero in rounds with no held port.
 - A burst that starts after our answer is decided but before our burst has gone out holds our
   burst until a turnaround after its end, but our ACK section was read at the decision, so that
   burst's fragments are acknowledged only in the next exchange. In strict alternation this can only
