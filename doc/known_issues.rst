@@ -9,15 +9,11 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-- ``irq_sources`` fails at the minimum build (seed 2) on the bound assertion ``ap_window`` of
-  ``bnh_burst_chk``, twice (in B and then A, near cycles 164,000 and 165,000), while the link comes
-  back up after B's ``CTRL.LINK_EN`` was cleared with class 0 held at egress. The checker leaves out
-  the cycles in which the transmit store shuts the window while it drains after a relink, and still
-  sees the span of next seq over oldest reach ``WINDOW`` here. Every interrupt and counter check
-  passes, no fragment is bound outside the window (checked by the transmit store's own checker), and
-  every frame not in flight at the link-down is delivered. At the default build (seed 1) the final
-  regression also saw B skip class 0 frames 407 to 409 and later ones at about cycle 148,400, after
-  the relink, where the test expects them delivered. The cause is not yet known.
+- ``irq_sources`` (``PARAMS=default``) fails at seed 1: B skips class 0 frame 406 of A at cycle
+  151,179, where the test expects it delivered. This happens in the step in which A's fragments
+  expire under a 40 us lifetime while blocks of its bursts are destroyed, before the link-down step.
+  The cause is not yet known. The minimum build (seed 2) passes on the current RTL, including the
+  bound assertion ``ap_window`` of ``bnh_burst_chk`` that it failed before.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
