@@ -102,9 +102,11 @@
   endfunction
 
   // Transmit counters, link counters, STATUS and IRQ_STATUS of a side, read while its peer's burst
-  // is in its preamble, so the side is silent and hears no header during the reads. The status
-  // read is cleared at once, so each read covers the interval since the last one.
-  task ev_snap(int side, string tag, output bit done);
+  // is in its preamble, so the side hears no header during the status reads and sends nothing
+  // until the peer's burst has ended. The status read is cleared at once, so each read covers the
+  // interval since the last one. A counter read that races the side's own next burst is retried
+  // without the status.
+  task ev_snap(int side, string tag, bit counters_only, output bit done);
     int peer;
     int n_own;
     int n_peer;
@@ -122,20 +124,44 @@
     wait_burst_start(peer);
     n_own = env.ch.bursts[side];
     n_peer = env.ch.bursts[peer] - 1;
-    env.apb[side].read(REG_IRQ_STATUS, st);
-    env.apb[side].read(REG_STATUS, status);
-    env.apb[side].write(REG_IRQ_STATUS, st);
+    to_now = ev_timeouts(side);
+
+    // Interrupts of the interval and STATUS
+    if (!counters_only) begin
+      env.apb[side].read(REG_IRQ_STATUS, st);
+      env.apb[side].read(REG_STATUS, status);
+      env.apb[side].write(REG_IRQ_STATUS, st);
+      changes = ev_follow_modes(side, n_peer);
+      expected = 0;
+      expected[IRQ_LINK_UP] = ev_ups[side] != ev_ups_seen[side];
+      expected[IRQ_LINK_DOWN] = ev_downs[side] != ev_downs_seen[side];
+      expected[IRQ_TIMEOUT] = to_now != ev_to_seen[side];
+      expected[IRQ_MODE_CHANGE] = changes != 0;
+      mask = 32'h1FF;
+      mask[IRQ_CRC_FAIL] = 1'b0;  // errored bursts may fail fragments
+      if (ev_to_unknown[side]) mask[IRQ_TIMEOUT] = 1'b0;
+      if ((st & mask) != (expected & mask))
+        bnh_log::error({who, " IRQ_STATUS"}, $sformatf("%03h under mask %03h", expected & mask, mask),
+                       $sformatf("%03h", st & mask));
+      if (changes != 0) ev_bit5_high_checked++;
+      else ev_bit5_low_checked++;
+      ev_ups_seen[side] = ev_ups[side];
+      ev_downs_seen[side] = ev_downs[side];
+      if (!ev_to_unknown[side]) ev_to_seen[side] = to_now;
+      audit_eq({who, " STATUS link"}, 2, status[1:0]);
+      if (ev_epoch[side] >= 0) audit_eq({who, " STATUS epoch"}, ev_epoch[side], status[15:8]);
+      if (ev_mode[side] >= 0) audit_eq({who, " STATUS TX mode"}, ev_mode[side], status[17:16]);
+    end
+
+    // Counters against the model and the air
     foreach (v[i]) v[i] = -1;
     foreach (ev_counted[i]) env.apb[side].read_counter(ev_counted[i], v[ev_counted[i]]);
     if (env.ch.bursts[side] != n_own) begin
-      bnh_log::error({who, " snapshot"}, "the side silent during its reads", "it sent a burst");
+      bnh_log::info($sformatf("%s counters raced the side's own burst, retried", who));
       return;
     end
     done = 1;
     ev_snaps[side]++;
-
-    // Counters against the model and the air
-    to_now = ev_timeouts(side);
     audit_eq({who, " fragments sent"}, env.arq[side].new_frags, v[CNT_FRAG_SENT]);
     audit_eq({who, " fragments resent"}, env.arq[side].resent, v[CNT_FRAG_RESENT]);
     audit_eq({who, " SKIPs sent"}, env.arq[side].skips, v[CNT_SKIP_SENT]);
@@ -145,37 +171,13 @@
     audit_eq({who, " link-downs"}, ev_downs[side], v[CNT_LINK_DOWN]);
     audit_eq({who, " restarts"}, ev_restarts[side], v[CNT_RESTART]);
     if (ev_to_unknown[side]) begin
-      bnh_log::info($sformatf("%s timeouts resynchronized at %0d (model %0d)", who, v[CNT_TIMEOUT], to_now));
+      bnh_log::info($sformatf("%s timeouts taken up again at %0d (model %0d)", who, v[CNT_TIMEOUT], to_now));
       ev_to_base[side] = v[CNT_TIMEOUT];
       ev_to_extra[side] = 0;
       ev_to_from[side] = env.parsed_q[side].size();
-      to_now = v[CNT_TIMEOUT];
+      ev_to_seen[side] = v[CNT_TIMEOUT];
+      ev_to_unknown[side] = 0;
     end else audit_eq({who, " timeouts"}, to_now, v[CNT_TIMEOUT]);
-
-    // Interrupts of the interval
-    changes = ev_follow_modes(side, n_peer);
-    expected = 0;
-    expected[IRQ_LINK_UP] = ev_ups[side] != ev_ups_seen[side];
-    expected[IRQ_LINK_DOWN] = ev_downs[side] != ev_downs_seen[side];
-    expected[IRQ_TIMEOUT] = to_now != ev_to_seen[side];
-    expected[IRQ_MODE_CHANGE] = changes != 0;
-    mask = 32'h1FF;
-    mask[IRQ_CRC_FAIL] = 1'b0;  // errored bursts may fail fragments
-    if (ev_to_unknown[side]) mask[IRQ_TIMEOUT] = 1'b0;
-    if ((st & mask) != (expected & mask))
-      bnh_log::error({who, " IRQ_STATUS"}, $sformatf("%03h under mask %03h", expected & mask, mask),
-                     $sformatf("%03h", st & mask));
-    if (changes != 0) ev_bit5_high_checked++;
-    else ev_bit5_low_checked++;
-    ev_ups_seen[side] = ev_ups[side];
-    ev_downs_seen[side] = ev_downs[side];
-    ev_to_seen[side] = to_now;
-    ev_to_unknown[side] = 0;
-
-    // STATUS
-    audit_eq({who, " STATUS link"}, 2, status[1:0]);
-    if (ev_epoch[side] >= 0) audit_eq({who, " STATUS epoch"}, ev_epoch[side], status[15:8]);
-    if (ev_mode[side] >= 0) audit_eq({who, " STATUS TX mode"}, ev_mode[side], status[17:16]);
     bnh_log::info($sformatf("%s: sent %0d resent %0d timeouts %0d link-downs %0d restarts %0d IRQ %03h mode %0d",
                             who, v[CNT_FRAG_SENT], v[CNT_FRAG_RESENT], v[CNT_TIMEOUT], v[CNT_LINK_DOWN],
                             v[CNT_RESTART], st, status[17:16]));
@@ -188,7 +190,9 @@
     for (int s = 0; s < 2 && !env.stop_requested; s++) begin
       bit done;
       done = 0;
-      for (int k = 0; k < 3 && !done && !env.stop_requested; k++) ev_snap(s, tag, done);
+      for (int k = 0; k < 3 && !done && !env.stop_requested; k++) ev_snap(s, tag, k != 0, done);
+      expect_true(done, $sformatf("%s %s snapshot", s ? "B" : "A", tag), "counters read while the side was silent",
+                  "raced three times");
     end
   endtask
 
