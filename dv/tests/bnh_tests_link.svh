@@ -246,7 +246,7 @@
   // STATS_EVENTS
 
   // Every counted event of the counter and interrupt rules, in order: resends with a fragment sent
-  // three times, a run of timeouts up to link-down and two SETUP epochs, a clear of LINK_EN at the
+  // three times, a FEC write while linked, a run of timeouts up to link-down and two SETUP epochs, a clear of LINK_EN at the
   // initiator held until the responder times out, a responder restart, and adaptation changing the
   // mode. The first four run at a fixed mode with symbol errors, so bit 5 must stay low.
   task t_stats_events();
@@ -294,6 +294,13 @@
     stop_traffic();
     drain();
     ev_snap_both("drained");
+
+    // A write of FEC while linked changes the TX mode without the mode-change bit
+    for (int s = 0; s < 2; s++) env.apb[s].write(REG_FEC, 32'h14);
+    env.set_fixed_mode(1);
+    ev_mode_up = 1;
+    ev_mode = '{1, 1};
+    ev_snap_both("FEC write");
 
     // Dead link: every burst lost after one of A's, until A gives up its first SETUP epoch
     env.apb[SIDE_A].read(REG_STATUS, st);
