@@ -153,6 +153,12 @@ burst, and ``hrx_rx_end`` pulses at the end of every burst heard, good or not. A
 ``rx_hold_max`` cycles, or that a new ``bb_rx_first`` cuts off, is ended internally: the decoder gets
 ``hrx_dec_last`` with ``hrx_dec_trunc``.
 
+The header of every region sent to the decoder waits in a queue in bnh_hdr_rx until the region's last
+beat leaves the decoder. The head of the queue, ``hrx_region_hdr`` with ``hrx_region_valid``, is
+therefore the header of the region now leaving the decoder, however many bursts have started since.
+bnh_rxchk and bnh_ack read it at the region's first beat. ``hrx_la_valid`` gives bnh_la the header
+of each region as the region ends, with its mode and the bits corrected in the copy used.
+
 The decoder output is the dense region byte stream with pad and parity removed, ``dec_rxc_fail[i]``
 set where byte i belongs to a codeword that failed. It goes to bnh_rxchk and bnh_ack alike.
 
@@ -178,12 +184,17 @@ bnh_rxchk, bnh_reorder and bnh_ack
      - Event: a SKIP for an unresolved seq. The class slot is marked skipped.
    * - ``ror_ack_freed[c]``
      - Cumulative freed-block count of class c, modulo 2^20, for the ACK section.
-   * - ``ack_rxc_bm_*``
+   * - ``ack_rxc_bm_*``, ``rxc_ack_bm_rd_gnt``
      - Read port of the receive bitmap, 64 bits a word; word w holds the seqs whose
-       ``(seq mod 2*WINDOW) / 64`` is w, bit ``seq mod 64``.
+       ``(seq mod 2*WINDOW) / 64`` is w, bit ``seq mod 64``. A read is taken in a cycle with
+       ``rxc_ack_bm_rd_gnt`` high and returns the word in the next cycle. A read that is not granted
+       is asked again, for the same word, in the next cycle.
    * - ``rxc_ack_base``, ``rxc_ack_end``, ``rxc_ack_done``
      - base, end and a pulse once every verdict of the burst just heard is final, for every burst
        heard. bnh_ack then builds the ACK section for our next burst.
+   * - ``rxc_la_valid``, ``rxc_la_hdr_ok``
+     - The same pulse for bnh_la, with the fragment counts of the burst and whether its burst header
+       was good. Bursts are reported in the order heard.
    * - ``ack_bst_sec_*``, ``bst_ack_sec_*``
      - The built section: length in bytes, read by beat, and a pulse when the planner has copied it.
    * - ``ack_bst_peer_*``
@@ -223,39 +234,48 @@ blocks (handle included) while its SKIP is still pending.
 
 Per-seq state (live, queued, skip pending, awaiting free) is kept in 64-seq words. The ACK scan
 reads one word per cycle from the oldest unresolved seq up to the next_seq latched when the ACK was
-accepted, and sends resolved seqs to the free walk and missing ones to the retransmission queue.
-The free walk frees one fragment per cycle behind the scan. The candidate walk waits for the scan to
-complete, re-reads each candidate's state before offering it, and checks its lifetime there.
-``buf_bst_oldest_seq`` is the lower of the last scan's base and the oldest seq not yet freed, so a
-bind can never overwrite a seq the free walk still has to read. Binds arriving during a scan wait in
-a 16-entry queue. At link-down the scan walks every state word and marks each live seq for release,
-and the walker then returns every chain from seq 0 up to ``WINDOW``. The oldest seq is 0 from the
-link-down on, and ``buf_bst_drain`` shuts the window until the walk is done. The planner restarts its
-next seq at link-down as well as at link-up, so the span is 0 when the link comes back.
+accepted, and sends resolved seqs to the free walk and missing ones to the retransmission queue. The
+free walk frees one fragment per cycle behind the scan. The candidate walk waits for the scan to
+complete, re-reads each candidate's state before offering it, and checks its lifetime there. After a
+newer ACK the walk resumes at the first seq not yet taken in the burst, and it stops at the first
+seq bound in the burst. An ACK accepted while a burst is planned cannot show that burst's new
+fragments, so it queues them as missing, and they wait for the next burst instead of going twice
+into this one. ``buf_bst_oldest_seq`` is the lower of the last scan's base and the oldest seq not
+yet freed, so a bind can never overwrite a seq the free walk still has to read. Binds arriving
+during a scan wait in a 16-entry queue. At link-down the scan walks every state word and marks each
+live seq for release, and the walker then returns every chain from seq 0 up to ``WINDOW``. The
+oldest seq is 0 from the link-down on, and ``buf_bst_drain`` shuts the window until the walk is
+done. The planner restarts its next seq at link-down as well as at link-up, so the span is 0 when
+the link comes back.
 
 bnh_burst
 ~~~~~~~~~
 
-The exchange state machine owns the link state, the epoch, the response timer and the tries. A
-burst counts as heard from ``hrx_rx_active`` until its ``hrx_rx_end``, which comes a few cycles after
-the last beat, and no answer is decided while one is heard. A cut-off burst therefore gets no answer
-of its own when the next burst follows at once: the answer covers both. A burst whose end is reported
-before our header has gone out restarts the turnaround, so we never transmit during a reception.
-The planner starts when the answer is decided, usually during the turnaround, takes retransmissions
-first and then new fragments under per-class credit, the window and ``BURST_MAX``, at most one take
-every two cycles, and queues slot headers for the assembler. The assembler builds the header beat
-with two header encoders and builds the coded region one full beat per cycle. It holds the next
-slot header in a lookahead register, so the slot that owns the first word of a beat and the slot
-that starts inside it are both known. Each beat is merged word by word from the ACK section, the
-rotated header, the payload beat of each of the two slots (each rotated by its own offset), the
-payload words carried over from the previous store beat and up to two CRC words, with zero fill
-elsewhere. The payload intake in front of it trims each fragment's last beat, computes the CRC-32 as
-the beats arrive and keeps up to four beats, because a beat that ends one fragment and starts the
-next takes two store beats. The intake takes one store beat per cycle, so only fragments of 257 to
-260 bytes can outrun it: five store beats feed 4.6 region beats, which bounds back-to-back slots of
-that length to 0.925 region beats per cycle, above the 0.9 that FEC off needs at 90 % baseband
-duty. A 128-beat prefetch FIFO is filled before the header beat goes out, so the encoder input never
-runs dry between the header and the last region beat.
+The exchange state machine owns the link state, the epoch, the response timer and the tries. A burst
+counts as heard from ``hrx_rx_active`` until its ``hrx_rx_end``, which comes a few cycles after the
+last beat. The answer is decided only once the turnaround has passed and no burst is heard. A
+cut-off burst therefore gets no answer of its own when the next burst follows at once: the answer
+covers both. The region is built from the decision on, starting with the ACK section, so deciding at
+the end of the turnaround lets a burst that starts within it (a repeated burst, or the peer's
+ACK_REQ after a timeout) restart the wait, and the answer carries the section built after that
+burst. The header then waits for the prefetch FIFO below to hold 96 beats or the whole region, so an
+answer with fragments starts that fill time after the turnaround. A burst whose end is reported
+after the decision and before our header has gone out still restarts the turnaround, so we never
+transmit during a reception, but that answer carries the older section. The planner starts when the
+answer is decided, takes retransmissions first and then new fragments under per-class credit, the
+window and ``BURST_MAX``, at most one take every two cycles, and queues slot headers for the
+assembler. The assembler builds the header beat with two header encoders and builds the coded region
+one full beat per cycle. It holds the next slot header in a lookahead register, so the slot that
+owns the first word of a beat and the slot that starts inside it are both known. Each beat is merged
+word by word from the ACK section, the rotated header, the payload beat of each of the two slots
+(each rotated by its own offset), the payload words carried over from the previous store beat and up
+to two CRC words, with zero fill elsewhere. The payload intake in front of it trims each fragment's
+last beat, computes the CRC-32 as the beats arrive and keeps up to four beats, because a beat that
+ends one fragment and starts the next takes two store beats. The intake takes one store beat per
+cycle, so only fragments of 257 to 260 bytes can outrun it: five store beats feed 4.6 region beats,
+which bounds back-to-back slots of that length to 0.925 region beats per cycle, above the 0.9 that
+FEC off needs at 90 % baseband duty. A 128-beat prefetch FIFO is filled before the header beat goes
+out, so the encoder input never runs dry between the header and the last region beat.
 
 A peer ACK is accepted at its section's CRC check, but bnh_txbuf scans it only once bnh_ack has
 expanded the peer bitmap, which takes up to about 420 cycles for a RANGES body with the most
@@ -267,6 +287,7 @@ turnaround (384 cycles), after a section of 255 ranges over 8,191 seqs, the scan
 after the acceptance and 376 cycles after the planner had started, and the next burst resent all
 255 missing seqs (``make test TEST=ack_scale_256 PARAMS=default``). That burst began 1,038 cycles
 after the start of the peer burst it answered, 351 cycles later than an answer that needs no wait.
+These figures were taken while the answer was still decided before the end of the turnaround.
 
 The state machine raises one link-down event for every passage from up to down: the last of
 ``TRIES`` timeouts in a row while linked, ``CTRL.LINK_EN`` cleared while linked, or a restart. That
@@ -286,6 +307,24 @@ and adds up the corrected bits. The decoder takes a block every cycle with a lat
 front end decodes both header copies at once, delays the coded beats by three cycles so the mode
 reaches the decoder with the first coded beat, and ends a burst internally on the hold limit or a
 new ``bb_rx_first``.
+
+The region header queue is a ``bnh_fifo`` of 16 entries of 56 bits (the 50 field bits below the
+spare bits and the 6 corrected bits). An entry is pushed as the region's first beat goes to the
+decoder and popped when its last beat comes out, so the queue holds one entry for each region
+between those two points. We count them at the decoder's stages:
+
+- 2 regions whose last beat has not yet ended a block: one in the front end's output register and
+  one in the decoder's input register.
+- 8 regions in the decoder's block queue. It has 8 entries, every region ends with a block of its
+  own, and its bound assertion checks that it never overflows.
+- 1 region being read out of the codeword buffer.
+- 3 regions in the five stages of the correction pipeline and output packer. A region's last block
+  is never chained to the next block, so region ends leave the read-out at most every second cycle.
+
+That is 14 regions at most, against 16 entries. The receive check's burst-end bookkeeping, which
+holds four ended bursts, keeps the count lower in practice, but the queue does not rely on it. A
+bound assertion checks that a push never meets a full queue, and another that every region leaving
+the decoder has its header.
 
 bnh_irs_enc and bnh_irs_dec
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -360,7 +399,16 @@ assertions report either event.
 
 The ACK builder scans the bitmap from base to end one word per cycle, its word address wrapping
 within the two windows, and builds the BITMAP body and the RANGES body at once, several range edges
-per cycle, and keeps the shorter. The parser checks the peer's section and expands it into the peer
+per cycle, and keeps the shorter. The receive side keeps priority on the bitmap's read port, and
+the builder's read is granted only in a cycle without a receive-side read. A read that is not
+granted is asked again in the next cycle and the scan waits for it, so no word is lost, which a
+bound assertion checks. The build starts when every verdict of the burst is final, so the two only
+meet when the next burst arrives during the scan, and each lost cycle delays the section by one.
+The RAM returns the old word when the receive side writes it in the cycle of the read, so that
+write is forwarded to the builder. A word that base has passed since the builder took base has lost
+its live flag, and it is read as all ones, because every seq below base is resolved. The section
+therefore shows every seq resolved when the build started. A seq resolved during the scan can show
+as resolved too. The parser checks the peer's section and expands it into the peer
 bitmap for the transmit store. A BITMAP body is copied
 one word per cycle. A RANGES body is read ahead two beats at a time, and each cycle either takes a
 beat whose ranges all end in the current word, merging its 16 ranges into that word, or writes the
@@ -390,10 +438,17 @@ fragments that the peer's credit allows. A bound assertion checks that the copy 
 bnh_la and bnh_csr
 ~~~~~~~~~~~~~~~~~~
 
-Adaptation accumulates the decoder's per-block counts and holds the last good burst header's mode
-and corrected bits. When bnh_rxchk reports a burst done, the burst is closed: its figures (symbol
-errors, codewords, failed units and units) are computed in that cycle, so that bursts received in
-different modes can be added together. A burst closed without a good header is dropped. One closed
+Adaptation accumulates the decoder's per-block counts and queues the mode and corrected bits of
+each region's header as the region leaves the decoder. When bnh_rxchk reports a burst done, the
+burst is closed: its figures (symbol errors, codewords, failed units and units) are computed in
+that cycle from the head of the queue, so that bursts received in different modes can be added
+together. Regions leave the decoder in the order heard and each good burst closes after its
+region, so the head is always the header of the burst being closed. The queue has four entries,
+because the receive check keeps at most four ended bursts open. A burst whose header failed is
+reported as such at its close, carries no figures and is dropped, and it leaves the queue to the
+next good burst. Every header decision, failed ones included, is counted until its burst closes,
+so the bursts still open at a link-up, whose headers were heard before it, are dropped at their
+close. One closed
 burst waits while another is evaluated, and a burst closed while one already waits is added into it
 with saturating sums, so none is lost. An evaluation decays and updates the smoothed sums and then
 compares by multiplication on two shared 16-by-16 multipliers. The row changes 13 cycles after the
@@ -503,7 +558,8 @@ Budgets
      - asserted by the decoder's own testbench (``make test TEST=irs_d16``)
    * - ACK section ready after ``bb_rx_last``
      - 384 cycles
-     - header 4, decode up to 128, verdict and done about 11, build up to 163
+     - header 4, decode up to 128, verdict and done about 11, build up to 163, plus one cycle for
+       each bitmap read that meets a receive-side read
    * - Peer ACK expansion after the section's CRC check, RANGES body
      - 160 cycles
      - at most 149 (129 words, 17 beats, 3 to start)

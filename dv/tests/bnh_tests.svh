@@ -1153,6 +1153,7 @@ class bnh_tests;
 `include "bnh_tests_closure.svh"
 `include "bnh_tests_audit.svh"
 `include "bnh_tests_link.svh"
+`include "bnh_tests_rxq.svh"
 
   task run();
     bit found;
@@ -1163,6 +1164,7 @@ class bnh_tests;
     if (!found) run_closure(found);
     if (!found) run_audit(found);
     if (!found) run_link(found);
+    if (!found) run_rxq(found);
     if (!found)
     case (name)
       "regs": t_regs();
