@@ -9,15 +9,11 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-- ``irq_sources`` fails at the minimum build (seed 2) on the bound assertion ``ap_window`` of
-  ``bnh_burst_chk``, twice (in B and then A, near cycles 164,000 and 165,000), while the link comes
-  back up after B's ``CTRL.LINK_EN`` was cleared with class 0 held at egress. The checker leaves out
-  the cycles in which the transmit store shuts the window while it drains after a relink, and still
-  sees the span of next seq over oldest reach ``WINDOW`` here. Every interrupt and counter check
-  passes, no fragment is bound outside the window (checked by the transmit store's own checker), and
-  every frame not in flight at the link-down is delivered. At the default build (seed 1) the final
-  regression also saw B skip class 0 frames 407 to 409 and later ones at about cycle 148,400, after
-  the relink, where the test expects them delivered. The cause is not yet known.
+- ``irq_sources`` (``PARAMS=default``) fails at seed 1: B skips class 0 frame 406 of A at cycle
+  151,179, where the test expects it delivered. This happens in the step in which A's fragments
+  expire under a 40 us lifetime while blocks of its bursts are destroyed, before the link-down step.
+  The cause is not yet known. The minimum build (seed 2) passes on the current RTL, including the
+  bound assertion ``ap_window`` of ``bnh_burst_chk`` that it failed before.
 - ``ack_read_collide`` fails because a side's ACK section does not show a burst heard during its
   turnaround. The channel sends a clean copy of the peer's burst 1 to 360 idle cycles after it.
   The side waits a turnaround after the copy, as it must, but the section it then sends is exactly
@@ -74,13 +70,12 @@ Weaknesses found in the design
 - With the simulator the regression counts the design's bound assertions, but a Verilator run of
   ``dv/scripts/run_test.sh`` does not: its filter drops every line naming ``tb_top``, and every
   design assertion message names its instance under ``tb_top``.
-- The interface specification leaves these counter and interrupt events open, and the tests accept
-  either reading: whether fragments sent include resends (the design counts them), whether a SETUP
-  epoch given up after ``TRIES`` more timeouts counts as another link-down (the design counts one
-  per epoch), whether a restart counts as a link-down (the design does not), and whether the
-  ``TRIES``-th timeout still sends an ACK_REQ (the design sends ``TRIES`` - 1 and then goes down).
-  It does not say which change raises the mode-change interrupt (bit 5), and both ends raise it with
-  FEC fixed, so ``stats_exact`` leaves that bit out.
+- The interface specification does not say whether the response timer of an end runs while its
+  ``CTRL.LINK_EN`` is clear, so ``stats_events`` takes the timeout count of that end up again from
+  the register after such a step, and does not check its timeout interrupt for that step. The drops
+  of a class at a link-down are taken to count fragments, the unit of the drops while looking for a
+  frame start. ``relink_traffic`` bounds them from below only by the fragments held at least 32 KiB
+  of class stream past the last frame delivered, so the bound is zero in rounds with no held port.
 - A burst that starts after our answer is decided but before our burst has gone out holds our
   burst until a turnaround after its end, but our ACK section was read at the decision, so that
   burst's fragments are acknowledged only in the next exchange. In strict alternation this can only

@@ -1114,6 +1114,7 @@ class bnh_tests;
 `include "bnh_tests_closure.svh"
 `include "bnh_tests_audit.svh"
 `include "bnh_tests_fec.svh"
+`include "bnh_tests_link.svh"
 `include "bnh_tests_rxq.svh"
 
   task run();
@@ -1125,6 +1126,7 @@ class bnh_tests;
     if (!found) run_closure(found);
     if (!found) run_audit(found);
     if (!found) run_fec(found);
+    if (!found) run_link(found);
     if (!found) run_rxq(found);
     if (!found)
     case (name)
