@@ -349,10 +349,11 @@
       cycles(200);
       barrier(SIDE_A);
     end
+    // The short lifetime goes before the wait, or frames that arrive during it expire unsent
     env.ch.kill_block_next[SIDE_A] = -1;
-    cycles(20000);
-    barrier(SIDE_A);
     env.apb[SIDE_A].write(REG_LIFETIME_US, 32'(lifetime_us));
+    barrier(SIDE_A);
+    cycles(20000);
     env.apb[SIDE_A].read_counter(CNT_FRAG_EXPIRED, c1);
     env.apb[SIDE_A].read_counter(CNT_UNSENT_EXPIRED, c8b);
     c1 += c8b;
