@@ -416,7 +416,8 @@ times out after ``TIMEOUT_INIT`` cycles, which must cover the peer's longest bur
 turnarounds and a preamble. The responder times out after ``TIMEOUT_RESP``, which must be at least
 ``2 * TIMEOUT_INIT`` plus a preamble, an ACK_REQ burst and a turnaround, so that the two never expire
 together. On a timeout a block sends an ACK_REQ burst (header, ACK section and END). After ``TRIES``
-timeouts in a row without a good burst header heard, it declares link-down.
+timeouts in a row without a good burst header heard, it declares link-down. While
+``CTRL.LINK_EN`` is clear the response timer is stopped and cleared, so no timeout is counted.
 
 Link-up and link-down
 ~~~~~~~~~~~~~~~~~~~~~
