@@ -96,7 +96,7 @@ endef
 # Reference of the RTL and the job for the routed netlist. The checker refuses
 # inputs in its own folder, so they lie one folder below. Only exit 0 passes.
 # $(1): top, $(2): parameter assignments, $(3): folder of this layout, $(4): clocks
-define pnr_eqcheck
+define pnr_equivalence
 rm -rf $(3)/eq && mkdir -p $(3)/eq/in && \
 cp $(3)/flow/results/asap7/$(1)/base/6_final.v $(3)/eq/in/net.v && cp -r $(3)/syn/stages $(3)/eq/in/stages && \
 $(GATESYN) ref --top $(1) $(foreach a,$(2),-G $(a)) $(foreach l,$(SYNTH_LIBS),--lib $(l)) --ignore-assertions \
