@@ -156,7 +156,7 @@ PNR_UNITS := la enc_lane dec_bm csr hdr_rx ack_build ror_lookup dec_syndrome ror
 pnr:
 	@mkdir -p $(PNR_DIR) && rm -f $(PNR_DIR)/summary.tsv
 	@rc=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || rc=1; \
-	{ printf 'unit\tparameters\tcells+macros\tWC setup WNS\tTNS\tWC hold WNS\tTNS\tBC setup WNS\tTNS\tBC hold WNS\tTNS\tDRC\tunrouted\teqcheck\tseconds\tresult\n'; \
+	{ printf 'unit\tparameters\tcells+macros\tWC setup WNS\tTNS\tWC hold WNS\tTNS\tBC setup WNS\tTNS\tBC hold WNS\tTNS\tDRC\tunrouted\tequivalence\tseconds\tresult\n'; \
 	  cat $(PNR_DIR)/summary.tsv; } | column -t -s "$$(printf '\t')"; \
 	for u in $(PNR_UNITS); do grep -q "^$$u	" $(PNR_DIR)/summary.tsv || { echo "pnr: no result for $$u"; rc=1; }; done; \
 	exit $$rc
@@ -175,10 +175,10 @@ pnr-%:
 	    sta -no_splash -exit syn/pnr/corner_sta.tcl > $$dir/flow/sta_$$corner.log 2>&1 || true; \
 	done; \
 	if [ -f $$dir/flow/results/asap7/$$top/base/6_final.v ]; then \
-	  $(call pnr_eqcheck,$(word 1,$(PNR_$*)),$(wordlist 2,9,$(PNR_$*)),$$dir,$(or $(PNR_CLOCKS_$*),clk)); \
+	  $(call pnr_equivalence,$(word 1,$(PNR_$*)),$(wordlist 2,9,$(PNR_$*)),$$dir,$(or $(PNR_CLOCKS_$*),clk)); \
 	fi; \
 	python3 syn/pnr/check_layout.py --name $* --flow $$dir/flow --design $$top --seconds $$secs \
-	  --params "$(wordlist 2,9,$(PNR_$*))" --eqcheck $$dir/eq --summary $(PNR_DIR)/summary.tsv
+	  --params "$(wordlist 2,9,$(PNR_$*))" --equivalence $$dir/eq --summary $(PNR_DIR)/summary.tsv
 
 # GATE LEVEL
 # The synthesized netlist of the sign-off build under the RTL's name: the reset

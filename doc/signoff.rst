@@ -100,7 +100,7 @@ All figures come from ``make pnr``, run unit by unit (``make pnr-UNIT``).
      - BC setup WNS / TNS
      - BC hold WNS / TNS
      - DRC
-     - eqcheck
+     - Equivalence check
      - Time (s)
      - Result
    * - ``bnh_la``

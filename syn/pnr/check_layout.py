@@ -68,7 +68,7 @@ def main():
     parser.add_argument("--design", required=True)
     parser.add_argument("--seconds", type=int, required=True)
     parser.add_argument("--params", default="")
-    parser.add_argument("--eqcheck", required=True, help="folder of the equivalence check")
+    parser.add_argument("--equivalence", required=True, help="folder of the equivalence check")
     parser.add_argument("--summary", required=True, help="table to which a row is added")
     args = parser.parse_args()
 
@@ -116,7 +116,7 @@ def main():
 
     # EQUIVALENCE
     try:
-        exit_code = int((Path(args.eqcheck) / "exit_code").read_text())
+        exit_code = int((Path(args.equivalence) / "exit_code").read_text())
     except (OSError, ValueError):
         exit_code = None
         fail(problems, "no result of the equivalence check")
