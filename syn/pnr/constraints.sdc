@@ -3,13 +3,18 @@
 set clk_period 2604
 set pclk_period 5000
 
+# Jitter drops out of a hold check, which launches and captures on one edge,
+# and after the clock tree its skew is timed, so hold keeps 20 ps for on-chip
+# variation of the tree
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 set has_pclk [expr {[llength [get_ports -quiet pclk]] > 0}]
 if {$has_pclk} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
-  set_clock_uncertainty 50 [get_clocks pclk]
+  set_clock_uncertainty -setup 50 [get_clocks pclk]
+  set_clock_uncertainty -hold 20 [get_clocks pclk]
 
   # The APB bridge crosses by toggles and two-flop synchronizers, so no path
   # between the two clocks is timed
@@ -68,7 +73,41 @@ if {$has_pclk} {
 # A unit laid out on its own gives its other ports the same budget, so a path
 # that crosses two units is timed against these budgets only. The core reset
 # of a unit comes from the reset synchronizer's flop and is timed as data.
+#
+# The neighbouring unit's flops hang from the same clock tree, so their
+# outputs change one tree latency after the edge at the clock port, and their
+# inputs are captured that late. The minimum delays of these ports are
+# therefore taken from the clock's arrival at one register of this unit (the
+# first clock pin by name), which follows the tree at each corner. Against
+# the ideal edge, every input would miss hold by the whole latency of the
+# tree. Before the clock tree is built the reference arrives at zero, as
+# before; where no register is known yet (synthesis of the RTL) the plain
+# delays stand.
+proc tree_reference {clock} {
+  set pins {}
+  if {[catch {
+    foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
+      set master [get_property [get_property $pin instance] ref_name]
+      if {![string match fake* $master]} {
+        lappend pins [get_full_name $pin]
+      }
+    }
+  }]} {
+    return ""
+  }
+  return [lindex [lsort $pins] 0]
+}
+
 port_delays clk $clk_period 0.3 $unit_in $unit_out
+set reference [tree_reference clk]
+if {$reference ne ""} {
+  if {[llength $unit_in] > 0} {
+    set_input_delay -min 20 -clock clk -reference_pin [get_pins $reference] [get_ports $unit_in]
+  }
+  if {[llength $unit_out] > 0} {
+    set_output_delay -min -20 -clock clk -reference_pin [get_pins $reference] [get_ports $unit_out]
+  }
+}
 
 # RESETS
 # The chip's resets and the APB reset enter through synchronizers, whose
