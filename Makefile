@@ -120,16 +120,17 @@ clean:
 
 # LAYOUT
 # Each unit is laid out on its own at the sign-off build from syn/pnr/config.mk
-# and syn/pnr/constraints.sdc. Units past 40,000 cells are taken by their
-# modules, with the parameters that the sign-off build gives them (ingress at
-# one class). A row is: top, then parameters.
+# and syn/pnr/constraints.sdc. A unit is laid out whole where it fits in one
+# layout; the decoder is taken by its modules, with the parameters that the
+# sign-off build gives them. A row is: top, then parameters.
 PNR_DIR  := $(BUILD)/pnr
 PNR_JOBS ?= 2
+PNR_rst_sync         := bnh_rst_sync
 PNR_csr              := bnh_csr BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
-PNR_ingress          := bnh_ingress BUF_BYTES=65536 NUM_CLASSES=1
+PNR_ingress          := bnh_ingress BUF_BYTES=65536 NUM_CLASSES=4
 PNR_txbuf            := bnh_txbuf BUF_BYTES=65536 NUM_CLASSES=4
 PNR_burst            := bnh_burst BUF_BYTES=65536 NUM_CLASSES=4
-PNR_enc_lane         := bnh_rs_enc_lane P=8
+PNR_irs_enc          := bnh_irs_enc IRS_DEPTH=8
 PNR_hdr_rx           := bnh_hdr_rx
 PNR_dec_syndrome     := bnh_rs_syndrome P=8
 PNR_dec_bm           := bnh_rs_bm
@@ -137,19 +138,12 @@ PNR_dec_root_count   := bnh_rs_root_count C=16
 PNR_dec_chien_forney := bnh_rs_chien_forney P=8
 PNR_dec_pack         := bnh_irs_dec_pack IRS_DEPTH=8
 PNR_rxchk            := bnh_rxchk BUF_BYTES=65536 NUM_CLASSES=4
-PNR_ror_rx           := bnh_reorder_rx BLOCKS=256 NUM_CLASSES=4 SLOT_W=43
-PNR_ror_alloc        := bnh_reorder_alloc BLOCKS=256
-PNR_ror_slots        := bnh_reorder_slots WINDOW=256 NUM_CLASSES=4 SLOT_W=43
-PNR_ror_lookup       := bnh_reorder_lookup NUM_CLASSES=4 SLOT_W=43
-PNR_ror_deliver      := bnh_reorder_deliver BLOCKS=256 NUM_CLASSES=4 SLOT_W=43 RAW_DEPTH=8
-PNR_ror_egress       := bnh_reorder_egress RAW_DEPTH=8
-PNR_ack_build        := bnh_ack_build WINDOW=256 NUM_CLASSES=4
-PNR_ack_parse        := bnh_ack_parse WINDOW=256 NUM_CLASSES=4
+PNR_reorder          := bnh_reorder BUF_BYTES=65536 NUM_CLASSES=4
+PNR_ack              := bnh_ack BUF_BYTES=65536 NUM_CLASSES=4
 PNR_la               := bnh_la
 PNR_CLOCKS_csr       := clk pclk
-PNR_UNITS := la enc_lane dec_bm csr hdr_rx ack_build ror_lookup dec_syndrome ror_egress \
-             dec_chien_forney dec_root_count dec_pack ack_parse ror_alloc ror_slots ror_rx \
-             ror_deliver ingress burst txbuf rxchk
+PNR_UNITS := rst_sync la csr ingress txbuf burst irs_enc hdr_rx dec_syndrome dec_bm dec_root_count \
+             dec_chien_forney dec_pack rxchk reorder ack
 
 # Layouts run PNR_JOBS at a time; the table lists every unit, and a unit
 # without a row fails
