@@ -33,7 +33,7 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab adapt coverage formal mutants model synth pnr gl clean $(addprefix lint-,$(ALL_SETS))
+.PHONY: all lint test elab adapt coverage formal mutants model synth pnr gl gl-sim clean $(addprefix lint-,$(ALL_SETS))
 
 all: lint test elab
 
@@ -177,15 +177,28 @@ pnr-%:
 # GATE LEVEL
 # The synthesized netlist of the sign-off build under the RTL's name: the reset
 # test from an unknown start, then the smoke test of the top-level testbench
+# with the netlist as instance A and the RTL, renamed bnh_top_rtl, as instance
+# B. Two netlists do not fit in the machine's memory. gl-sim runs both tests on
+# the netlist that gl last wrote.
 PARAMS_signoff := BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
 GL_DIR  := $(BUILD)/gl
 GL_SEED ?= 1
 
 gl:
 	@$(call gl_netlist,$(PARAMS_signoff),$(GL_DIR))
-	@python3 dv/gl/reset_flops.py $(GL_DIR)/bnh_top_gates.v u_dut.u_gates $(GL_DIR)/gl_flops.svh
+	@$(MAKE) --no-print-directory gl-sim
+
+gl-sim:
+	@test -f $(GL_DIR)/bnh_top_gates.v || { echo "gl: no netlist, run make gl"; exit 1; }
+	@sed 's/^module bnh_top\b/module bnh_top_rtl/' rtl/bnh_top.sv > $(GL_DIR)/bnh_top_rtl.sv
+	@sed '/^rtl\/bnh_top\.sv$$/d' rtl/bnh.f > $(GL_DIR)/rtl_units.f
+	@python3 dv/gl/reset_flops.py $(GL_DIR)/bnh_top_gates.v u_dut.g_gates.u_gates $(GL_DIR)/gl_flops.svh
 	@rc=0; $(call gl_reset_test,$(GL_DIR),$(GL_DIR)/gl_reset.log) || rc=1; \
 	grep -E '^(PASS|FAIL) gl_reset|ERROR' $(GL_DIR)/gl_reset.log | head -40; \
 	grep -q '^PASS gl_reset' $(GL_DIR)/gl_reset.log || rc=1; \
-	GATES=1 RTL_F=dv/gl/bnh_gl.f SIM=sim PARAMS=signoff TEST=smoke SEED=$(GL_SEED) dv/scripts/run_test.sh || rc=1; \
+	log=$(GL_DIR)/smoke-$(GL_SEED).log; \
+	$(call gl_smoke_test,$(GL_SEED),$(PARAMS_signoff),+TEST=smoke +SEED=$(GL_SEED) +CRC_VECTORS=$(CURDIR)/dv/tests/cases/crc32_vectors.txt,$$log) || rc=1; \
+	asserts=$$(grep -E 'Assertion failed|ProcAssertFail' $$log | grep -vc 'tb_top'); \
+	grep -E '^(PASS|FAIL) |^ERROR|Assertion failed' $$log | head -20; \
+	{ grep -q '^PASS ' $$log && [ "$$asserts" -eq 0 ]; } || { echo "gl: smoke test failed, $$asserts design assertion failures, see $$log"; rc=1; }; \
 	[ $$rc -eq 0 ] || echo "gl: FAILED"; exit $$rc

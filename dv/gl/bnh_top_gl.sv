@@ -1,10 +1,11 @@
-// Synthesized netlist of the sign-off build under the name and parameters of the RTL top.
+// Synthesized netlist of the sign-off build, or the renamed RTL, under the name and parameters of the RTL top.
 module bnh_top
   import bnh_pkg::*;
 #(
     parameter int unsigned BUF_BYTES   = 65536,
     parameter int unsigned IRS_DEPTH   = 8,
-    parameter int unsigned NUM_CLASSES = 4
+    parameter int unsigned NUM_CLASSES = 4,
+    parameter bit          GATES       = 1   // 0: the RTL, renamed bnh_top_rtl
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,41 +56,84 @@ module bnh_top
     end
   end
 
-  bnh_top_gates u_gates (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .pclk         (pclk),
-      .presetn      (presetn),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .irq          (irq),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tkeep (s_axis_tkeep),
-      .s_axis_tlast (s_axis_tlast),
-      .s_axis_tuser (s_axis_tuser),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tuser (m_axis_tuser),
-      .bb_tx_valid  (bb_tx_valid),
-      .bb_tx_ready  (bb_tx_ready),
-      .bb_tx_data   (bb_tx_data),
-      .bb_tx_first  (bb_tx_first),
-      .bb_tx_last   (bb_tx_last),
-      .bb_rx_valid  (bb_rx_valid),
-      .bb_rx_data   (bb_rx_data),
-      .bb_rx_first  (bb_rx_first),
-      .bb_rx_last   (bb_rx_last)
-  );
+  if (GATES) begin : g_gates
+    bnh_top_gates u_gates (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .pclk         (pclk),
+        .presetn      (presetn),
+        .psel         (psel),
+        .penable      (penable),
+        .pwrite       (pwrite),
+        .paddr        (paddr),
+        .pwdata       (pwdata),
+        .prdata       (prdata),
+        .pready       (pready),
+        .pslverr      (pslverr),
+        .irq          (irq),
+        .s_axis_tvalid(s_axis_tvalid),
+        .s_axis_tready(s_axis_tready),
+        .s_axis_tdata (s_axis_tdata),
+        .s_axis_tkeep (s_axis_tkeep),
+        .s_axis_tlast (s_axis_tlast),
+        .s_axis_tuser (s_axis_tuser),
+        .m_axis_tvalid(m_axis_tvalid),
+        .m_axis_tready(m_axis_tready),
+        .m_axis_tdata (m_axis_tdata),
+        .m_axis_tkeep (m_axis_tkeep),
+        .m_axis_tlast (m_axis_tlast),
+        .m_axis_tuser (m_axis_tuser),
+        .bb_tx_valid  (bb_tx_valid),
+        .bb_tx_ready  (bb_tx_ready),
+        .bb_tx_data   (bb_tx_data),
+        .bb_tx_first  (bb_tx_first),
+        .bb_tx_last   (bb_tx_last),
+        .bb_rx_valid  (bb_rx_valid),
+        .bb_rx_data   (bb_rx_data),
+        .bb_rx_first  (bb_rx_first),
+        .bb_rx_last   (bb_rx_last)
+    );
+  end else begin : g_rtl
+    bnh_top_rtl #(
+        .BUF_BYTES  (BUF_BYTES),
+        .IRS_DEPTH  (IRS_DEPTH),
+        .NUM_CLASSES(NUM_CLASSES)
+    ) u_rtl (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .pclk         (pclk),
+        .presetn      (presetn),
+        .psel         (psel),
+        .penable      (penable),
+        .pwrite       (pwrite),
+        .paddr        (paddr),
+        .pwdata       (pwdata),
+        .prdata       (prdata),
+        .pready       (pready),
+        .pslverr      (pslverr),
+        .irq          (irq),
+        .s_axis_tvalid(s_axis_tvalid),
+        .s_axis_tready(s_axis_tready),
+        .s_axis_tdata (s_axis_tdata),
+        .s_axis_tkeep (s_axis_tkeep),
+        .s_axis_tlast (s_axis_tlast),
+        .s_axis_tuser (s_axis_tuser),
+        .m_axis_tvalid(m_axis_tvalid),
+        .m_axis_tready(m_axis_tready),
+        .m_axis_tdata (m_axis_tdata),
+        .m_axis_tkeep (m_axis_tkeep),
+        .m_axis_tlast (m_axis_tlast),
+        .m_axis_tuser (m_axis_tuser),
+        .bb_tx_valid  (bb_tx_valid),
+        .bb_tx_ready  (bb_tx_ready),
+        .bb_tx_data   (bb_tx_data),
+        .bb_tx_first  (bb_tx_first),
+        .bb_tx_last   (bb_tx_last),
+        .bb_rx_valid  (bb_rx_valid),
+        .bb_rx_data   (bb_rx_data),
+        .bb_rx_first  (bb_rx_first),
+        .bb_rx_last   (bb_rx_last)
+    );
+  end
 
 endmodule
