@@ -150,7 +150,7 @@ PNR_UNITS := rst_sync la csr ingress txbuf burst irs_enc hdr_rx dec_syndrome dec
 pnr:
 	@mkdir -p $(PNR_DIR) && rm -f $(PNR_DIR)/summary.tsv
 	@rc=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || rc=1; \
-	{ printf 'unit\tparameters\tcells+macros\tWC setup WNS\tTNS\tWC hold WNS\tTNS\tBC setup WNS\tTNS\tBC hold WNS\tTNS\tDRC\tunrouted\tequivalence\tseconds\tresult\n'; \
+	{ printf 'unit\tparameters\tcells+macros\tWC setup WNS\tTNS\tWC hold WNS\tTNS\tBC setup WNS\tTNS\tBC hold WNS\tTNS\tDRC\tunrouted\thold buffers\tequivalence\tseconds\tresult\n'; \
 	  cat $(PNR_DIR)/summary.tsv; } | column -t -s "$$(printf '\t')"; \
 	for u in $(PNR_UNITS); do grep -q "^$$u	" $(PNR_DIR)/summary.tsv || { echo "pnr: no result for $$u"; rc=1; }; done; \
 	exit $$rc

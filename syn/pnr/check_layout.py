@@ -43,6 +43,19 @@ def unrouted_nets(def_path, problems):
     return unrouted
 
 
+def hold_buffers(log_dir, problems):
+    """Hold buffers that every repair of the flow inserted, from its logs."""
+    logs = sorted(log_dir.glob("*.log"))
+    if not logs:
+        fail(problems, f"no logs in {log_dir}")
+        return None
+    total = 0
+    for log in logs:
+        for count in re.findall(r"Inserted (\d+) hold buffers", log.read_text(errors="replace")):
+            total += int(count)
+    return total
+
+
 def corner_slacks(log_path, problems):
     """Worst slack and total negative slack, setup then hold."""
     try:
@@ -113,6 +126,8 @@ def main():
             if worst < 0 or total < 0:
                 fail(problems, f"{check} slack {worst:.1f} ps (TNS {total:.1f}) at {corner}")
     row += [str(drc), str(len(unrouted)) if unrouted is not None else "?"]
+    buffers = hold_buffers(logs, problems)
+    row.append(str(buffers) if buffers is not None else "?")
 
     # EQUIVALENCE
     try:
