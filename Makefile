@@ -33,7 +33,7 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab adapt coverage formal mutants model synth pnr gl gl-sim clean $(addprefix lint-,$(ALL_SETS))
+.PHONY: all lint test elab adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
 
 all: lint test elab
 
@@ -178,15 +178,18 @@ pnr-%:
 # The synthesized netlist of the sign-off build under the RTL's name: the reset
 # test from an unknown start, then the smoke test of the top-level testbench
 # with the netlist as instance A and the RTL, renamed bnh_top_rtl, as instance
-# B. Two netlists do not fit in the machine's memory. gl-sim runs both tests on
-# the netlist that gl last wrote.
+# B. Two netlists do not fit in the machine's memory. gl-netlist writes the
+# netlist and gl-sim runs both tests on it.
 PARAMS_signoff := BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
 GL_DIR  := $(BUILD)/gl
 GL_SEED ?= 1
 
 gl:
-	@$(call gl_netlist,$(PARAMS_signoff),$(GL_DIR))
+	@$(MAKE) --no-print-directory gl-netlist
 	@$(MAKE) --no-print-directory gl-sim
+
+gl-netlist:
+	@$(call gl_netlist,$(PARAMS_signoff),$(GL_DIR))
 
 gl-sim:
 	@test -f $(GL_DIR)/bnh_top_gates.v || { echo "gl: no netlist, run make gl"; exit 1; }

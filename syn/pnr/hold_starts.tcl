@@ -1,12 +1,21 @@
 # Sorts the hold paths that miss after the clock tree, before any repair, by
 # where they start: unit input ports, macro outputs or registers. Run in the
-# flow's environment on a snapshot of the CTS step (CTS_SNAPSHOTS=1):
+# flow's environment:
 #   make -f $FLOW_HOME/Makefile ... run RUN_SCRIPT=syn/pnr/hold_starts.tcl
-# Environment: HOLD_DB (default 4_1_pre_repair_hold_setup), HOLD_PATHS (paths per corner)
+# Environment: HOLD_DB, the snapshot of the CTS step before repair
+# (CTS_SNAPSHOTS=1; by default 4_1_pre_repair_hold_setup), or 3_place with
+# HOLD_BUILD_TREE=1, which builds the tree here; HOLD_SDC, constraints in the
+# results folder to time with instead of the snapshot's; HOLD_PATHS, the most
+# endpoints counted at each corner.
 
 source $::env(SCRIPTS_DIR)/load.tcl
 set snapshot [expr {[info exists ::env(HOLD_DB)] ? $::env(HOLD_DB) : "4_1_pre_repair_hold_setup"}]
-load_design $snapshot.odb $snapshot.sdc
+set constraints [expr {[info exists ::env(HOLD_SDC)] ? $::env(HOLD_SDC) : "$snapshot.sdc"}]
+load_design $snapshot.odb $constraints
+if {[info exists ::env(HOLD_BUILD_TREE)] && $::env(HOLD_BUILD_TREE)} {
+  repair_clock_inverters
+  clock_tree_synthesis -sink_clustering_enable -repair_clock_nets
+}
 set_propagated_clock [all_clocks]
 estimate_parasitics -placement
 
@@ -53,9 +62,5 @@ foreach corner $::env(CORNERS) {
 }
 
 # CLOCK ARRIVAL
-# Latency of the tree at the registers, and at each macro's clock pin
-catch {report_clock_latency}
-foreach macro [get_cells -filter "ref_name =~ fake*"] {
-  report_checks -path_delay min -from [get_pins [get_full_name $macro]/clk] \
-    -format full_clock_expanded -group_path_count 1
-}
+# Earliest and latest arrival of the tree at the registers and macros
+report_clock_latency
