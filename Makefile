@@ -142,6 +142,8 @@ PNR_reorder          := bnh_reorder BUF_BYTES=65536 NUM_CLASSES=4
 PNR_ack              := bnh_ack BUF_BYTES=65536 NUM_CLASSES=4
 PNR_la               := bnh_la
 PNR_CLOCKS_csr       := clk pclk
+# The platform's grid needs a die some 20 um wide, more than two flops fill
+PNR_ENV_rst_sync     := CORE_UTILIZATION= DIE_AREA="0 0 24 24" CORE_AREA="2 2 22 22"
 PNR_UNITS := rst_sync la csr ingress txbuf burst irs_enc hdr_rx dec_syndrome dec_bm dec_root_count \
              dec_chien_forney dec_pack rxchk reorder ack
 
@@ -160,7 +162,8 @@ pnr-%:
 	test -n "$$top" || { echo "pnr: unit $* is not listed"; exit 1; }; \
 	start=$$(date +%s); \
 	{ $(call pnr_synth,$(word 1,$(PNR_$*)),$(wordlist 2,9,$(PNR_$*)),$$dir) && \
-	  $(call pnr_flow,$(word 1,$(PNR_$*)),$$dir); } || echo "pnr $*: layout did not finish"; \
+	  { $(if $(PNR_ENV_$*),export $(PNR_ENV_$*);) $(call pnr_flow,$(word 1,$(PNR_$*)),$$dir); }; } || \
+	  echo "pnr $*: layout did not finish"; \
 	secs=$$(( $$(date +%s) - start )); \
 	for corner in WC BC; do \
 	  libs=$$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \

@@ -33,34 +33,40 @@ delay:
    * - Client, baseband and ``irq``
      - ``clk``
      - 30 % of 2,604 ps
-     - 20 ps (inputs), -20 ps (outputs)
+     - 20 ps (inputs), -20 ps (outputs), from the clock port
    * - APB and ``presetn``
      - ``pclk`` (5,000 ps)
      - 30 % of 5,000 ps
-     - 20 ps (inputs), -20 ps (outputs)
+     - 20 ps (inputs), -20 ps (outputs), from the clock port
    * - Every other unit port, the core reset included
      - ``clk``
      - 30 % of 2,604 ps
-     - 20 ps (inputs), -20 ps (outputs)
+     - 20 ps (inputs), -20 ps (outputs), from the clock's arrival at a
+       register of the unit
 
-Both clocks carry 50 ps of uncertainty. There are two exceptions. The clocks
-are asynchronous to each other because the APB bridge crosses by toggles and
-two-flop synchronizers. Paths from the chip's ``rst_n`` and ``presetn`` are
-false because both enter through reset synchronizers, whose release is timed
-inside. A unit's own ``rst_n`` is the synchronized core reset and is timed like
-data, so recovery and removal are checked on it.
+The minimum delays of the unit ports are taken from the clock's arrival at one
+register of the unit (``-reference_pin``, the first register clock pin by
+name). The neighbouring unit's flops hang from the same clock tree, so they
+launch and capture one tree latency after the edge at the clock port, and the
+reference follows that latency at each corner. Before the clock tree is built
+the reference arrives with the ideal clock, so nothing changes there.
 
-Units past 40,000 cells are taken by their modules, with the parameters that
-the sign-off build hands them. Ingress is taken at one class (23,890 cells)
-because at four classes it is 95,292 cells. The IRS encoder (76,439 cells) is
-taken as one of its eight lanes, and the decoder (298,437 cells) as its lane
-modules and output packer. The reorder unit (149,869 cells) and the ACK unit
-(63,356 cells) are taken as their modules. The glue logic of the encoder and
-decoder around their lanes, and the four-class scheduler and arbiters of
-ingress, are not laid out.
+Setup carries 50 ps of uncertainty on both clocks and hold 20 ps. Jitter drops
+out of a hold check, which launches and captures on the same edge, and after
+the clock tree the skew is timed, so hold keeps 20 ps for on-chip variation
+of the tree. There are two exceptions. The clocks are asynchronous to each
+other because the APB bridge crosses by toggles and two-flop synchronizers.
+Paths from the chip's ``rst_n`` and ``presetn`` are false because both enter
+through reset synchronizers, whose release is timed inside. A unit's own
+``rst_n`` is the synchronized core reset and is timed like data, so recovery
+and removal are checked on it.
 
-Macros and hold
----------------
+A unit is laid out whole where it fits in one layout. The decoder (298,437
+cells) does not, so it is taken as its lane modules and output packer, with
+the parameters that the sign-off build hands them.
+
+Macro pins
+----------
 
 The RAM macros have every signal pin in one column on M4, 24 nm from the
 macro's own M4 supply rails. Where an M5 track of the router runs over that
@@ -74,11 +80,58 @@ reached on M4 from outside the macro. In ``make pnr`` ingress (665
 violations at a 6 um halo) and burst (265 at 2 um) now route with none, at
 the 10 um halo of the config.
 
+Hold
+----
+
 Hold is repaired to 10 ps above zero at both corners. The flow's own repair
-adds at most 20 % of the cells as hold buffers, which the header receiver
-needs more than, so ``syn/pnr/hold_repair.tcl`` runs one more hold repair
-after the clock tree with a cap of 40 %. The clocks and their uncertainty are
-unchanged.
+adds at most 20 % of the cells as hold buffers, so ``syn/pnr/hold_repair.tcl``
+runs one more hold repair after the clock tree with a cap of 40 %.
+
+Until the port change above, a unit's inputs were held 20 ps after the ideal
+edge at the clock port, while its registers were clocked one tree latency
+later. The script ``syn/pnr/hold_starts.tcl`` sorts the hold misses after the
+clock tree, before any repair, by where they start. On the transmit store
+(HOLD_DB=3_place HOLD_BUILD_TREE=1, the earlier SDC) the tree reached the
+registers 214 to 470 ps after the clock port at WC and the macros' clock pins
+from 126 ps, and the misses were these:
+
+.. list-table:: Hold misses of the transmit store before repair, earlier SDC
+   :header-rows: 1
+
+   * - Start
+     - WC endpoints
+     - WC worst (ps)
+     - BC endpoints
+     - BC worst (ps)
+   * - Unit input ports
+     - 9,268
+     - -477.3
+     - 9,320
+     - -285.8
+   * - Macro outputs
+     - 58
+     - -24.0
+     - 0
+     - none
+   * - Registers
+     - 0
+     - none
+     - 252
+     - -21.4
+
+The worst were removal checks from the unit's ``rst_n``: 20 ps of input delay
+and a buffer or two against some 450 ps of tree, 50 ps of uncertainty and 50
+ps of removal time. The miss of 467 ps at
+``u_scan.limit[9]`` was the same kind of path, from the input
+``bst_buf_next_seq``. Every register behind an input needed up to half a
+nanosecond of buffers, which is why the repair ran into its cap. The macros'
+clock pins sit early in the tree, but with the fixed read delay of the macro
+(218 ps) their outputs missed hold by at most 24 ps.
+
+With the port delays taken from the tree and 20 ps of hold uncertainty, the
+same placement and tree have 93 endpoints below zero at WC (worst -14.6 ps, 59
+of them behind macros) and 57 at BC (worst -5.4 ps), all of which the repair
+mends. BURST_EVIDENCE
 
 Results
 -------
@@ -315,37 +368,57 @@ more pins is routed in every unit.
   They did not fit in the time, with two layouts at a time on a machine
   shared with seven other jobs.
 
+Synthesis figures
+-----------------
+
+Synthesis gives its own estimate of the layout, with the clock tree and the
+wires. Both builds meet the clock on the current RTL:
+
+.. list-table:: Synthesis estimates
+   :header-rows: 1
+
+   * - Build
+     - Target
+     - Cells (registers)
+     - Slack by the estimate
+     - Latest path
+   * - Sign-off (65536, 8, 4)
+     - ``make gl-netlist``
+     - 895,266 (124,677)
+     - 226 ps
+     - ``u_ack.u_parse.u_section.g_macros.rd_row_q`` to
+       ``u_ack.u_parse.rq_data[0]``
+   * - Full size (2097152, 16, 4)
+     - ``make synth``
+     - FULL_CELLS
+     - FULL_SLACK
+     - FULL_PATH
+
+An earlier synthesis of a netlist of the receive units estimated a miss of
+133 ps, on a path that was not recorded then. Neither build above misses, so
+that path is gone. Its latest paths at the sign-off build have 95.7 ps of
+slack at 95 % of the period (``build/gl/synth/estimate.txt``), the ACK
+parser's row read above and the decoder's root count load from
+``cnt_fin2_q``.
+
 Gate level
 ----------
 
-``make gl`` synthesizes the whole top at the sign-off build and runs its
-netlist with the kit's cell models in place of the RTL, through the file list
-``dv/gl/bnh_gl.f`` and the wrapper ``dv/gl/bnh_top_gl.sv``, which keeps the
-RTL's name and parameters.
+``make gl`` synthesizes the whole top at the sign-off build (``make
+gl-netlist``) and runs its netlist with the kit's cell models in place of the
+RTL (``make gl-sim``). The wrapper ``dv/gl/bnh_top_gl.sv`` keeps the RTL's
+name and parameters. Its parameter ``GATES`` picks the netlist or the RTL,
+renamed ``bnh_top_rtl`` at build time, and the second top
+``dv/gl/gl_select.sv`` sets it to the RTL for instance B of the top-level
+testbench. A second netlist does not fit in the machine's memory.
 
-The netlist has 832,872 cells (116,308 registers). It was synthesized before
-the encoder lane took its look-ahead form and missed the clock by 47 ps on the
-lane's parity path then. The gate-level runs below were not repeated since.
-
-- Reset from an unknown start (``tb_gl_reset``): the testbench holds both
-  resets for 16 cycles with every input idle and known, then runs 200 cycles.
-  It checks every control output each cycle, every data output while its
-  valid is asserted, and each of the 17,950 flops with an asynchronous reset or
-  set, once in reset and once after. It fails: every output is known, and every
-  flop is known in reset, but 31 reset flops turn unknown after reset:
-  ``u_rxchk.u_data.vop_seq`` (16 bits), ``u_ack.u_build.u_ranges.e_count`` (6),
-  ``u_rxchk.sent_blocks`` (5), ``u_rxchk.sent_cls`` (2),
-  ``u_rxchk.u_bitmap.m_ok`` and ``u_rxchk.u_bitmap.m_room``. Each is loaded on
-  every cycle, with no enable, from a stage that holds no reset, and each is
-  read only under its stage's valid, which stays low. They carry no unknown to
-  an output in this test, but they are reset state that does not hold its
-  reset value.
-- Smoke test: the netlist in place of both instances of the top-level
-  testbench did not finish. From a random two-state start it was stopped by
-  the machine's memory limit twice (5.4 GB, no cycle reported). From an
-  unknown start, with four states, it reached link-up at cycle 2,757, the same
-  cycle as the RTL, and was stopped by the memory limit three times before the
-  first burst completed (a fourth run was stopped by hand to leave memory for
-  the layouts). The RTL smoke test of the same build passes in 80,595 cycles
-  (``SIM=sim PARAMS=signoff TEST=smoke SEED=1 dv/scripts/run_test.sh``). The gate-level smoke
-  test therefore stays unproven.
+- Reset from an unknown start (``tb_gl_reset``, file list
+  ``dv/gl/bnh_gl.f``): the testbench holds both resets for 16 cycles with
+  every input idle and known, then runs 200 cycles. It checks every control
+  output each cycle, every data output while its valid is asserted, and each
+  of the 17,247 flops with an asynchronous reset or set, once in reset and
+  once after. It passes on the whole sign-off netlist with 34,494 flop checks
+  and 2,412 port checks.
+- Smoke test (file list ``dv/gl/bnh_gl_ab.f``): the netlist as instance A
+  starts unknown, with four states, and the RTL as instance B starts from a
+  random two-state state, as in the RTL regression. SMOKE_RESULT
