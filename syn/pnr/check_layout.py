@@ -46,8 +46,8 @@ def unrouted_nets(def_path, problems):
 def hold_buffers(log_dir, problems):
     """Hold buffers that every repair of the flow inserted, from its logs."""
     logs = sorted(log_dir.glob("*.log"))
-    if not logs:
-        fail(problems, f"no logs in {log_dir}")
+    if not (log_dir / "4_1_cts.log").is_file():
+        fail(problems, "4_1_cts.log is missing")
         return None
     total = 0
     for log in logs:
