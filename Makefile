@@ -186,6 +186,8 @@ pnr-%:
 PARAMS_signoff := BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
 GL_DIR  := $(BUILD)/gl
 GL_SEED ?= 1
+# Extra plusargs of the smoke test, such as +TRACE to follow its bursts
+GL_PLUSARGS ?=
 
 gl:
 	@$(MAKE) --no-print-directory gl-netlist
@@ -203,7 +205,7 @@ gl-sim:
 	grep -E '^(PASS|FAIL) gl_reset|ERROR' $(GL_DIR)/gl_reset.log | head -40; \
 	grep -q '^PASS gl_reset' $(GL_DIR)/gl_reset.log || rc=1; \
 	log=$(GL_DIR)/smoke-$(GL_SEED).log; \
-	$(call gl_smoke_test,$(GL_SEED),$(PARAMS_signoff),+TEST=smoke +SEED=$(GL_SEED) +CRC_VECTORS=$(CURDIR)/dv/tests/cases/crc32_vectors.txt,$$log) || rc=1; \
+	$(call gl_smoke_test,$(GL_SEED),$(PARAMS_signoff),+TEST=smoke +SEED=$(GL_SEED) +CRC_VECTORS=$(CURDIR)/dv/tests/cases/crc32_vectors.txt $(GL_PLUSARGS),$$log) || rc=1; \
 	asserts=$$(grep -E 'Assertion failed|ProcAssertFail' $$log | grep -vc 'tb_top'); \
 	grep -E '^(PASS|FAIL) |^ERROR|Assertion failed' $$log | head -20; \
 	{ grep -q '^PASS ' $$log && [ "$$asserts" -eq 0 ]; } || { echo "gl: smoke test failed, $$asserts design assertion failures, see $$log"; rc=1; }; \

@@ -390,16 +390,18 @@ wires. Both builds meet the clock on the current RTL:
        ``u_ack.u_parse.rq_data[0]``
    * - Full size (2097152, 16, 4)
      - ``make synth``
-     - FULL_CELLS
-     - FULL_SLACK
-     - FULL_PATH
+     - 1,174,489 (137,439)
+     - 235 ps
+     - the same
 
 An earlier synthesis of a netlist of the receive units estimated a miss of
 133 ps, on a path that was not recorded then. Neither build above misses, so
-that path is gone. Its latest paths at the sign-off build have 95.7 ps of
-slack at 95 % of the period (``build/gl/synth/estimate.txt``), the ACK
-parser's row read above and the decoder's root count load from
-``cnt_fin2_q``.
+that path is gone. At 95 % of the period, where synthesis builds its paths,
+the latest path keeps 95.7 ps at the sign-off build and 104.8 ps at full size
+(``estimate.txt`` of each run). The next ones at the sign-off build are the
+decoder's root count load from ``cnt_fin2_q`` (98.9 ps) and the ACK builder's
+CRC (101.0 ps). On one thread the sign-off build took 800 s and 1.9 GB, and
+the full size 1,014 s and 3.1 GB.
 
 Gate level
 ----------
