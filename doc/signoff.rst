@@ -3,8 +3,8 @@ Sign-off
 
 We sign off the build with 64 KiB buffers, interleave depth 8 and four classes
 (``BUF_BYTES=65536``, ``IRS_DEPTH=8``, ``NUM_CLASSES=4``) on ASAP7 at 384 MHz
-(2,604 ps). The whole chip at this build is 832,872 cells after synthesis, far
-beyond what one layout takes here, so ``make pnr`` lays out each unit on its own
+(2,604 ps). The whole chip at this build is 895,266 cells after synthesis
+(``make gl-netlist``), far beyond what one layout takes here, so ``make pnr`` lays out each unit on its own
 from one config (``syn/pnr/config.mk``) and one SDC (``syn/pnr/constraints.sdc``).
 
 Layout flow
@@ -17,8 +17,9 @@ and an equivalence check of the routed netlist against the RTL. The script
 ``syn/pnr/check_layout.py`` then reads the reports and fails the unit on any
 router DRC violation, any net with two or more pins and no routed wire, any
 negative setup or hold slack at either corner, an equivalence check that did
-not end with a proof, or any report that is missing. The README of the tools folder says
-which tool runs each step.
+not end with a proof, or any report that is missing. It also counts the hold
+buffers that the flow inserted. The README of the tools folder says which tool
+runs each step.
 
 The SDC gives every port except the clocks a separate minimum and maximum
 delay:
@@ -62,7 +63,7 @@ through reset synchronizers, whose release is timed inside. A unit's own
 and removal are checked on it.
 
 A unit is laid out whole where it fits in one layout. The decoder (298,437
-cells) does not, so it is taken as its lane modules and output packer, with
+cells at an earlier synthesis) does not, so it is taken as its lane modules and output packer, with
 the parameters that the sign-off build hands them.
 
 Macro pins
@@ -76,9 +77,10 @@ one track short each other. Whether this happens depends on where the macro
 placer puts the macro against the 48 nm M5 track pitch, not on the room
 around it, which is why a wider halo did not help. The power grid script ``syn/pnr/pdn.tcl`` builds the
 platform's grid and then keeps M5 off each macro's pin column, so every pin is
-reached on M4 from outside the macro. In ``make pnr`` ingress (665
-violations at a 6 um halo) and burst (265 at 2 um) now route with none, at
-the 10 um halo of the config.
+reached on M4 from outside the macro. In ``make pnr`` every unit with macros
+now routes with none at the 10 um halo of the config, among them ingress (665
+violations at a 6 um halo before), burst (265 at 2 um) and ``bnh_rxchk``
+(1,210 at 2 um).
 
 Hold
 ----
@@ -91,7 +93,7 @@ Until the port change above, a unit's inputs were held 20 ps after the ideal
 edge at the clock port, while its registers were clocked one tree latency
 later. The script ``syn/pnr/hold_starts.tcl`` sorts the hold misses after the
 clock tree, before any repair, by where they start. On the transmit store
-(HOLD_DB=3_place HOLD_BUILD_TREE=1, the earlier SDC) the tree reached the
+(``HOLD_DB=3_place HOLD_BUILD_TREE=1``, the earlier SDC) the tree reached the
 registers 214 to 470 ps after the clock port at WC and the macros' clock pins
 from 126 ps, and the misses were these:
 
@@ -131,16 +133,50 @@ clock pins sit early in the tree, but with the fixed read delay of the macro
 With the port delays taken from the tree and 20 ps of hold uncertainty, the
 same placement and tree have 93 endpoints below zero at WC (worst -14.6 ps, 59
 of them behind macros) and 57 at BC (worst -5.4 ps), all of which the repair
-mends. BURST_EVIDENCE
+mends. Burst, which took about 31,000 hold buffers before, shows the same
+on its own placement and tree (132 to 332 ps at the registers, 77 ps at the
+first macro):
+
+.. list-table:: Hold misses of burst before repair
+   :header-rows: 1
+
+   * - Constraints
+     - WC endpoints (ports, macros, registers)
+     - WC worst (ps)
+     - BC endpoints (ports, macros, registers)
+     - BC worst (ps)
+   * - Earlier SDC
+     - 5,009 (4,386, 623, 0)
+     - -351.7
+     - 7,321 (4,522, 0, 2,799)
+     - -217.8
+   * - Current SDC
+     - 99 (99, 0, 0)
+     - -14.5
+     - 167 (167, 0, 0)
+     - -11.7
+
+The client, baseband and APB ports still count their minimum delays from the
+clock port, because the logic that the integrator puts behind them need not
+hang from the same tree. Where a unit has many such inputs, they are what is
+left of its hold buffers: the 2,316 client inputs of ingress (46,248 buffers,
+the worst miss about -360 ps at ``u_pack.u_in.mem``) and the 512 baseband data
+inputs of ``bnh_hdr_rx`` (6,234 buffers, the worst -134 ps from
+``bb_rx_data``, the core reset next at -6 ps). If the integrator clocks the
+client and the modem from the same tree, these ports can take the tree
+reference too.
 
 Results
 -------
 
 Slack is in picoseconds, as worst slack and total negative slack (TNS) from the
-routed netlist and its parasitics. Cells are standard cells after layout
-(fill excluded) plus macros. Time is synthesis plus layout on three cores of a
-machine shared with seven other jobs, so it says little about the flow itself.
-All figures come from ``make pnr``, run unit by unit (``make pnr-UNIT``).
+routed netlist and its parasitics. Cells are the flow's count of standard
+cells after layout, hold buffers included, plus macros. Hold buffers
+are those that every repair of the flow inserted, from its logs. Time is
+synthesis, layout, timing and the equivalence check on one core of a machine
+shared with seven other jobs, so it says little about the flow itself. All
+figures come from ``make pnr-UNIT`` with ``PNR_CORES=1``, one row of
+``make pnr`` each, on the constraints above.
 
 .. list-table:: Unit layouts at the sign-off build (``make pnr``)
    :header-rows: 1
@@ -153,220 +189,247 @@ All figures come from ``make pnr``, run unit by unit (``make pnr-UNIT``).
      - BC setup WNS / TNS
      - BC hold WNS / TNS
      - DRC
+     - Unrouted nets
+     - Hold buffers
      - Equivalence check
      - Time (s)
      - Result
+   * - ``bnh_rst_sync``
+     - none
+     - 158
+     - 1,644.8 / 0.0
+     - 28.6 / 0.0
+     - 1,715.2 / 0.0
+     - 11.6 / 0.0
+     - 0
+     - 0
+     - 2
+     - pass
+     - 56
+     - pass
    * - ``bnh_la``
      - none
-     - 6,057
-     - 213.7 / 0
-     - 75.0 / 0
-     - 1,017.3 / 0
-     - 9.1 / 0
+     - 5,386
+     - 191.5 / 0.0
+     - 29.5 / 0.0
+     - 993.9 / 0.0
+     - 13.2 / 0.0
      - 0
+     - 0
+     - 25
      - pass
-     - 318
+     - 315
      - pass
    * - ``bnh_csr``
-     - 65536, 8, 4
-     - 27,034
-     - 161.4 / 0
-     - 63.7 / 0
-     - 1,013.5 / 0
-     - 3.5 / 0
+     - BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
+     - 19,770
+     - 346.6 / 0.0
+     - 40.2 / 0.0
+     - 1,074.5 / 0.0
+     - 9.9 / 0.0
      - 0
-     - pass
-     - 435
-     - pass
-   * - ``bnh_rs_bm`` (decoder lane)
-     - none
-     - 18,383
-     - 650.2 / 0
-     - 85.3 / 0
-     - 1,244.9 / 0
-     - 11.5 / 0
      - 0
+     - 931
      - pass
-     - 335
+     - 293
      - pass
-   * - ``bnh_rs_syndrome`` (decoder lane)
-     - P=8
-     - 5,353
-     - 721.1 / 0
-     - 76.2 / 0
-     - 1,275.8 / 0
-     - 9.9 / 0
+   * - ``bnh_ingress``
+     - BUF_BYTES=65536 NUM_CLASSES=4
+     - 157,151 + 2
+     - 71.0 / 0.0
+     - 25.3 / 0.0
+     - 620.5 / 0.0
+     - 11.8 / 0.0
      - 0
-     - pass
-     - 301
-     - pass
-   * - ``bnh_reorder_lookup``
-     - 4 classes, 43-bit slots
-     - 5,527
-     - 489.0 / 0
-     - 76.0 / 0
-     - 755.3 / 0
-     - 10.3 / 0
      - 0
+     - 46,248
      - pass
-     - 274
+     - 2,591
+     - pass
+   * - ``bnh_txbuf``
+     - BUF_BYTES=65536 NUM_CLASSES=4
+     - 43,358 + 13
+     - 465.7 / 0.0
+     - 32.5 / 0.0
+     - 773.8 / 0.0
+     - 11.0 / 0.0
+     - 0
+     - 0
+     - 2,569
+     - pass
+     - 356
+     - pass
+   * - ``bnh_burst``
+     - BUF_BYTES=65536 NUM_CLASSES=4
+     - 56,830 + 8
+     - 82.8 / 0.0
+     - 22.8 / 0.0
+     - 674.0 / 0.0
+     - 9.7 / 0.0
+     - 0
+     - 0
+     - 1,439
+     - pass
+     - 441
      - pass
    * - ``bnh_hdr_rx``
      - none
-     - 35,233
-     - 363.5 / 0
-     - 75.6 / 0
-     - 1,086.7 / 0
-     - 8.4 / 0
+     - 30,859
+     - 374.1 / 0.0
+     - 42.2 / 0.0
+     - 1,068.5 / 0.0
+     - 12.8 / 0.0
      - 0
-     - pass
-     - 336
-     - pass
-   * - ``bnh_reorder_egress``
-     - ``RAW_DEPTH=8``
-     - 51,198
-     - 466.3 / 0
-     - 67.7 / 0
-     - 742.6 / 0
-     - 8.3 / 0
      - 0
+     - 6,234
      - pass
-     - 353
+     - 277
      - pass
-   * - ``bnh_ack_parse``
-     - window 256, 4 classes
-     - 35,627 + 8
-     - 193.2 / 0
-     - 78.6 / 0
-     - 1,028.9 / 0
-     - 9.7 / 0
-     - 0
-     - pass
-     - 443
-     - pass
-   * - ``bnh_ingress``
-     - 65536, one class
-     - 43,695 + 2
-     - 126.9 / 0
-     - 45.1 / 0
-     - 704.6 / 0
-     - 8.9 / 0
-     - 0
-     - pass
-     - 439
-     - pass
-   * - ``bnh_burst``
-     - 65536, 4
-     - 85,616 + 8
-     - 35.1 / 0
-     - 24.2 / 0
-     - 544.9 / 0
-     - 8.8 / 0
-     - 0
-     - pass
-     - 721
-     - pass
-   * - ``bnh_rs_enc_lane`` (encoder lane, look-ahead form)
+   * - ``bnh_rs_syndrome`` (decoder lane)
      - P=8
-     - 16,866
-     - 508.1
-     - not recorded
-     - 1,166.2
-     - 11.6
+     - 5,020
+     - 672.4 / 0.0
+     - 62.1 / 0.0
+     - 1,235.3 / 0.0
+     - 22.5 / 0.0
      - 0
-     - pass
-     - not recorded
-     - pass
-   * - ``bnh_rs_enc_lane`` (encoder lane, look-ahead form)
-     - P=4
-     - 11,254
-     - 546.9
-     - not recorded
-     - 1,167.8
-     - 10.5
      - 0
+     - 5
      - pass
-     - not recorded
+     - 215
      - pass
-   * - ``bnh_irs_enc`` (whole encoder)
-     - ``IRS_DEPTH=8``
-     - 155,959
-     - 443.5
-     - not recorded
-     - 755.0
-     - 8.9
+   * - ``bnh_rs_bm`` (decoder lane)
+     - none
+     - 15,560
+     - 932.0 / 0.0
+     - 31.4 / 0.0
+     - 1,363.3 / 0.0
+     - 14.0 / 0.0
      - 0
+     - 0
+     - 89
      - pass
-     - not recorded
+     - 189
      - pass
-   * - ``bnh_rxchk`` (2 um halo)
-     - 65536, 4
-     - 54,763 + 18
-     - not extracted
-     - not extracted
-     - not extracted
-     - not extracted
-     - 1,210
+   * - ``bnh_rs_root_count`` (decoder lane)
+     - C=16
+     - 4,897
+     - 333.9 / 0.0
+     - 43.0 / 0.0
+     - 1,081.3 / 0.0
+     - 16.8 / 0.0
+     - 0
+     - 0
+     - 2
      - pass
-     - 2,655
-     - fail (DRC)
+     - 127
+     - pass
+   * - ``bnh_rs_chien_forney`` (decoder lane)
+     - P=8
+     - 11,505
+     - 625.9 / 0.0
+     - 24.9 / 0.0
+     - 1,198.2 / 0.0
+     - 12.7 / 0.0
+     - 0
+     - 0
+     - 71
+     - pass
+     - 367
+     - pass
+   * - ``bnh_irs_dec_pack`` (decoder)
+     - IRS_DEPTH=8
+     - 12,725
+     - 1,388.3 / 0.0
+     - 24.6 / 0.0
+     - 1,584.4 / 0.0
+     - 9.2 / 0.0
+     - 0
+     - 0
+     - 496
+     - pass
+     - 326
+     - pass
+   * - ``bnh_rxchk``
+     - BUF_BYTES=65536 NUM_CLASSES=4
+     - 55,813 + 20
+     - 446.5 / 0.0
+     - 45.2 / 0.0
+     - 1,168.2 / 0.0
+     - 11.3 / 0.0
+     - 0
+     - 0
+     - 1,272
+     - pass
+     - 566
+     - pass
+   * - ``bnh_reorder``
+     - BUF_BYTES=65536 NUM_CLASSES=4
+     - 178,869 + 15
+     - 250.3 / 0.0
+     - 39.3 / 0.0
+     - 1,007.4 / 0.0
+     - 6.9 / 0.0
+     - 0
+     - 0
+     - 2,530
+     - pass
+     - 2,187
+     - pass
+   * - ``bnh_ack``
+     - BUF_BYTES=65536 NUM_CLASSES=4
+     - 90,827 + 24
+     - 275.0 / 0.0
+     - 9.0 / 0.0
+     - 1,044.9 / 0.0
+     - 7.2 / 0.0
+     - 0
+     - 0
+     - 1,873
+     - pass
+     - 1,574
+     - pass
 
 Parameters are ``BUF_BYTES``, ``IRS_DEPTH`` and ``NUM_CLASSES`` where the unit
-takes them. The rows of ``bnh_hdr_rx``, the reorder egress, the ACK parser,
-ingress and burst come from layouts with the macro grid script and the hold
-repair of the section above. The rows of ``bnh_la``, ``bnh_csr``, the
-Berlekamp-Massey and syndrome lanes, the reorder lookup and the encoder lane
-come from layouts made before both changes and were not run again. These units
-have no macros, so the grid script leaves them as they were, and none of them
-reached the flow's cap on hold buffers. The ``bnh_rxchk`` row is from a layout
-with a 2 um halo and the platform's grid alone, before the cause of its
-violations was found. Its cells are counted after clock tree synthesis,
-because its final report stops when extraction refuses the shorted nets.
+takes them, and the lane parameters that ``bnh_irs_dec`` gives its modules.
 
 What passed and what did not
 ----------------------------
 
-Every unit that was routed is proved equal to its RTL by the equivalence
-checker, with exit 0, the macros compared at their pins. Every net with two or
-more pins is routed in every unit.
+A unit passes when every net with two or more pins is routed, the router
+reports no DRC violation, setup and hold slack are not negative at WC or BC,
+and the equivalence check proves the routed netlist equal to the RTL with exit
+0, the macros compared at their pins. ``bnh_csr`` is checked with both
+clocks, so its crossings are not judged by the equivalence check.
 
-- ``bnh_la``, ``bnh_csr``, the decoder's Berlekamp-Massey and syndrome lanes,
-  the reorder lookup and egress, the ACK parser, ``bnh_hdr_rx``, ingress (2
-  macros) and burst (8 macros) pass every check at both corners. ``bnh_csr``
-  is checked with both clocks, so its crossings are not judged by the
-  equivalence check.
-- ``bnh_hdr_rx`` now meets hold at the fast corner with 8.4 ps (it missed by
-  6.7 ps when the flow's repair stopped at its buffer cap).
-- Ingress, burst and the ACK parser route with no violation at their macros.
-  Before the grid script, ingress had 665 violations and burst 265, all at
-  the pin column of a macro that lay under an M5 track (the halo was also
-  narrower then, 6 and 2 um).
-- Hold costs many buffers at these units, because of the 50 ps uncertainty on
-  the hold check. Burst took about 31,000 hold buffers (85,616 cells against
-  43,932 before its clock tree), ingress about 15,000 and the reorder egress
-  about 17,600. Burst meets setup at the slow corner by only 35.1 ps.
-- The encoder lane, laid out before its parity update was put in look-ahead
-  form, missed setup at the slow corner by 284.6 ps (``msg[1]`` to
-  ``parity_q[213]``, 9,742 cells at P=8). The lane now adds the message's
-  share of the update one stage earlier, so the loop through ``parity_q`` is
-  one constant multiply of the register's top symbols and an XOR tree. Its
-  rows above come from ``make pnr-enc_lane`` and, for the whole encoder, from
-  the same target with the unit ``bnh_irs_enc IRS_DEPTH=8`` given on the
-  command line. Those runs recorded worst slack only, so TNS, WC hold and run
-  time are not given.
-- The transmit store stopped in its clock tree step with the grid script in
-  place. Its hold check misses by 467 ps at ``u_scan.limit[9]`` after the
-  clock tree, which no hold buffering mends, and the extra hold repair reached
-  its cap there. The repair now lets the layout go on, but the transmit store
-  was not laid out again, so it has no row. The 467 ps hold miss is not
-  explained yet.
-- ``bnh_rxchk`` (18 macros) and the ACK builder (16 macros) were not laid out
-  again with the grid script, so their violations at the macro pins stand
-  unproven as fixed.
-- Not laid out yet: the decoder's root count, Chien-Forney and output packer
-  modules, and the reorder receive, allocation, slot and delivery modules.
-  They did not fit in the time, with two layouts at a time on a machine
-  shared with seven other jobs.
+Every unit in the table passes. Against the layouts before the port change:
+
+- The transmit store meets hold. Its 467 ps miss was the input hold of the
+  section above, and it now takes 2,569 hold buffers.
+- Burst took about 31,000 hold buffers before and now takes 1,439, with
+  56,830 cells against 85,616. It meets setup at WC by 82.8 ps against
+  35.1 ps. The reorder egress took about 17,600 as a module of its own, and
+  the whole reorder unit now takes 2,530.
+- Ingress is laid out whole at four classes and meets setup at WC by 71.0 ps.
+  Its hold buffers are for the client inputs, as said above.
+- ``bnh_rxchk`` (20 macros) and the ACK unit (24 macros, the ACK builder
+  included) route with no violation at their macro pins, so the grid script
+  mends them as it did ingress and burst.
+- ``bnh_rst_sync`` is laid out on a fixed die of 24 um, because the
+  platform's grid does not fit the die that two flops give at 45 %
+  utilization.
+
+Every module of the design is laid out in one of these rows, but for two
+pieces of glue logic:
+
+- The logic of ``bnh_irs_dec`` around its lanes (input register, delay
+  buffer, block queue, output sequencer, statistics and correction pipeline)
+  is not laid out. The whole decoder is about 300,000 cells, twice what one
+  layout takes here, and laying out the glue alone needs the lanes as hard
+  macros of their own, built from their layouts, which we have not set up.
+- The top's own logic, which packs the status word and ORs the counter
+  increments of the units, is not laid out. The reset synchronizer of the top
+  is, as ``bnh_rst_sync``.
 
 Synthesis figures
 -----------------
@@ -423,4 +486,12 @@ testbench. A second netlist does not fit in the machine's memory.
   and 2,412 port checks.
 - Smoke test (file list ``dv/gl/bnh_gl_ab.f``): the netlist as instance A
   starts unknown, with four states, and the RTL as instance B starts from a
-  random two-state state, as in the RTL regression. SMOKE_RESULT
+  random two-state state, as in the RTL regression. It has not finished.
+  We stopped it by hand twice to leave memory for the layouts running
+  beside it: after 9 minutes at 4.7 GB, with no line from the
+  testbench, and after 5 minutes at 7.4 GB and still growing, when it had
+  printed only the start of the test (``GL_PLUSARGS=+TRACE``, which prints
+  each burst, had shown none). The run needs a machine to itself, and the
+  gate-level smoke test stays unproven. The RTL smoke test at the same build
+  passed in 80,595 cycles when it was last run (``SIM=sim PARAMS=signoff
+  TEST=smoke SEED=1 dv/scripts/run_test.sh``). It was not run again here.
