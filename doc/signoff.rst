@@ -272,6 +272,19 @@ figures come from ``make pnr-UNIT`` with ``PNR_CORES=1``, one row of
      - pass
      - 441
      - pass
+   * - ``bnh_irs_enc``
+     - IRS_DEPTH=8
+     - 138,908
+     - 436.5 / 0.0
+     - 41.3 / 0.0
+     - 809.7 / 0.0
+     - 17.7 / 0.0
+     - 0
+     - 0
+     - 1,878
+     - pass
+     - 1,363
+     - pass
    * - ``bnh_hdr_rx``
      - none
      - 30,859
@@ -415,6 +428,7 @@ Every unit in the table passes. Against the layouts before the port change:
 - ``bnh_rxchk`` (20 macros) and the ACK unit (24 macros, the ACK builder
   included) route with no violation at their macro pins, so the grid script
   mends them as it did ingress and burst.
+- The encoder is laid out whole, lanes and glue, with 138,908 cells.
 - ``bnh_rst_sync`` is laid out on a fixed die of 24 um, because the
   platform's grid does not fit the die that two flops give at 45 %
   utilization.
