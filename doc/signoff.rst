@@ -123,12 +123,12 @@ from 126 ps, and the misses were these:
 
 The worst were removal checks from the unit's ``rst_n``: 20 ps of input delay
 and a buffer or two against some 450 ps of tree, 50 ps of uncertainty and 50
-ps of removal time. The miss of 467 ps at
-``u_scan.limit[9]`` was the same kind of path, from the input
-``bst_buf_next_seq``. Every register behind an input needed up to half a
-nanosecond of buffers, which is why the repair ran into its cap. The macros'
-clock pins sit early in the tree, but with the fixed read delay of the macro
-(218 ps) their outputs missed hold by at most 24 ps.
+ps of removal time. The miss of 467 ps at ``u_scan.limit[9]`` was the same
+kind of path, from the input ``bst_buf_next_seq``. Every register behind an
+input needed up to half a nanosecond of buffers, which is why the repair ran
+into its cap. The macros' clock pins sit early in the tree, but with the fixed
+read delay of the macro (218 ps) their outputs missed hold by at most 24 ps.
+We left the tree as it is, because the repair mends these few.
 
 With the port delays taken from the tree and 20 ps of hold uncertainty, the
 same placement and tree have 93 endpoints below zero at WC (worst -14.6 ps, 59
