@@ -501,12 +501,13 @@ testbench. A second netlist does not fit in the machine's memory.
 - Smoke test (file list ``dv/gl/bnh_gl_ab.f``): the netlist as instance A
   starts unknown, with four states, and the RTL as instance B starts from a
   random two-state state, as in the RTL regression. It has not finished.
-  It was started three times beside the layouts, with 8 GB of the shared
-  machine to spare. After elaboration it holds 5.0 GB, and within half a
+  It was started three times, with at most 8 GB to spare on the shared
+  machine, the first two beside the layouts. After elaboration it holds 5.0 GB, and within half a
   minute of the test's start (cycle 0, the line ``test smoke``) it passed
   8.4 GB, where the third run was stopped by a watch on its memory. The first
   two were stopped by hand at 4.7 and 7.4 GB. None reached a burst
   (``GL_PLUSARGS=+TRACE`` prints each one), so the gate-level smoke test stays
-  unproven and needs a machine with more memory to itself. The RTL smoke test at the same build
-  passed in 80,595 cycles when it was last run (``SIM=sim PARAMS=signoff
-  TEST=smoke SEED=1 dv/scripts/run_test.sh``). It was not run again here.
+  unproven and needs a machine with more memory to itself. The RTL smoke
+  test at the same build passed in 80,595 cycles when it was last run
+  (``SIM=sim PARAMS=signoff TEST=smoke SEED=1 dv/scripts/run_test.sh``). It
+  was not run again here.
