@@ -33,7 +33,7 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab adapt coverage formal mutants model synth pnr gl clean $(addprefix lint-,$(ALL_SETS))
+.PHONY: all lint test elab adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
 
 all: lint test elab
 
@@ -120,16 +120,17 @@ clean:
 
 # LAYOUT
 # Each unit is laid out on its own at the sign-off build from syn/pnr/config.mk
-# and syn/pnr/constraints.sdc. Units past 40,000 cells are taken by their
-# modules, with the parameters that the sign-off build gives them (ingress at
-# one class). A row is: top, then parameters.
+# and syn/pnr/constraints.sdc. A unit is laid out whole where it fits in one
+# layout; the decoder is taken by its modules, with the parameters that the
+# sign-off build gives them. A row is: top, then parameters.
 PNR_DIR  := $(BUILD)/pnr
 PNR_JOBS ?= 2
+PNR_rst_sync         := bnh_rst_sync
 PNR_csr              := bnh_csr BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
-PNR_ingress          := bnh_ingress BUF_BYTES=65536 NUM_CLASSES=1
+PNR_ingress          := bnh_ingress BUF_BYTES=65536 NUM_CLASSES=4
 PNR_txbuf            := bnh_txbuf BUF_BYTES=65536 NUM_CLASSES=4
 PNR_burst            := bnh_burst BUF_BYTES=65536 NUM_CLASSES=4
-PNR_enc_lane         := bnh_rs_enc_lane P=8
+PNR_irs_enc          := bnh_irs_enc IRS_DEPTH=8
 PNR_hdr_rx           := bnh_hdr_rx
 PNR_dec_syndrome     := bnh_rs_syndrome P=8
 PNR_dec_bm           := bnh_rs_bm
@@ -137,26 +138,21 @@ PNR_dec_root_count   := bnh_rs_root_count C=16
 PNR_dec_chien_forney := bnh_rs_chien_forney P=8
 PNR_dec_pack         := bnh_irs_dec_pack IRS_DEPTH=8
 PNR_rxchk            := bnh_rxchk BUF_BYTES=65536 NUM_CLASSES=4
-PNR_ror_rx           := bnh_reorder_rx BLOCKS=256 NUM_CLASSES=4 SLOT_W=43
-PNR_ror_alloc        := bnh_reorder_alloc BLOCKS=256
-PNR_ror_slots        := bnh_reorder_slots WINDOW=256 NUM_CLASSES=4 SLOT_W=43
-PNR_ror_lookup       := bnh_reorder_lookup NUM_CLASSES=4 SLOT_W=43
-PNR_ror_deliver      := bnh_reorder_deliver BLOCKS=256 NUM_CLASSES=4 SLOT_W=43 RAW_DEPTH=8
-PNR_ror_egress       := bnh_reorder_egress RAW_DEPTH=8
-PNR_ack_build        := bnh_ack_build WINDOW=256 NUM_CLASSES=4
-PNR_ack_parse        := bnh_ack_parse WINDOW=256 NUM_CLASSES=4
+PNR_reorder          := bnh_reorder BUF_BYTES=65536 NUM_CLASSES=4
+PNR_ack              := bnh_ack BUF_BYTES=65536 NUM_CLASSES=4
 PNR_la               := bnh_la
 PNR_CLOCKS_csr       := clk pclk
-PNR_UNITS := la enc_lane dec_bm csr hdr_rx ack_build ror_lookup dec_syndrome ror_egress \
-             dec_chien_forney dec_root_count dec_pack ack_parse ror_alloc ror_slots ror_rx \
-             ror_deliver ingress burst txbuf rxchk
+# The platform's grid needs a die some 20 um wide, more than two flops fill
+PNR_ENV_rst_sync     := CORE_UTILIZATION= DIE_AREA="0 0 24 24" CORE_AREA="2 2 22 22"
+PNR_UNITS := rst_sync la csr ingress txbuf burst irs_enc hdr_rx dec_syndrome dec_bm dec_root_count \
+             dec_chien_forney dec_pack rxchk reorder ack
 
 # Layouts run PNR_JOBS at a time; the table lists every unit, and a unit
 # without a row fails
 pnr:
 	@mkdir -p $(PNR_DIR) && rm -f $(PNR_DIR)/summary.tsv
 	@rc=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || rc=1; \
-	{ printf 'unit\tparameters\tcells+macros\tWC setup WNS\tTNS\tWC hold WNS\tTNS\tBC setup WNS\tTNS\tBC hold WNS\tTNS\tDRC\tunrouted\teqcheck\tseconds\tresult\n'; \
+	{ printf 'unit\tparameters\tcells+macros\tWC setup WNS\tTNS\tWC hold WNS\tTNS\tBC setup WNS\tTNS\tBC hold WNS\tTNS\tDRC\tunrouted\thold buffers\tequivalence\tseconds\tresult\n'; \
 	  cat $(PNR_DIR)/summary.tsv; } | column -t -s "$$(printf '\t')"; \
 	for u in $(PNR_UNITS); do grep -q "^$$u	" $(PNR_DIR)/summary.tsv || { echo "pnr: no result for $$u"; rc=1; }; done; \
 	exit $$rc
@@ -166,7 +162,8 @@ pnr-%:
 	test -n "$$top" || { echo "pnr: unit $* is not listed"; exit 1; }; \
 	start=$$(date +%s); \
 	{ $(call pnr_synth,$(word 1,$(PNR_$*)),$(wordlist 2,9,$(PNR_$*)),$$dir) && \
-	  $(call pnr_flow,$(word 1,$(PNR_$*)),$$dir); } || echo "pnr $*: layout did not finish"; \
+	  { $(if $(PNR_ENV_$*),export $(PNR_ENV_$*);) $(call pnr_flow,$(word 1,$(PNR_$*)),$$dir); }; } || \
+	  echo "pnr $*: layout did not finish"; \
 	secs=$$(( $$(date +%s) - start )); \
 	for corner in WC BC; do \
 	  libs=$$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
@@ -175,23 +172,41 @@ pnr-%:
 	    sta -no_splash -exit syn/pnr/corner_sta.tcl > $$dir/flow/sta_$$corner.log 2>&1 || true; \
 	done; \
 	if [ -f $$dir/flow/results/asap7/$$top/base/6_final.v ]; then \
-	  $(call pnr_eqcheck,$(word 1,$(PNR_$*)),$(wordlist 2,9,$(PNR_$*)),$$dir,$(or $(PNR_CLOCKS_$*),clk)); \
+	  $(call pnr_equivalence,$(word 1,$(PNR_$*)),$(wordlist 2,9,$(PNR_$*)),$$dir,$(or $(PNR_CLOCKS_$*),clk)); \
 	fi; \
 	python3 syn/pnr/check_layout.py --name $* --flow $$dir/flow --design $$top --seconds $$secs \
-	  --params "$(wordlist 2,9,$(PNR_$*))" --eqcheck $$dir/eq --summary $(PNR_DIR)/summary.tsv
+	  --params "$(wordlist 2,9,$(PNR_$*))" --equivalence $$dir/eq --summary $(PNR_DIR)/summary.tsv
 
 # GATE LEVEL
 # The synthesized netlist of the sign-off build under the RTL's name: the reset
 # test from an unknown start, then the smoke test of the top-level testbench
+# with the netlist as instance A and the RTL, renamed bnh_top_rtl, as instance
+# B. Two netlists do not fit in the machine's memory. gl-netlist writes the
+# netlist and gl-sim runs both tests on it.
 PARAMS_signoff := BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
 GL_DIR  := $(BUILD)/gl
 GL_SEED ?= 1
+# Extra plusargs of the smoke test, such as +TRACE to follow its bursts
+GL_PLUSARGS ?=
 
 gl:
+	@$(MAKE) --no-print-directory gl-netlist
+	@$(MAKE) --no-print-directory gl-sim
+
+gl-netlist:
 	@$(call gl_netlist,$(PARAMS_signoff),$(GL_DIR))
-	@python3 dv/gl/reset_flops.py $(GL_DIR)/bnh_top_gates.v u_dut.u_gates $(GL_DIR)/gl_flops.svh
+
+gl-sim:
+	@test -f $(GL_DIR)/bnh_top_gates.v || { echo "gl: no netlist, run make gl"; exit 1; }
+	@sed 's/^module bnh_top\b/module bnh_top_rtl/' rtl/bnh_top.sv > $(GL_DIR)/bnh_top_rtl.sv
+	@sed '/^rtl\/bnh_top\.sv$$/d' rtl/bnh.f > $(GL_DIR)/rtl_units.f
+	@python3 dv/gl/reset_flops.py $(GL_DIR)/bnh_top_gates.v u_dut.g_gates.u_gates $(GL_DIR)/gl_flops.svh
 	@rc=0; $(call gl_reset_test,$(GL_DIR),$(GL_DIR)/gl_reset.log) || rc=1; \
 	grep -E '^(PASS|FAIL) gl_reset|ERROR' $(GL_DIR)/gl_reset.log | head -40; \
 	grep -q '^PASS gl_reset' $(GL_DIR)/gl_reset.log || rc=1; \
-	GATES=1 RTL_F=dv/gl/bnh_gl.f SIM=sim PARAMS=signoff TEST=smoke SEED=$(GL_SEED) dv/scripts/run_test.sh || rc=1; \
+	log=$(GL_DIR)/smoke-$(GL_SEED).log; \
+	$(call gl_smoke_test,$(GL_SEED),$(PARAMS_signoff),+TEST=smoke +SEED=$(GL_SEED) +CRC_VECTORS=$(CURDIR)/dv/tests/cases/crc32_vectors.txt $(GL_PLUSARGS),$$log) || rc=1; \
+	asserts=$$(grep -E 'Assertion failed|ProcAssertFail' $$log | grep -vc 'tb_top'); \
+	grep -E '^(PASS|FAIL) |^ERROR|Assertion failed' $$log | head -20; \
+	{ grep -q '^PASS ' $$log && [ "$$asserts" -eq 0 ]; } || { echo "gl: smoke test failed, $$asserts design assertion failures, see $$log"; rc=1; }; \
 	[ $$rc -eq 0 ] || echo "gl: FAILED"; exit $$rc

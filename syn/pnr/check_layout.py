@@ -43,6 +43,19 @@ def unrouted_nets(def_path, problems):
     return unrouted
 
 
+def hold_buffers(log_dir, problems):
+    """Hold buffers that every repair of the flow inserted, from its logs."""
+    logs = sorted(log_dir.glob("*.log"))
+    if not (log_dir / "4_1_cts.log").is_file():
+        fail(problems, "4_1_cts.log is missing")
+        return None
+    total = 0
+    for log in logs:
+        for count in re.findall(r"Inserted (\d+) hold buffers", log.read_text(errors="replace")):
+            total += int(count)
+    return total
+
+
 def corner_slacks(log_path, problems):
     """Worst slack and total negative slack, setup then hold."""
     try:
@@ -68,7 +81,7 @@ def main():
     parser.add_argument("--design", required=True)
     parser.add_argument("--seconds", type=int, required=True)
     parser.add_argument("--params", default="")
-    parser.add_argument("--eqcheck", required=True, help="folder of the equivalence check")
+    parser.add_argument("--equivalence", required=True, help="folder of the equivalence check")
     parser.add_argument("--summary", required=True, help="table to which a row is added")
     args = parser.parse_args()
 
@@ -113,10 +126,12 @@ def main():
             if worst < 0 or total < 0:
                 fail(problems, f"{check} slack {worst:.1f} ps (TNS {total:.1f}) at {corner}")
     row += [str(drc), str(len(unrouted)) if unrouted is not None else "?"]
+    buffers = hold_buffers(logs, problems)
+    row.append(str(buffers) if buffers is not None else "?")
 
     # EQUIVALENCE
     try:
-        exit_code = int((Path(args.eqcheck) / "exit_code").read_text())
+        exit_code = int((Path(args.equivalence) / "exit_code").read_text())
     except (OSError, ValueError):
         exit_code = None
         fail(problems, "no result of the equivalence check")
