@@ -34,8 +34,11 @@ module bnh_rs_enc_lane
   localparam look_t LOOK_TWO_RS239 = gf_lookahead(MODE_RS239, 2);
   localparam look_t LOOK_TWO_RS223 = gf_lookahead(MODE_RS223, 2);
 
-  // Parity of `steps` symbols from a register at zero, constant taps only
+  // Parity of `steps` symbols from a register at zero, constant taps only. The pragma keeps it a
+  // function in the lint and simulation model, which otherwise inlines it into every lane without
+  // unrolling the step loop and more than doubles the size of the testbench model.
   function automatic state_t look_apply(look_t table_in, symbols_t symbols, int unsigned steps);
+    /*verilator no_inline_task*/
     state_t result;
     result = '0;
     for (int unsigned pos = 0; pos < PAR_MAX; pos++) begin
