@@ -105,7 +105,16 @@ esac
 
 grep -E '^(GOODPUT|DRR|ACK latency|strict priority|ADAPT|ERRORS)' "$LOG"
 SUMMARY=$(grep -E '^(PASS|FAIL) ' "$LOG" | tail -1)
-ASSERTS=$(grep -E 'Assertion failed|ProcAssertFail' "$LOG" | grep -vc 'tb_top')
+# Design assertion failures: those of the RTL and its bound checkers, whose scope lies in one of the
+# two instances (tb_top.u_a, tb_top.u_b). The testbench's own lie elsewhere; a failure line whose
+# scope cannot be read counts as the design's.
+ASSERTS=$(grep -E 'Assertion failed|ProcAssertFail' "$LOG" | awk '
+  match($0, /Assertion failed in [^ :]+/) {
+    scope = substr($0, RSTART + 20, RLENGTH - 20)
+    if (scope !~ /^(TOP\.)?tb_top\.u_[ab]\./) next
+  }
+  { count++ }
+  END { print count + 0 }')
 if [ $RC -eq 0 ] && [ "$ASSERTS" -eq 0 ] && echo "$SUMMARY" | grep -q '^PASS '; then
   echo "$SUMMARY ($SIM, log $LOG)"
   exit 0
