@@ -75,7 +75,7 @@ case "$SIM" in
       echo "$BUILD_KEY" > "$BUILD/rtl_list"
       verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
         $PARAM_ARGS --top-module tb_top dv/tb/bnh_tb.vlt -f "$RTL_F" -f dv/tb.f -Mdir "$BUILD" -j "$JOBS" \
-        -CFLAGS -O1 > "$BUILD/build.log" 2>&1
+        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" > "$BUILD/build.log" 2>&1
       if [ $? -ne 0 ] || [ ! -x "$STAMP" ]; then
         touch "$FAILED"
         grep -E '%Error' "$BUILD/build.log" | head -20

@@ -14,3 +14,8 @@ lint_off -rule WIDTHEXPAND -file "*dv/tb/*"
 lint_off -rule WIDTHEXPAND -file "*dv/tests/*"
 lint_off -rule WIDTHTRUNC -file "*dv/tb/*"
 lint_off -rule WIDTHTRUNC -file "*dv/tests/*"
+// Each RAM macro model stays a module of its own, so that its code is emitted once and shared by
+// every instance instead of once for each of the hundreds of macros of a large build.
+no_inline -module "fakeram7_256x256"
+no_inline -module "fakeram7_2048x39"
+no_inline -module "fakeregfile_128x64"
