@@ -80,9 +80,10 @@ model:
 	@grep -q "No error found" $(BUILD)/model/txbuf_pipe.log || { grep -v explored $(BUILD)/model/txbuf_pipe.log | tail -60; exit 1; }
 	@grep "states," $(BUILD)/model/txbuf_pipe.log
 
-# Line and branch coverage of the RTL in Verilator over the regression's top-level tests and the
-# IRS testbench, per unit, with the test plan's cover points; fails below COV_MIN percent
-COV_JOBS ?= 3
+# Line and branch coverage of the RTL in Verilator over the rows of dv/coverage/tests.list (top-level
+# tests at two builds and the IRS testbench at both depths), per unit, with the test plan's cover
+# points; fails on a failed build or run, a missing report, or a figure below COV_MIN percent
+COV_JOBS ?= 2
 COV_MIN  ?= 90
 coverage:
 	@COV_JOBS=$(COV_JOBS) COV_MIN=$(COV_MIN) dv/coverage/run.sh

@@ -1,7 +1,9 @@
 `verilator_config
-// Coverage counts the design only. The testbench, the bound checkers and the
-// RAM macro simulation models are excluded as groups.
+// The testbenches, which are not design
 coverage_off -file "*dv/*"
+// Formal harnesses and the lookup checker bound from formal/
 coverage_off -file "*formal/*"
+// Bound checker modules, simulation-only assertion code
 coverage_off -file "*rtl/*_chk.sv"
+// Simulation models of the PDK's RAM macros, which are replaced by the macros on the chip
 coverage_off -file "*rtl/models/*"

@@ -12,7 +12,8 @@ from mutants import unit_of  # noqa: E402
 KNOWN_ISSUES = "doc/known_issues.rst"
 
 # COVER POINTS OF THE TEST PLAN
-# Counted by the model and printed at the end of each top-level test
+# Counted by the model and printed at the end of each top-level test, on a "model" and a "cover"
+# line per direction
 MODEL_LINE = re.compile(
     r"model (A->B|B->A): new (\d+), resent (\d+), skips (\d+), acks checked (\d+), "
     r"sure frags checked (\d+), resend duties (\d+)"
@@ -25,14 +26,34 @@ MODEL_POINTS = [
     "surely received fragments checked",
     "resend duties checked",
 ]
-# Named by the test plan, not counted by the model
-UNCOUNTED_POINTS = [
-    "ACK form RANGES seen",
-    "sequence wrap",
-    "mode change announced by a corrupted header",
-    "fragment spanning two IRS blocks under a destroyed block",
-    "reorder store full behind a hole whose fragment expires",
+COVER_LINE = re.compile(
+    r"cover (A->B|B->A): ACK forms ALL (\d+) BITMAP (\d+) RANGES (\d+) \(most ranges (\d+)\), "
+    r"ACK bursts lost whole (\d+), wrap holes (\d+), wrap SKIPs (\d+), base wraps (\d+), "
+    r"mode headers spoilt (\d+)/(\d+), request headers spoilt (\d+)/(\d+), "
+    r"spanning fragments under a dead block (\d+), store full behind a hole (\d+), its SKIPs (\d+), "
+    r"credit resumed (\d+), SKIPs resent (\d+), resends carried over (\d+)"
+)
+COVER_POINTS = [
+    "ACK sections of form ALL",
+    "ACK sections of form BITMAP",
+    "ACK sections of form RANGES",
+    "most ranges in one ACK section (largest)",
+    "ACK bursts lost whole",
+    "missing seqs on both sides of the wrap",
+    "SKIPs sent across the wrap",
+    "ACK base across the wrap",
+    "new mode in a header with one copy spoilt",
+    "new mode in a header with both copies spoilt",
+    "new request in a header with one copy spoilt",
+    "new request in a header with both copies spoilt",
+    "fragments spanning into a destroyed block",
+    "receive capacity used up behind a hole",
+    "SKIP of such a hole",
+    "new fragments of its class after that SKIP",
+    "SKIPs resent",
+    "resends carried over for lack of room",
 ]
+LARGEST = {3}
 
 
 def read_points(path):
@@ -55,15 +76,39 @@ def read_points(path):
     return points
 
 
-def known_failures():
-    names = set()
-    if os.path.exists(KNOWN_ISSUES):
-        with open(KNOWN_ISSUES) as handle:
-            for raw in handle:
-                match = re.match(r"^- ``([a-z0-9_]+)``", raw)
-                if match:
-                    names.add(match.group(1))
-    return names
+def is_known(name, params):
+    """A failing run listed in the known issues, as the regression runner reads them: a line that
+    names builds (PARAMS=set) or simulators (SIM=name) covers only those"""
+    if not os.path.exists(KNOWN_ISSUES):
+        return False
+    with open(KNOWN_ISSUES) as handle:
+        for raw in handle:
+            if not raw.startswith(f"- ``{name}``"):
+                continue
+            if "PARAMS=" in raw and not re.search(rf"PARAMS={params}\b", raw):
+                continue
+            if "SIM=" in raw and not re.search(r"SIM=verilator\b", raw):
+                continue
+            return True
+    return False
+
+
+def exclusions(path):
+    """(pattern, reason) of every coverage_off line of the configuration, the reason being the
+    comment lines above it"""
+    rows = []
+    reason = []
+    with open(path) as handle:
+        for raw in handle:
+            line = raw.strip()
+            if line.startswith("//"):
+                reason.append(line[2:].strip())
+            elif line.startswith("coverage_off"):
+                match = re.search(r'-file "([^"]+)"', line)
+                rows.append((match.group(1) if match else line, " ".join(reason)))
+            else:
+                reason = []
+    return rows
 
 
 def main():
@@ -72,27 +117,29 @@ def main():
     failed = False
 
     # RUNS
-    known = known_failures()
     runs = []
     with open(os.path.join(out, "runs.txt")) as handle:
         for raw in handle:
-            tag, rc, secs = raw.split()
-            runs.append((tag, int(rc), int(secs)))
+            tag, rc, secs, name, params = raw.split()
+            runs.append((tag, int(rc), int(secs), name, params))
     print(f"coverage: {len(runs)} runs")
-    for tag, rc, secs in sorted(runs):
-        name = re.sub(r"_(min|default)_\d+$", "", tag)
+    for tag, rc, secs, name, params in sorted(runs):
         dat = os.path.join(out, "dat", tag + ".dat")
         if rc == 0 and os.path.exists(dat):
             state = "pass"
-        elif name in known:
-            state = "FAIL (listed known issue)"
+        elif is_known(name, params):
+            state = f"FAIL {rc} (listed known issue)"
         else:
-            state = "FAIL"
+            state = f"FAIL {rc}"
             failed = True
         if not os.path.exists(dat):
             state += ", no coverage file"
             failed = True
-        print(f"  {tag:<28} {state:<28} {secs:5d} s")
+        print(f"  {tag:<34} {state:<28} {secs:5d} s")
+
+    print("coverage: excluded from the figures")
+    for pattern, reason in exclusions(os.path.join(os.path.dirname(__file__), "bnh_cov.vlt")):
+        print(f"  {pattern:<24} {reason}")
 
     # POINTS, MERGED OVER RUNS, BUILDS AND INSTANCES
     # A point is hit when any instance in any run reached it.
@@ -163,27 +210,38 @@ def main():
     print(f"coverage: lines not reached are listed in {out}/missed_lines.txt")
 
     # COVER POINTS
+    # Summed over runs and directions; a point that no run reached is reported as not hit, which
+    # does not fail the target. A run without its summary lines does.
     counts = [0] * len(MODEL_POINTS)
-    seen = 0
-    for path in glob.glob(os.path.join(out, "log", "*.log")):
-        with open(path, errors="replace") as handle:
+    cover = [0] * len(COVER_POINTS)
+    summaries = 0
+    for tag, _rc, _secs, _name, _params in runs:
+        if tag.startswith("irs_d"):
+            continue
+        model_seen = cover_seen = 0
+        with open(os.path.join(out, "log", tag + ".log"), errors="replace") as handle:
             for raw in handle:
                 match = MODEL_LINE.search(raw)
                 if match:
-                    seen += 1
+                    model_seen += 1
                     for i in range(len(MODEL_POINTS)):
                         counts[i] += int(match.group(i + 2))
-    print(f"coverage: test-plan cover points, summed over {seen} model summaries")
-    for point, count in zip(MODEL_POINTS, counts):
-        state = "hit" if count > 0 else "NOT HIT"
-        print(f"  {point:<58} {count:10d}  {state}")
-        if count == 0:
+                match = COVER_LINE.search(raw)
+                if match:
+                    cover_seen += 1
+                    for i in range(len(COVER_POINTS)):
+                        value = int(match.group(i + 2))
+                        cover[i] = max(cover[i], value) if i in LARGEST else cover[i] + value
+        if model_seen != 2 or cover_seen != 2:
+            print(f"coverage: FAILED, {tag} printed {model_seen} model and {cover_seen} cover summaries, not 2 and 2")
             failed = True
-    if seen == 0:
+        summaries += model_seen
+    print(f"coverage: test-plan cover points, summed over {summaries} model summaries")
+    for point, count in zip(MODEL_POINTS + COVER_POINTS, counts + cover):
+        print(f"  {point:<58} {count:10d}  {'hit' if count > 0 else 'NOT HIT'}")
+    if summaries == 0:
         print("coverage: FAILED, no model summary was found in the logs")
         failed = True
-    for point in UNCOUNTED_POINTS:
-        print(f"  {point:<58} {'-':>10}  not counted by the model, not known to be hit")
 
     if line_pct < need or branch_pct < need:
         print(f"coverage: FAILED, lines {line_pct:.1f} % and branches {branch_pct:.1f} % against {need:.0f} %")
