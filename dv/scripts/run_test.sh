@@ -58,24 +58,25 @@ sources() {
 case "$SIM" in
   verilator)
     # One build per parameter set, shared by every test; a failed build is not retried until a
-    # source changes
+    # source changes. Each generated C++ file is compiled on its own: with -j, Verilator would
+    # otherwise join them into one file per job, whose compile takes gigabytes and an hour.
     STAMP=$BUILD/Vtb_top
     FAILED=$BUILD/build.failed
     BUILD_KEY="$RTL_F$PARAM_ARGS"
     exec 9> "$BUILD/.lock"
     flock 9
     if [ -f "$FAILED" ] && [ "$(cat "$BUILD/rtl_list" 2>/dev/null)" = "$BUILD_KEY" ] &&
-      [ -z "$(find $(sources "$RTL_F" dv/tb.f) dv/tb dv/tests -newer "$FAILED" 2>/dev/null | head -1)" ]; then
+      [ -z "$(find $(sources "$RTL_F" dv/tb.f) dv/tb dv/tests -newer "$FAILED" \( -name "*.sv*" -o -name "*.vlt" -o -name "*.f" \) 2>/dev/null | head -1)" ]; then
       echo "FAIL $TEST seed $SEED params $PARAMS: build failed earlier, see $BUILD/build.log"
       exit 1
     fi
     if [ ! -x "$STAMP" ] || [ "$(cat "$BUILD/rtl_list" 2>/dev/null)" != "$BUILD_KEY" ] ||
-      [ -n "$(find $(sources "$RTL_F" dv/tb.f) dv/tb dv/tests -newer "$STAMP" 2>/dev/null | head -1)" ]; then
+      [ -n "$(find $(sources "$RTL_F" dv/tb.f) dv/tb dv/tests -newer "$STAMP" \( -name "*.sv*" -o -name "*.vlt" -o -name "*.f" \) 2>/dev/null | head -1)" ]; then
       rm -f "$STAMP" "$FAILED"
       echo "$BUILD_KEY" > "$BUILD/rtl_list"
       verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
         $PARAM_ARGS --top-module tb_top dv/tb/bnh_tb.vlt -f "$RTL_F" -f dv/tb.f -Mdir "$BUILD" -j "$JOBS" \
-        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" > "$BUILD/build.log" 2>&1
+        --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" > "$BUILD/build.log" 2>&1
       if [ $? -ne 0 ] || [ ! -x "$STAMP" ]; then
         touch "$FAILED"
         grep -E '%Error' "$BUILD/build.log" | head -20
