@@ -106,6 +106,7 @@ def exclusions(path):
             elif line.startswith("coverage_off"):
                 match = re.search(r'-file "([^"]+)"', line)
                 rows.append((match.group(1) if match else line, " ".join(reason)))
+                reason = []
             else:
                 reason = []
     return rows
@@ -199,6 +200,9 @@ def main():
         branch_pct = 100.0 * branches_hit / branches if branches else 100.0
         print(f"  {unit:<10} lines {lines_hit:6d}/{lines:<6d} {line_pct:5.1f} %   "
               f"branches {branches_hit:6d}/{branches:<6d} {branch_pct:5.1f} %")
+    if total[0] == 0 or total[2] == 0:
+        print("coverage: FAILED, no line or no branch points of the RTL were read")
+        return 1
     line_pct = 100.0 * total[1] / total[0]
     branch_pct = 100.0 * total[3] / total[2]
     print(f"  {'all':<10} lines {total[1]:6d}/{total[0]:<6d} {line_pct:5.1f} %   "
