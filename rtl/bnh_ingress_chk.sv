@@ -103,6 +103,40 @@ module bnh_ingress_chk
   ) |-> sched_allowed_q[ing_bst_new.cls] && ((ing_bst_new.cls == '0) || !sched_allowed_q[0]) &&
       (ing_bst_new.len_m1 == sched_head_q[ing_bst_new.cls].len_m1));
 
+  // Pick rate
+  // An idle scheduler with an allowed head offers one within four cycles. The
+  // bound holds for heads of one block, so a longer head valid in any class
+  // ends the count. A request withdrawn by the planner starts it again.
+  localparam int unsigned PICK_CYCLES_MAX = 4;
+
+  logic       sched_request;
+  logic       sched_short_heads;
+  logic [2:0] request_cycles_q;  // idle cycles with an allowed head, saturating
+
+  always_comb begin
+    sched_short_heads = 1'b1;
+    for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+      if (sched_head_valid[c] && (32'(sched_head[c].len_m1) >= BLOCK_BYTES)) begin
+        sched_short_heads = 1'b0;
+      end
+    end
+  end
+
+  assign sched_request = !ing_bst_new_valid && (sched_allowed != '0) && sched_short_heads;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_cycles_q <= '0;
+    end else if (!sched_request) begin
+      request_cycles_q <= '0;
+    end else if (request_cycles_q != '1) begin
+      request_cycles_q <= request_cycles_q + 3'd1;
+    end
+  end
+
+  ap_pick_rate :
+  assert property (sched_request |-> (32'(request_cycles_q) < PICK_CYCLES_MAX));
+
   // A quantum of at least one block lets every visit serve a 256-byte head
   for (genvar c = 1; c < NUM_CLASSES_MAX; c++) begin : g_quantum
     ap_quantum_min :
