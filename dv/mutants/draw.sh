@@ -12,7 +12,9 @@ mkdir -p "$out"
 case "${1:-}" in
   --new-source)
     [ ! -e "$3" ] || { echo "draw: $3 exists" >&2; exit 2; }
-    openssl enc -aes-256-ctr -pass "pass:$2" -nosalt -pbkdf2 < /dev/zero 2> /dev/null | head -c 65536 > "$3"
+    # openssl stops on a broken pipe once head has its bytes, so only the length is checked
+    openssl enc -aes-256-ctr -pass "pass:$2" -nosalt -pbkdf2 < /dev/zero 2> /dev/null | head -c 65536 > "$3" || true
+    [ "$(wc -c < "$3")" -eq 65536 ] || { echo "draw: random source $3 short" >&2; exit 2; }
     exit 0
     ;;
   --add)
