@@ -1152,6 +1152,7 @@ class bnh_tests;
 `include "bnh_tests_rx.svh"
 `include "bnh_tests_closure.svh"
 `include "bnh_tests_audit.svh"
+`include "bnh_tests_mutants.svh"
 
   task run();
     bit found;
@@ -1161,6 +1162,7 @@ class bnh_tests;
     if (!found) run_rx(found);
     if (!found) run_closure(found);
     if (!found) run_audit(found);
+    if (!found) run_mutants(found);
     if (!found)
     case (name)
       "regs": t_regs();
