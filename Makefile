@@ -87,7 +87,8 @@ COV_MIN  ?= 90
 coverage:
 	@COV_JOBS=$(COV_JOBS) COV_MIN=$(COV_MIN) dv/coverage/run.sh
 
-# Planted faults of the units listed in dv/mutants/enabled, each run on a copy of rtl/
+# Planted faults, every row of the table, each run on a copy of rtl/ by its own
+# runs (dv/mutants/tests.tsv), two at a time unless JOBS says otherwise
 mutants:
 	@dv/mutants/run.sh --ci
 

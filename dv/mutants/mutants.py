@@ -272,7 +272,7 @@ HEADER = (
     "# Each is applied only to a copy of rtl/ under build/mut/ by dv/mutants/run.sh, never to the product.\n"
     "# old and new are the line's code without indentation or end-of-line comment; test is the test expected\n"
     "# to kill it. status: killed, survived, no-build, line-gone, or pending with its reason.\n"
-    "# Units run in CI are listed in dv/mutants/enabled, waived survivors in dv/mutants/waivers.tsv.\n"
+    "# dv/mutants/tests.tsv gives the runs of each row, dv/mutants/waivers.tsv the waived survivors.\n"
 )
 
 

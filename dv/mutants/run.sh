@@ -1,15 +1,18 @@
 #!/usr/bin/env bash
 # Runs mutants of dv/mutants/mutants.tsv, each on its own copy: dv/mutants/run.sh [--record] [--ci | ID ...]
-# --ci takes the rows whose unit is listed in dv/mutants/enabled and fails on any row that is not killed
-# and not waived in dv/mutants/waivers.tsv. A survivor with a proof dv/mutants/equiv/ID.sby counts as
-# equivalent once the proof passes. dv/mutants/tests.tsv adds tests that run after a row's own test.
+# --ci takes every row. It fails on a row that is not killed, not proved equivalent and not waived in
+# dv/mutants/waivers.tsv, on more than two waivers, and when fewer than MUT_LIVE_MIN (30) rows still
+# have their line. A row recorded as line-gone counts as gone only while its line is missing.
+# dv/mutants/tests.tsv gives the runs of a row (test, seed, error rate, build, cycle cap), tried in
+# order until one fails; a row without one runs its table test at every regression entry. A survivor
+# with a proof dv/mutants/equiv/ID.sby counts as equivalent once the proof passes.
 # --record writes each result into the table's status column.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 top=$PWD
 out=${MUT_OUT:-$top/build/mut}
-jobs=${JOBS:-4}
+jobs=${JOBS:-2}
 mkdir -p "$out"
 
 record=0
@@ -28,10 +31,7 @@ field() {
 }
 
 if [ "$ci" -eq 1 ]; then
-  enabled=$(grep -v '^#' dv/mutants/enabled | tr '\n' ' ')
-  for id in $(python3 dv/mutants/mutants.py ids); do
-    case " $enabled " in *" $(field "$id" unit) "*) ids+=("$id") ;; esac
-  done
+  read -r -a ids <<< "$(python3 dv/mutants/mutants.py ids)"
 fi
 if [ "${#ids[@]}" -eq 0 ]; then
   echo "mutants: no row selected" >&2
@@ -52,16 +52,29 @@ make_copy() {
   fi
 }
 
-# Entries of one test in the regression list, else seed 1 at default sizes
-entries() {
-  local name="$1" found
-  found=$(awk -v n="$name" '$1 == n { print $2, $3, $4 }' dv/tests/regress.list)
-  if [ -n "$found" ]; then echo "$found"; else echo "1 0 default"; fi
+# Runs of one row, one a line as "test seed ber params cycles"
+runs_of() {
+  local id="$1" test found
+  found=$(awk -F'\t' -v i="$id" '$1 == i { print $2, $3, $4, $5, $6 }' dv/mutants/tests.tsv)
+  if [ -n "$found" ]; then
+    echo "$found"
+    return
+  fi
+  test=$(field "$id" test)
+  found=$(awk -v n="$test" '$1 == n { print n, $2, $3, $4, "-" }' dv/tests/regress.list)
+  if [ -n "$found" ]; then echo "$found"; else echo "$test 1 - default -"; fi
+}
+
+# Name of a run, for its copy and logs
+run_key() {
+  echo "$1-$2-$4-$5"
 }
 
 # One test entry in a copy; prints pass, killed, no-build, timeout or error, and leaves the log
 run_entry() {
-  local root="$1" name="$2" seed="$3" ber="$4" params="$5" limit="$6" log="$7" rc
+  local root="$1" name="$2" seed="$3" ber="$4" params="$5" cycles="$6" limit="$7" log="$8" rc plus=""
+  [ "$ber" = - ] && ber=""
+  [ "$cycles" = - ] || plus="+MAX_CYCLES=$cycles"
   if [ "$name" = golay_word ]; then
     (cd "$root" && BUILD=build timeout "$limit" formal/hdr/run_golay_word.sh) > "$log" 2>&1
     rc=$?
@@ -71,7 +84,7 @@ run_entry() {
     rc=$?
   else
     (cd "$root" && SIM=sim TEST="$name" SEED="$seed" BER="$ber" PARAMS="$params" RTL_F=rtl/bnh_sim.f \
-      timeout "$limit" dv/scripts/run_test.sh) > "$log" 2>&1
+      PLUSARGS="$plus" timeout "$limit" dv/scripts/run_test.sh) > "$log" 2>&1
     rc=$?
     cat "$root/build/dv/sim-$params/$name-$seed.log" >> "$log" 2> /dev/null
   fi
@@ -90,34 +103,23 @@ run_entry() {
   fi
 }
 
-# Baseline of one test on an unchanged copy: an entry must pass there before a mutant runs it, and
-# a test counts only if at least one of its entries passes
+# Baseline of one run on an unchanged copy: it must pass there before a mutant runs it
 baseline() {
-  local name="$1" root="$out/base-$1" start verdict seed ber params
+  local key="$1" root="$out/base-$1" start verdict name seed ber params cycles
+  read -r name seed ber params cycles <<< "$2"
   make_copy "$root" || return 1
   start=$(date +%s)
-  : > "$root/passing"
-  while read -r seed ber params; do
-    verdict=$(run_entry "$root" "$name" "$seed" "$ber" "$params" 3600 "$root/base-$seed.log")
-    if [ "$verdict" = pass ]; then
-      echo "$seed $ber $params" >> "$root/passing"
-    else
-      echo "baseline $name seed $seed: $verdict, see $root/base-$seed.log; that entry is left out"
-    fi
-  done < <(entries "$name")
-  [ -s "$root/passing" ] || return 1
+  verdict=$(run_entry "$root" "$name" "$seed" "$ber" "$params" "$cycles" 3600 "$root/base.log")
+  if [ "$verdict" != pass ]; then
+    echo "baseline $key: $verdict, see $root/base.log"
+    return 1
+  fi
   echo "$(($(date +%s) - start))" > "$root/seconds"
 }
 
-# Tests of a row: the table's own, then those added for it in dv/mutants/tests.tsv
-tests_of() {
-  field "$1" test
-  awk -F'\t' -v i="$1" '$1 == i { print $2 }' dv/mutants/tests.tsv 2> /dev/null
-}
-
-# One mutant: copy, apply, run every entry of its tests until one fails
+# One mutant: copy, apply, then its runs in order until one fails
 run_mutant() {
-  local id="$1" root="$out/$1" limit verdict seed ber params detail test
+  local id="$1" root="$out/$1" limit verdict detail key name seed ber params cycles
   make_copy "$root" || { echo "$id error copy"; return; }
   if ! python3 dv/mutants/mutants.py apply "$id" "$root" > "$root/apply.log" 2>&1; then
     echo "$id line-gone $(cat "$root/apply.log")"
@@ -129,19 +131,22 @@ run_mutant() {
   fi
   detail=""
   verdict=pass
-  for test in $(tests_of "$id"); do
-    [ -s "$out/base-$test/passing" ] || continue
-    limit=$((10 * $(cat "$out/base-$test/seconds") + 120))
-    while read -r seed ber params; do
-      verdict=$(run_entry "$root" "$test" "$seed" "$ber" "$params" "$limit" "$root/$test-$seed.log")
-      detail="$test seed $seed"
-      [ "$verdict" = pass ] || break
-    done < "$out/base-$test/passing"
+  while read -r name seed ber params cycles; do
+    key=$(run_key "$name" "$seed" "$ber" "$params" "$cycles")
+    if [ ! -s "$out/base-$key/seconds" ]; then
+      verdict=pending
+      detail="baseline $key does not pass"
+      continue
+    fi
+    limit=$((10 * $(cat "$out/base-$key/seconds") + 120))
+    verdict=$(run_entry "$root" "$name" "$seed" "$ber" "$params" "$cycles" "$limit" "$root/$key.log")
+    detail="$name seed $seed $params"
+    [ "$cycles" = - ] || detail="$detail within $cycles cycles"
     [ "$verdict" = pass ] || break
-  done
+  done < <(runs_of "$id")
   if [ "$verdict" = pass ] && [ -f "dv/mutants/equiv/$id.sby" ]; then
     verdict=$(equiv_proof "$id" "$root")
-    detail="proof dv/mutants/equiv/$id.sby"
+    detail="proof dv/mutants/equiv/$id.sby after $detail"
   fi
   [ "$verdict" = pass ] && verdict=survived
   echo "$id $verdict $detail"
@@ -169,45 +174,45 @@ equiv_proof() {
 }
 
 # BASELINES, side by side; a baseline that passes leaves its seconds
-declare -A tests=()
+declare -A runs=()
 for id in "${ids[@]}"; do
-  for name in $(tests_of "$id"); do
-    tests[$name]=1
-  done
+  [[ "$(field "$id" status)" == line-gone* ]] && continue
+  while read -r name seed ber params cycles; do
+    runs[$(run_key "$name" "$seed" "$ber" "$params" "$cycles")]="$name $seed $ber $params $cycles"
+  done < <(runs_of "$id")
 done
-export -f make_copy entries run_entry baseline run_mutant equiv_proof field tests_of
+export -f make_copy runs_of run_key run_entry baseline run_mutant equiv_proof field
 export out top
-printf '%s\n' "${!tests[@]}" | xargs -r -P "$jobs" -n 1 bash -c 'baseline "$0"'
-declare -A base_ok=()
-for name in "${!tests[@]}"; do
-  if [ -f "$out/base-$name/seconds" ]; then
-    base_ok[$name]=1
-    echo "baseline $name: pass in $(cat "$out/base-$name/seconds") s"
+for key in "${!runs[@]}"; do
+  echo "$key ${runs[$key]}"
+done | xargs -r -P "$jobs" -L 1 bash -c 'baseline "$0" "$*"'
+for key in "${!runs[@]}"; do
+  if [ -f "$out/base-$key/seconds" ]; then
+    echo "baseline $key: pass in $(cat "$out/base-$key/seconds") s"
   fi
 done
 
 # MUTANTS
 results=$out/results.tsv
 : > "$results"
-for id in "${ids[@]}"; do
-  test=$(field "$id" test)
-  if [ -n "${base_ok[$test]:-}" ]; then
-    echo "$id"
-  else
-    echo "$id pending baseline $test does not pass" >> "$results"
-  fi
-done | xargs -r -P "$jobs" -n 1 bash -c 'run_mutant "$0"' >> "$results"
+printf '%s\n' "${ids[@]}" | xargs -r -P "$jobs" -n 1 bash -c 'run_mutant "$0"' >> "$results"
 
 # RESULTS
 fail=0
+live=0
 while read -r id verdict detail; do
   waiver=$(awk -F'\t' -v i="$id" '$1 == i { print $2 }' dv/mutants/waivers.tsv 2> /dev/null)
   line="$id $verdict $detail"
-  if [ "$verdict" != killed ] && [ "$verdict" != equivalent ]; then
-    if [ "$verdict" = survived ] && [ -n "$waiver" ]; then
-      line="$line (waived: $waiver)"
-    else
-      fail=$((fail + 1))
+  if [ "$verdict" = line-gone ] && [[ "$(field "$id" status)" == line-gone* ]]; then
+    line="$line (recorded as gone)"
+  else
+    live=$((live + 1))
+    if [ "$verdict" != killed ] && [ "$verdict" != equivalent ]; then
+      if [ "$verdict" = survived ] && [ -n "$waiver" ]; then
+        line="$line (waived: $waiver)"
+      else
+        fail=$((fail + 1))
+      fi
     fi
   fi
   echo "$line"
@@ -216,7 +221,17 @@ while read -r id verdict detail; do
     [ -n "$detail" ] && status="$verdict: $detail"
     python3 dv/mutants/mutants.py status "$id" "$status"
   fi
-done < <(sort "$results")
+done < <(sort -V "$results")
 
-echo "mutants: ${#ids[@]} run, $(grep -c ' killed ' "$results") killed, $fail not killed or waived"
+waived=$(grep -cv '^#' dv/mutants/waivers.tsv)
+echo "mutants: ${#ids[@]} rows, $live with their line, $(grep -c ' killed ' "$results") killed," \
+  "$(grep -c ' equivalent ' "$results") equivalent, $fail neither killed nor waived, $waived waived in all"
+if [ "$waived" -gt 2 ]; then
+  echo "mutants: at most two survivors may be waived" >&2
+  fail=$((fail + 1))
+fi
+if [ "$ci" -eq 1 ] && [ "$live" -lt "${MUT_LIVE_MIN:-30}" ]; then
+  echo "mutants: $live rows have their line, ${MUT_LIVE_MIN:-30} needed; dv/mutants/draw.sh --add draws more" >&2
+  fail=$((fail + 1))
+fi
 [ "$fail" -eq 0 ]
