@@ -368,21 +368,239 @@ read.
 Mutants
 -------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is
-listed in ``dv/mutants/enabled`` to its own copy of the tree and runs the
-row's test at every regression entry that passes on an unchanged copy,
-then the tests that ``dv/mutants/tests.tsv`` adds for the row. A failing
-check, an assertion or the testbench's cycle watchdog kills a mutant. A
-build error or a wall-clock time-out does not. A survivor with a proof in
-``dv/mutants/equiv/`` is run against the unchanged RTL by SymbiYosys with
-every input, clock and reset free, and counts as equivalent when the proof
-passes. Waived survivors are listed with their reason in
-``dv/mutants/waivers.tsv``.
+The mutants are deliberate test bugs: one-line faults of the RTL, each
+applied only to its own copy of the tree under ``build/mut/``, never to the
+product. ``dv/mutants/draw.sh`` drew the lines once with ``shuf`` across the
+units, half in control logic, and picked each line's fault from the fixed
+list of operators in ``dv/mutants/mutants.py``. The table
+``dv/mutants/mutants.tsv`` keeps every row's old and new text, the test
+that kills it and its last result. It was committed before any run. A row
+leaves it only when it no longer builds or its line is gone, and later draws
+only add rows.
 
-The status column of the table gives the test and seed that killed each
-row. Of the 30 rows, 19 are killed, m08 is equivalent, m09 is waived, the
-lines of m13, m19, m21 and m24 were rewritten since the draw, and m16, m17,
-m18, m22 and m30 survive their own tests (see the known issues):
+``make mutants`` runs every row, two at a time (``JOBS``). The runs of each
+row are in ``dv/mutants/tests.tsv``: test, seed, error rate, build and a
+cycle cap, tried in order until one fails. Each is the shortest run we found
+that kills the row, at ``min`` where that build kills it. The cap is about
+1.5 times the cycles of the same run on the unchanged RTL and is enforced by
+the testbench's cycle watchdog (``+MAX_CYCLES``), so a mutant that hangs is
+killed by the watchdog. Every run must first pass on an unchanged copy. A
+mutant run gets ten times that run's wall time plus two minutes, and a
+wall-clock time-out is not a kill, nor is a build error. A failing check, a
+bound assertion or the watchdog kills a mutant.
+
+A survivor with a proof ``dv/mutants/equiv/ID.sby`` is run against the
+unchanged RTL by SymbiYosys with every input and reset free, and counts as
+equivalent when the proof passes. At most two survivors may be waived, each
+with its reason in ``dv/mutants/waivers.tsv``. A row whose line is gone stays
+in the table as ``line-gone`` and counts as gone only while the line is
+still missing. The target fails on any other survivor, on a third waiver,
+and when fewer than 30 rows have their line.
+
+The lines of m13, m19, m21 and m24 were rewritten after the first draw. We
+drew four more rows, m31 to m34, with ``dv/mutants/draw.sh --add 4
+dv/mutants/draw2.rand``, whose random source is ``draw.sh --new-source
+"bonham-dll mutants second draw"``, and committed them before their first
+run. The script's unit shares gave one row each to the reorder, ACK, burst
+and top units, three in control logic and one in data, because every
+candidate line of the top unit is control logic. The line of m27 was
+rewritten later, and ``draw.sh --add 1 dv/mutants/draw3.rand`` (phrase
+"bonham-dll mutants third draw") added m35, again in the top unit. Of the 30
+rows that have their line, 17 are in control logic and 13 in data, because
+the five rows lost (two control, three data) were replaced through the
+script's unit shares, which do not look at the class of the rows lost.
+
+The table below gives the results of the last ``make mutants`` run on the
+current RTL, which ``dv/mutants/mutants.tsv`` records in its status column.
+A result "within N cycles" ran under that cycle cap. m06, m07, m14, m15 and
+m29 were killed by the cap itself: their tests ran past 1.5 times their
+cycles on the unchanged RTL. The run before it, without caps, killed each of
+them with the same test. The other kills are failing checks or bound
+assertions.
+
+.. list-table:: Mutant rows on the current RTL (make mutants)
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Class
+     - Fault
+     - Result
+   * - m01
+     - ack
+     - control
+     - ne_to_eq
+     - killed by ``ack_latency`` seed 1 min within 60000 cycles
+   * - m02
+     - burst
+     - control
+     - zero_to_one
+     - killed by ``ack_loss`` seed 2 min within 120000 cycles
+   * - m03
+     - rxchk
+     - data
+     - add_to_sub
+     - killed by ``ber`` seed 2 min within 120000 cycles
+   * - m04
+     - reorder
+     - control
+     - index_plus_one
+     - killed by ``smoke`` seed 2 min within 60000 cycles
+   * - m05
+     - irs_dec
+     - control
+     - eq_to_ne
+     - killed by ``irs_d8`` seed 3 min
+   * - m06
+     - hdr
+     - control
+     - negate_condition
+     - killed by ``hdr_corrupt`` seed 2 min within 140000 cycles
+   * - m07
+     - ack
+     - data
+     - sub_to_add
+     - killed by ``ack_loss`` seed 2 min within 120000 cycles
+   * - m08
+     - csr
+     - control
+     - lor_to_land
+     - equivalent (``dv/mutants/equiv/m08.sby``)
+   * - m09
+     - rxchk
+     - control
+     - negate_condition
+     - survives ber seed 2 min within 120000 cycles; waived
+   * - m10
+     - reorder
+     - data
+     - sub_to_add
+     - killed by ``egress_stall`` seed 1 min within 320000 cycles
+   * - m11
+     - ingress
+     - control
+     - add_to_sub
+     - killed by ``smoke`` seed 2 min within 60000 cycles
+   * - m12
+     - rxchk
+     - data
+     - drop_not
+     - killed by ``ber`` seed 2 min within 120000 cycles
+   * - m13
+     - ingress
+     - control
+     - eq_to_ne
+     - line gone
+   * - m14
+     - txbuf
+     - control
+     - one_to_zero
+     - killed by ``smoke`` seed 2 min within 60000 cycles
+   * - m15
+     - hdr
+     - data
+     - index_plus_one
+     - killed by ``hdr_corrupt`` seed 2 min within 140000 cycles
+   * - m16
+     - txbuf
+     - control
+     - zero_to_one
+     - killed by ``reset_clk`` seed 2 min within 170000 cycles
+   * - m17
+     - burst
+     - control
+     - zero_to_one
+     - equivalent (``dv/mutants/equiv/m17.sby``)
+   * - m18
+     - ack
+     - data
+     - add_to_sub
+     - killed by ``mut_ranges`` seed 1 min within 70000 cycles
+   * - m19
+     - ingress
+     - data
+     - index_plus_one
+     - line gone
+   * - m20
+     - irs_enc
+     - control
+     - negate_condition
+     - killed by ``irs_d8`` seed 3 min
+   * - m21
+     - la
+     - control
+     - negate_condition
+     - line gone
+   * - m22
+     - reorder
+     - data
+     - index_plus_one
+     - survives mut_cq_full seed 1 default within 220000 cycles; not waived
+   * - m23
+     - burst
+     - data
+     - eq_to_ne
+     - killed by ``smoke`` seed 2 min within 60000 cycles
+   * - m24
+     - la
+     - data
+     - add_to_sub
+     - line gone
+   * - m25
+     - irs_enc
+     - data
+     - sub_to_add
+     - killed by ``irs_d8`` seed 3 min
+   * - m26
+     - irs_dec
+     - data
+     - sub_to_add
+     - killed by ``irs_d8`` seed 3 min
+   * - m27
+     - irs_dec
+     - data
+     - index_plus_one
+     - line gone
+   * - m28
+     - csr
+     - data
+     - index_plus_one
+     - killed by ``regs`` seed 2 min within 12000 cycles
+   * - m29
+     - txbuf
+     - data
+     - sub_to_add
+     - killed by ``ack_loss`` seed 2 min within 120000 cycles
+   * - m30
+     - top
+     - control
+     - or_to_and
+     - killed by ``mut_counters`` seed 1 min within 50000 cycles
+   * - m31
+     - reorder
+     - control
+     - drop_not
+     - killed by ``smoke`` seed 2 min within 60000 cycles
+   * - m32
+     - ack
+     - control
+     - zero_to_one
+     - survives mut_ack_lat seed 1 min within 65000 cycles; waived
+   * - m33
+     - burst
+     - data
+     - land_to_lor
+     - killed by ``smoke`` seed 2 min within 60000 cycles
+   * - m34
+     - top
+     - control
+     - and_to_or
+     - killed by ``smoke`` seed 2 min within 60000 cycles
+   * - m35
+     - top
+     - control
+     - or_to_and
+     - killed by ``smoke`` seed 2 min within 60000 cycles
 
 - m08 changes the refusal of an access in flight from "clk or the
   handshake is in reset" to "both are in reset". Both signals fall together
@@ -400,9 +618,54 @@ m18, m22 and m30 survive their own tests (see the known issues):
   resent, and passes with and without the mutant. A capacity lowered while
   linked does not reach the case either, because the store keeps the
   capacities of the link-up until the next link-down (``rx_cap_live``).
+  ``make mutants`` runs only ``ber`` on this row.
+- m17 resets the burst FSM's section flag to 1 instead of 0. The flag is
+  read only when an answer is pending, and the only event that makes an
+  answer pending, the end of a received burst, clears the flag in the same
+  cycle, so the reset value is never read. The proof
+  ``dv/mutants/equiv/m17.sby`` (abc pdr) shows that the FSM and the mutant
+  give the same outputs for any inputs and resets after a common reset. Its
+  negative control, the flag set instead of cleared at the end of a
+  received burst, fails the same proof at step 2.
 
-m15 is killed by ``golay_word``, which ``dv/mutants/tests.tsv`` adds to its
-row.
+- m32 resets the ACK latency run flag to 1, so its count runs from reset
+  until the first burst heard. A section is built only after a build
+  start, which the receive check gives only for a burst end that it has
+  counted, and that same burst end loads the count with 1 in both copies.
+  The first section built after reset therefore reads the same count with
+  and without the mutant. ``mut_ack_lat`` reads A's ``ACK_LAT_LAST`` and
+  ``ACK_LAT_WORST`` after its first SETUP has gone out with nothing heard,
+  and passes with and without the mutant. The row is waived with this
+  reasoning. It is a reading of the RTL and not a proof, because ``bnh_ack``
+  with its section builder is too large for the kind of proof used for m08
+  and m17.
+
+m22 survives and is not waived, so ``make mutants`` fails on it. It reads a
+class's completion-queue room from the next class (the last class reads
+outside the array). The room matters only when a class's queue holds two
+entries and a finish of that class meets no pop in the same cycle. A probe
+of the unchanged RTL (a display added to a copy of the delivery module) saw
+no full queue after reset in ``egress_stall`` at the default build, and two
+full queues of class 0 at each build in a first form of ``mut_cq_full``
+without the lost fragments. The mutant passed that form at both builds with
+the same cycle counts as the unchanged RTL. It also passes the final form
+of ``mut_cq_full`` (default, seed 1), ``smoke`` and ``rx_worst_mix``
+(``min``), ``egress_stall`` and ``expiry_held`` (default), ``skip``
+(``min``), and ``skip_lost`` and ``full_hole`` at both builds. No test yet
+meets a finish blocked by a full queue. ``mut_cq_full`` stays in the
+regression because it fills a completion queue (the probe saw its final
+form fill class 0's queue twice at ``min``, seed 1), which the probe did
+not see ``egress_stall`` do.
+
+One run of ``make mutants`` (``JOBS=2``, ``SIM_THREADS=1``) took 1,735 CPU
+seconds (1,671 user and 64 system, as ``time`` counted them for the whole
+target) and 1,300 s of wall time on the shared machine, under a load
+average near 20. It ran 13 baselines, the 30 rows that have their line,
+the check of the five gone lines and the proofs of m08 and m17, and failed
+on m22 only. The 110-minute CI budget on two cores leaves about 7,400 CPU
+seconds beside the regression's 5,800. The run
+before it, without cycle caps, with 16 baselines (some at the default
+build) and with ``store_full`` still on m09, took 2,446 CPU seconds.
 
 Known weaknesses found
 ----------------------
