@@ -657,6 +657,35 @@ regression because it fills a completion queue (the probe saw its final
 form fill class 0's queue twice at ``min``, seed 1), which the probe did
 not see ``egress_stall`` do.
 
+A second probe, a monitor bound into the delivery module of a copy, counted
+the cycles in which a class's queue held two entries, did not pop, and had
+a context at its last beat or at a fragment that finishes without a read.
+In the mutant copy it also counted the finishes into such a full queue,
+which overwrite the head entry and would break the bound assertion that a
+finished seq equals the delivery pointer. None occurred in
+``mut_cq_full`` (default seed 1, ``min`` seed 2, ``small_deep`` seed 1) nor
+in ``skip`` (``small_deep`` and ``mid_three``, seed 1). In each of the 86
+such cycles that the monitor printed with the read state, the request stage
+held a last beat and the store's read port was refused, so no fragment could
+be issued, and the head entry was waiting for a free port that the allocator
+had closed. Our reading of the RTL is that both stalls come from one
+incoming fragment: its store write takes the bank of the read, and its block
+allocation or chain link closes the free port. The queue therefore drains
+before the class can issue again. A third form of the test (short flushed fragments in
+class 0 and the last class, both held behind holes at their capacity and
+released while 8,000-byte frames of the middle classes arrive) did not meet
+the case either, with the mutant in seeds 1, 2, 4 and 5 at ``small_deep``
+and seed 1 at ``mid_three``, and is not in the regression. In no window of
+500 cycles did the allocator close the free port on more than 104 cycles,
+because the long fragments did not arrive at full rate while the short
+classes were released.
+
+The case the mutant needs is most likely reached by fragments that finish
+without a read (a run of discarded fragments after a SKIP in the middle of
+a long frame cut into short fragments), because their finishes need no
+store read and so do not wait with the free port. We have not yet written
+that test, and m22 stays open.
+
 One run of ``make mutants`` (``JOBS=2``, ``SIM_THREADS=1``) took 1,735 CPU
 seconds (1,671 user and 64 system, as ``time`` counted them for the whole
 target) and 1,300 s of wall time on the shared machine, under a load
