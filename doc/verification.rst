@@ -683,8 +683,14 @@ classes were released.
 The case the mutant needs is most likely reached by fragments that finish
 without a read (a run of discarded fragments after a SKIP in the middle of
 a long frame cut into short fragments), because their finishes need no
-store read and so do not wait with the free port. We have not yet written
-that test, and m22 stays open.
+store read and so do not wait with the free port. A first form of such a
+test (the first fragment of a stream in the last class lost until it
+expires, with 256-byte fragments, at ``small_deep``) is not committed. Its
+stream was longer than the class's capacity, so fragments expired unsent at
+A and the frames after the doomed one were lost, with and without the
+mutant. In the window after the SKIP the class finished 43 fragments over
+195 busy cycles while the other classes had not yet started to arrive, and
+its queue never filled. m22 stays open.
 
 One run of ``make mutants`` (``JOBS=2``, ``SIM_THREADS=1``) took 1,735 CPU
 seconds (1,671 user and 64 system, as ``time`` counted them for the whole
