@@ -683,14 +683,21 @@ classes were released.
 The case the mutant needs is most likely reached by fragments that finish
 without a read (a run of discarded fragments after a SKIP in the middle of
 a long frame cut into short fragments), because their finishes need no
-store read and so do not wait with the free port. A first form of such a
-test (the first fragment of a stream in the last class lost until it
-expires, with 256-byte fragments, at ``small_deep``) is not committed. Its
-stream was longer than the class's capacity, so fragments expired unsent at
-A and the frames after the doomed one were lost, with and without the
-mutant. In the window after the SKIP the class finished 43 fragments over
-195 busy cycles while the other classes had not yet started to arrive, and
-its queue never filled. m22 stays open.
+store read and so do not wait with the free port. We tried this with a
+test that is not committed: in 256-byte fragments, the first fragment of
+each of four 8,188-byte frames of the last class is lost at every send
+until it expires, after warm-up traffic that uses up the store's fresh
+blocks, and the other classes start long frames shortly before the
+expiry. At ``mid_three`` (seed 1) it passes on the unchanged RTL, and
+the last class then finishes 128 fragments without a read, one in each of
+its 128 busy cycles. The free port was refused on 32 cycles in which that
+class asked for it, and its queue was full on four cycles, never with a
+fragment waiting to finish. The mutant passed seeds 1 and 2 with the same
+cycle count (132,853). Earlier forms at ``small_deep`` with one doomed
+frame met no full queue during the release, because the other classes
+sent nothing between about cycle 36,000 and the SKIP (we take this to be
+the sequence window held by the hole, which at that build is 256 seqs).
+m22 stays open.
 
 One run of ``make mutants`` (``JOBS=2``, ``SIM_THREADS=1``) took 1,735 CPU
 seconds (1,671 user and 64 system, as ``time`` counted them for the whole
