@@ -415,7 +415,8 @@ current RTL, which ``dv/mutants/mutants.tsv`` records in its status column.
 A result "within N cycles" ran under that cycle cap. m06, m07, m14, m15 and
 m29 were killed by the cap itself: their tests ran past 1.5 times their
 cycles on the unchanged RTL. The run before it, without caps, killed each of
-them with the same test. The other kills are failing checks or bound
+them with the same test. m22 is also killed by the cap, in a later run of
+its row alone (see below). The other kills are failing checks or bound
 assertions.
 
 .. list-table:: Mutant rows on the current RTL (make mutants)
