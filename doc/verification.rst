@@ -715,8 +715,10 @@ target) and 1,300 s of wall time on the shared machine, under a load
 average near 20. It ran 13 baselines, the 30 rows that have their line,
 the check of the five gone lines and the proofs of m08 and m17, and failed
 on m22 only, before m22's run was changed to ``smoke`` seed 3 at ``min``.
-That run alone (its baseline and the mutant) took 44 CPU seconds. The 110-minute CI budget on two cores leaves about 7,400 CPU
-seconds beside the regression's 5,800. The run
+That run alone (its baseline and the mutant) took 44 and 51 CPU seconds
+in two runs (user and system time of ``run.sh m22``). The 110-minute CI
+budget on two cores leaves about 7,400 CPU seconds beside the regression's
+5,800. The run
 before it, without cycle caps, with 16 baselines (some at the default
 build) and with ``store_full`` still on m09, took 2,446 CPU seconds.
 
