@@ -1116,6 +1116,7 @@ class bnh_tests;
 `include "bnh_tests_fec.svh"
 `include "bnh_tests_link.svh"
 `include "bnh_tests_rxq.svh"
+`include "bnh_tests_mutants.svh"
 
   task run();
     bit found;
@@ -1128,6 +1129,7 @@ class bnh_tests;
     if (!found) run_fec(found);
     if (!found) run_link(found);
     if (!found) run_rxq(found);
+    if (!found) run_mutants(found);
     if (!found)
     case (name)
       "regs": t_regs();
