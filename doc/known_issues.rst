@@ -9,11 +9,6 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-- ``irq_sources`` (``PARAMS=default``) fails at seed 1: B skips class 0 frame 406 of A at cycle
-  151,179, where the test expects it delivered. This happens in the step in which A's fragments
-  expire under a 40 us lifetime while blocks of its bursts are destroyed, before the link-down step.
-  The cause is not yet known. The minimum build (seed 2) passes on the current RTL, including the
-  bound assertion ``ap_window`` of ``bnh_burst_chk`` that it failed before.
 - ``ack_read_collide`` fails because a side's ACK section does not show a burst heard during its
   turnaround. The channel sends a clean copy of the peer's burst 1 to 360 idle cycles after it.
   The side waits a turnaround after the copy, as it must, but the section it then sends is exactly

@@ -350,9 +350,14 @@
       barrier(SIDE_A);
     end
     env.ch.kill_block_next[SIDE_A] = -1;
-    cycles(20000);
-    barrier(SIDE_A);
+    // Frames taken while the short lifetime holds can still expire in the backlogged queues, and
+    // fragments made before the write may keep that lifetime, so marking goes on for two lifetimes
     env.apb[SIDE_A].write(REG_LIFETIME_US, 32'(lifetime_us));
+    t0 = bnh_log::cycle;
+    while (bnh_log::cycle - t0 < 20000 + 2 * 40 * 384 && !env.stop_requested) begin
+      cycles(200);
+      barrier(SIDE_A);
+    end
     env.apb[SIDE_A].read_counter(CNT_FRAG_EXPIRED, c1);
     env.apb[SIDE_A].read_counter(CNT_UNSENT_EXPIRED, c8b);
     c1 += c8b;
