@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it, with only the
 requirements and the plan in hand. They worked concrete cases through it and reported faults they
 could show. A second reading of the plan added cases R-1 to R-6, and the protocol models added M-1
-to M-3. Each row gives the failing case, its severity, the change made and the test or run that
+to M-3. Later changes to the receive path, the exchange and adaptation were reviewed the same way,
+and the new tests at the ports found the cases L-1 to L-9 along with that review. Each row gives the failing case, its severity, the change made and the test or run that
 covers it. The status of each covering test is in the known-issues list when it does not pass.
 
 .. list-table::
@@ -132,3 +133,64 @@ covers it. The status of each covering test is in the known-issues list when it 
      - high
      - The scan stops at the next_seq of the moment its ACK was accepted.
      - pipeline model
+   * - L-1
+     - A peer ACK section heard twice (a repeated burst, or an ACK_REQ after a lost answer) is
+       accepted while a burst is being planned, and its scan treats the new seqs just taken into
+       that burst as missing, so the same burst carries them twice.
+     - high
+     - The candidate walk stops at the first seq bound in the burst, and seqs queued by a mid-plan
+       ACK wait for the next burst.
+     - bound assertion that no seq is taken twice into one burst (every test),
+       ``ack_read_collide`` with ``+RXQ_COPY_ACK`` run by hand
+   * - L-2
+     - The answer takes its ACK section when it is decided, so a burst heard later in the turnaround
+       is left out of the section sent.
+     - medium
+     - The answer is decided only once the turnaround has passed.
+     - test ``ack_read_collide``
+   * - L-3
+     - A burst cut off by the next header before its short region has left the decoder is parsed
+       with the newer header, so its fragments and ACK section are dropped, and adaptation counts it
+       in the later burst's mode.
+     - medium
+     - One queue of region headers from the header front end feeds the receive check, the ACK parser
+       and adaptation, and adaptation gets every header decision.
+     - tests ``cut_short_fec``, ``la_cut_burst``
+   * - L-4
+     - The ACK builder's bitmap read returns zero when it meets a receive-side read, so received
+       seqs are reported missing and resent.
+     - medium
+     - The read is retried until granted and sees the write of the same cycle.
+     - bound assertions in the receive check (no top-level test makes the reads meet)
+   * - L-5
+     - A fragment header with a byte from a failed codeword is failed although it decodes good,
+       which ends the burst and cost about 30 % of goodput at RS(255,239) and 1e-3.
+     - high
+     - A fragment header is judged by its own code and fields.
+     - ``make adapt``, tests ``cw_fail_rate``, ``adapt_goodput``
+   * - L-6
+     - With RS(255,223) left only below 1.0 symbol errors per codeword, adaptation stays there at
+       1e-3, where RS(255,239) delivers more.
+     - medium
+     - Reset value of that row's leave threshold 2.5. One-block bursts near 2.5 can then move
+       between the two rows every few bursts (listed).
+     - test ``adapt_step``, ``make adapt``
+   * - L-7
+     - The exchange state machine judges an ACK section with the last header it latched, which for a
+       cut burst is the next burst's header.
+     - medium
+     - None yet (listed). The ACK parser holds each section's own type and epoch for the fix.
+     - none
+   * - L-8
+     - A header beat carrying ``bb_rx_last`` counts ``IRS_DEPTH`` failed codewords for its missing
+       block.
+     - low
+     - None (listed), because a conforming peer never sends a burst without a region.
+     - test ``cut_short_fec`` (its cut-off count only)
+   * - L-9
+     - The window assertion took the transmit store's drain from a seq value and missed the planner's
+       next seq, which was not restarted at link-down.
+     - low
+     - The store hands its drain state to the planner and the checker, next seq restarts at
+       link-down, and the window rule is asserted in every cycle.
+     - tests ``irq_sources``, ``relink_traffic``
