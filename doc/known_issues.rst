@@ -19,6 +19,13 @@ Failing tests
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
+- ``make adapt``: the run with FEC off at BER 1e-3 (``adapt_goodput``, ``+FEC=0``, default build,
+  seed 1) fails its scoreboard check. B delivers 34 frames of A's classes after the scoreboard has
+  counted every remaining frame of those classes as lost, because their fragments expired at A
+  (4,339 expired, 20,009 CRC failures at B, 821,298 bytes delivered). Whether B delivers frames it
+  should have skipped or the scoreboard matched an earlier delivery to the wrong frame has not been
+  traced. The mode is useless there (0.03 Gbps by the goodput model), so the 1e-3 row of the table
+  compares adaptation with the three coded modes.
 - ``make gl``: the reset test from an unknown start passes on the whole sign-off netlist (895,266
   cells, 34,494 flop checks and 2,412 port checks, every control output known after reset), but the
   smoke test with the netlist as instance A and the RTL as instance B has not passed. The simulator
@@ -66,6 +73,12 @@ Weaknesses found in the design
   entry at 3.0. Bursts of one IRS block at 2.3 to 2.5 errors per codeword can move between
   RS(255,239) and RS(255,223) every few bursts (modelled at up to 77 changes per 1,000 such bursts,
   each raising the mode-change interrupt). Bursts of 1 MiB stay stable.
+- At BER 1e-6 and 1e-5 adaptation with the reset table does not settle on FEC off. At 1e-6 it
+  reaches off on the eleventh burst, returns to RS(255,249) after five bursts and comes back four
+  bursts later, and at 1e-5 it tries off for one burst in every five (``make adapt``,
+  default build, seed 1, modes printed by the target). A 4 KiB fragment of the OFF row carries about
+  33,000 bits, so at 1e-5 about 28 % of them fail, far above the 3.1 % of ``LA_FAIL_LIMIT``, and at
+  1e-6 about 3.3 %, at the limit. Adaptation reaches 96.8 % and 97.1 % of the best fixed mode there.
 - With FEC off, adaptation moves up at most one row per burst, because one corrected header bit
   would otherwise jump straight to RS(255,223).
 - The sender drops every sent and unresolved fragment at a link-down, as the specification asks,

@@ -47,11 +47,11 @@ make elab                      # elaboration rules: no latch, loop, undriven or 
 make formal                    # SymbiYosys proofs
 make adapt                     # adaptive goodput against every fixed mode at four BERs, outside CI
 make model                     # protocol models (rumur), outside CI
-make mutants                   # planted faults of the units whose rows are enabled, outside CI
-make coverage                  # Verilator line and branch coverage, outside CI
+make mutants                   # every planted fault against its own test
+make coverage                  # Verilator line and branch coverage, and the Verilator runs
 make synth                     # full-size chip synthesis and timing, outside CI
 make pnr                       # unit layouts at the sign-off build, both corners, equivalence, outside CI
-make gl                        # sign-off netlist: reset test from unknown state and smoke test, outside CI
+make gl                        # sign-off netlist (gl-netlist), reset test and smoke test (gl-sim), outside CI
 ```
 
 The builds are `min` (64 KiB, depth 8, one class), `default` and `max` (2 MiB, depth 16, four
@@ -59,12 +59,14 @@ classes), `small_deep` (64 KiB, depth 16, four classes), `large_shallow` (2 MiB,
 classes) and `mid_three` (256 KiB, depth 8, three classes). The sign-off build of `make pnr` and
 `make gl` is 64 KiB, depth 8, four classes.
 
-CI runs `.ci/run`, which calls `make lint` beside `make elab`, then `make formal` beside
-`make test`. The Verilator runs of the top-level tests (`REGRESS_LIST=dv/tests/regress_verilator.list
-make test`), `make coverage` and `make mutants` run outside CI. The C++ build of the two-instance
-testbench in Verilator took over an hour at two jobs on this machine, with or without coverage, and
-the mutant rows of the units other than the IRS codec need about 60 top-level simulations of 4 to
-10 minutes each.
+CI runs `.ci/run`, which calls `make lint` beside `make elab`, then `make test` beside `make
+formal`, `make coverage` and `make mutants`, and prints the wall and CPU seconds of each step. The
+Verilator runs of the top-level testbench (smoke, ber, reset_clk, ack_loss and expiry at `min` and
+`small_deep`) are the rows of `make coverage`, which builds them with coverage and fails a run on a
+design assertion as the regression does. The same runs without coverage are
+`REGRESS_LIST=dv/tests/regress_verilator.list make test`.
+
+@CI_TABLE@
 
 ## Features that work
 
@@ -85,25 +87,30 @@ target given. The regression runs each test at the seeds of `dv/tests/regress.li
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Client goodput, 128 Gbps raw, 1.891 us preamble, 1 us turnaround, 1 MiB bursts, 1 KiB fragments, RS(255,239), BER 1e-4, bursts 2 to 5 | at least 100 Gbps | 105.61 Gbps, lowest of seeds 1 to 3 (105.85, 105.61, 105.66) | `make test TEST=goodput SEED=1 BER=1e-4` (seeds 1 to 3) |
-| The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | 102.77 Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
-| Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | 98.1 %, 97.3 %, 101.2 %, 100.0 % (adaptive 109.50, 106.87, 107.03, 99.40 Gbps). The adaptive runs follow the last change of the adaptation unit, and the fixed-mode runs, which that unit does not steer, come from before it | `make adapt` |
-| Mode after a step from 1e-6 to 1e-3 | settled within 4 bursts | on RS(255,239) from the third burst after the step | `make test TEST=adapt_step SEED=1` |
-| ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | 272 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_256 SEED=1` |
-| The same with 1 KiB fragments | at most 384 cycles | 163 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_1k SEED=1` |
+| Client goodput, 128 Gbps raw, 1.891 us preamble, 1 us turnaround, 1 MiB bursts, 1 KiB fragments, RS(255,239), BER 1e-4, bursts 2 to 5 | at least 100 Gbps | 104.96 Gbps, lowest of seeds 1 to 3 (105.18, 104.96, 105.24) | `make test TEST=goodput SEED=1 BER=1e-4` (seeds 1 to 3) |
+| The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | 101.56 Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
+| Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | 96.8 %, 97.1 %, 99.9 %, 97.9 % (adaptive 105.67, 106.01, 109.04, 104.03 Gbps against 109.17, 109.12, 109.18 for RS(255,249) and 106.25 for RS(255,239)), one table from one RTL. The FEC-off run at 1e-3 fails its scoreboard check (listed) | `make adapt` |
+| Mode after a step from 1e-6 to 1e-3, and goodput over bursts 5 to 12 after it | settled within 4 bursts on the best fixed mode at 1e-3 (RS(255,239)), at least 95 % of its goodput | settled from the third burst, 109.10 Gbps against 101.84 Gbps for RS(255,239) through the same step (107.1 %). The minimum build reaches 94.6 % (listed) | `make test TEST=adapt_step SEED=1` |
+| Codeword failures and corrected symbols against the binomial law, each mode at 1e-4, 1e-3 and the highest BER it is counted at | within five standard deviations | every point within (table in the test plan) | `make test TEST=cw_fail_rate` (rows of the regression list) |
+| ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | @ACK256@ cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_256 SEED=1` |
+| The same with 1 KiB fragments | at most 384 cycles | @ACK1K@ cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_1k SEED=1` |
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
-| DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled | 18 of 18 bursts filled, shares 0.143, 0.286, 0.572 for quanta 1:2:4 | `make test TEST=drr_min_quantum SEED=1` |
-| Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 226 ps to spare by the layout estimate, 1.17 M cells | `make synth` |
-| Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 13 layouts pass (see Sign-off), the transmit store, receive check and ACK builder do not yet, 7 modules not laid out | `make pnr` |
-| Proofs | every task decided and passing | every task passes (689 s in CI) | `make formal` |
-| Regression | no unexpected failure | 105 runs, none failing unexpectedly, `irq_sources` failing and listed (942 s in CI) | `make test` |
+| DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled, a pick within 4 cycles of a request | 18 of 18 bursts filled, shares 0.143, 0.286, 0.571 for quanta 1:2:4; the pick bound is asserted in every run | `make test TEST=drr_min_quantum SEED=1` |
+| Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 235 ps to spare by the layout estimate, 1.17 M cells, on the RTL before the latest receive-path and exchange changes | `make synth` |
+| Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 16 layouts pass, every unit laid out whole or by its modules except the decoder's glue around its lanes (see Sign-off and the known issues) | `make pnr` |
+| Gate level, sign-off netlist | reset test and smoke test pass | reset test passes on the whole netlist (every control output known), smoke test not passed (memory, listed) | `make gl` |
+| Line and branch coverage of the RTL | at least 90 % of each | @COV@ | `make coverage` |
+| Planted faults | every row killed, at most two waived | @MUT@ | `make mutants` |
+| Proofs | every task decided and passing | every task passes (@FORMAL@) | `make formal` |
+| Regression | no unexpected failure | @REG@ | `make test` |
 
 ## Release
 
-Version 1.0 is not declared yet. The features of the requirements are all present and the
-known-issues list holds no data corruption or hang, but the release checks are not all met: `make
-pnr` does not pass for every unit, the gate-level smoke test has not finished, and line and branch
-coverage has no figure for the top level. `doc/known_issues.rst` lists each with its reason.
+Version 1.0 is not declared. Every feature of the requirements is present and the known-issues
+list holds no data corruption or hang, but the release checks are not all met: the gate-level smoke
+test has not passed, the decoder's glue around its lanes is not laid out, and `adapt_step` at the
+minimum build and the FEC-off run of `make adapt` at 1e-3 fail. `doc/known_issues.rst` lists each
+with its reason.
 
 ## Known issues
 
