@@ -59,14 +59,22 @@ build_one() {
   echo "coverage: built $kind-$arg in $(($(date +%s) - start)) s"
 }
 
+# The models build side by side, since each front end takes one core
 builds=$(echo "$rows" | awk '{ if ($1 ~ /^irs_d/) print "irs", substr($1, 6); else print "tb", $4 }' | sort -u)
+pids=()
 while read -r kind arg; do
   if [ "$kind" = tb ] && ! params_of "$arg" > /dev/null; then
     echo "coverage: FAILED, unknown parameter set $arg"
     exit 1
   fi
-  build_one "$kind" "$arg" || exit 1
+  build_one "$kind" "$arg" &
+  pids+=($!)
 done <<< "$builds"
+built=1
+for pid in "${pids[@]}"; do
+  wait "$pid" || built=0
+done
+[ $built -eq 1 ] || exit 1
 
 # RUNS
 # A run counts only if it passes or is a listed known issue (the report tells which).
