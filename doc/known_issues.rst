@@ -15,6 +15,13 @@ Failing tests
   burst after the step. The same run gave 97.2 % on the RTL before the latest changes of the
   exchange state machine and the receive path, and the cause of the drop has not been traced. The
   default build (seed 1) passes.
+- ``ack_read_collide`` (``PARAMS=default``) fails at seed 1 on the bound assertion ``ap_pick_rate``
+  of the ingress checker, in B, for three cycles near cycle 71,860: the scheduler took more than
+  four cycles to offer an allowed head of one block. Every ACK-section and delivery check of the
+  test passes, and the minimum build (seed 2) passes. The assertion is new, and no other run of the
+  regression fires it. The cause has not been traced. A reading of the scheduler suggests, without a
+  trace to confirm it, that waiting for the visited class while its head is busy after a pop can
+  hold an offer of another class beyond four cycles.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------

@@ -31,6 +31,7 @@ code rate to the measured errors and delivers each class in order through a 2 Mi
 - `doc/protocol_models.rst`: the rumur models and what they found
 - `doc/verification.rst`: the proofs and the mutants
 - `dv/tests/testplan.rst`: the test plan, its cover points and the measurements
+- `dv/coverage/notes.rst`: the Verilator builds, what sets their size, and coverage
 - `doc/signoff.rst`: unit layouts, routed-netlist equivalence and gate-level tests at the sign-off build
 - `doc/known_issues.rst`: failing tests, missed targets and missing features
 - `sw/bnh_regs.h`: register map for software
