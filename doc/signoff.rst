@@ -176,7 +176,11 @@ are those that every repair of the flow inserted, from its logs. Time is
 synthesis, layout, timing and the equivalence check on one core of a machine
 shared with seven other jobs, so it says little about the flow itself. All
 figures come from ``make pnr-UNIT`` with ``PNR_CORES=1``, one row of
-``make pnr`` each, on the constraints above.
+``make pnr`` each, on the constraints above. The rows of ``bnh_txbuf``,
+``bnh_burst``, ``bnh_rxchk``, ``bnh_csr``, ``bnh_hdr_rx``, ``bnh_la`` and
+``bnh_ack`` were laid out again on the current RTL, after the latest changes
+of those units. The other units have not changed since their layouts, except
+a simulation pragma in the encoder lane, which synthesis ignores.
 
 .. list-table:: Unit layouts at the sign-off build (``make pnr``)
    :header-rows: 1
@@ -209,29 +213,29 @@ figures come from ``make pnr-UNIT`` with ``PNR_CORES=1``, one row of
      - pass
    * - ``bnh_la``
      - none
-     - 5,386
-     - 191.5 / 0.0
-     - 29.5 / 0.0
-     - 993.9 / 0.0
-     - 13.2 / 0.0
-     - 0
-     - 0
-     - 25
-     - pass
-     - 315
-     - pass
-   * - ``bnh_csr``
-     - BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
-     - 19,770
-     - 346.6 / 0.0
-     - 40.2 / 0.0
-     - 1,074.5 / 0.0
+     - 5,634
+     - 193.8 / 0.0
+     - 28.8 / 0.0
+     - 993.5 / 0.0
      - 9.9 / 0.0
      - 0
      - 0
-     - 931
+     - 18
      - pass
-     - 293
+     - 260
+     - pass
+   * - ``bnh_csr``
+     - BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
+     - 19,531
+     - 328.9 / 0.0
+     - 27.3 / 0.0
+     - 1,066.1 / 0.0
+     - 10.6 / 0.0
+     - 0
+     - 0
+     - 725
+     - pass
+     - 206
      - pass
    * - ``bnh_ingress``
      - BUF_BYTES=65536 NUM_CLASSES=4
@@ -248,29 +252,29 @@ figures come from ``make pnr-UNIT`` with ``PNR_CORES=1``, one row of
      - pass
    * - ``bnh_txbuf``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 43,358 + 13
-     - 465.7 / 0.0
-     - 32.5 / 0.0
-     - 773.8 / 0.0
-     - 11.0 / 0.0
+     - 43,154 + 13
+     - 497.0 / 0.0
+     - 35.9 / 0.0
+     - 756.9 / 0.0
+     - 12.1 / 0.0
      - 0
      - 0
-     - 2,569
+     - 1,515
      - pass
-     - 356
+     - 664
      - pass
    * - ``bnh_burst``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 56,830 + 8
-     - 82.8 / 0.0
-     - 22.8 / 0.0
-     - 674.0 / 0.0
-     - 9.7 / 0.0
+     - 55,870 + 8
+     - 90.3 / 0.0
+     - 26.1 / 0.0
+     - 649.7 / 0.0
+     - 11.6 / 0.0
      - 0
      - 0
-     - 1,439
+     - 1,064
      - pass
-     - 441
+     - 843
      - pass
    * - ``bnh_irs_enc``
      - IRS_DEPTH=8
@@ -287,16 +291,16 @@ figures come from ``make pnr-UNIT`` with ``PNR_CORES=1``, one row of
      - pass
    * - ``bnh_hdr_rx``
      - none
-     - 30,859
-     - 374.1 / 0.0
-     - 42.2 / 0.0
-     - 1,068.5 / 0.0
-     - 12.8 / 0.0
+     - 35,869
+     - 306.8 / 0.0
+     - 27.2 / 0.0
+     - 1,042.2 / 0.0
+     - 10.1 / 0.0
      - 0
      - 0
-     - 6,234
+     - 6,506
      - pass
-     - 277
+     - 288
      - pass
    * - ``bnh_rs_syndrome`` (decoder lane)
      - P=8
@@ -365,16 +369,16 @@ figures come from ``make pnr-UNIT`` with ``PNR_CORES=1``, one row of
      - pass
    * - ``bnh_rxchk``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 55,813 + 20
-     - 446.5 / 0.0
-     - 45.2 / 0.0
-     - 1,168.2 / 0.0
-     - 11.3 / 0.0
+     - 55,180 + 20
+     - 418.8 / 0.0
+     - 37.3 / 0.0
+     - 792.0 / 0.0
+     - 12.6 / 0.0
      - 0
      - 0
-     - 1,272
+     - 979
      - pass
-     - 566
+     - 871
      - pass
    * - ``bnh_reorder``
      - BUF_BYTES=65536 NUM_CLASSES=4
@@ -391,16 +395,16 @@ figures come from ``make pnr-UNIT`` with ``PNR_CORES=1``, one row of
      - pass
    * - ``bnh_ack``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 90,827 + 24
-     - 275.0 / 0.0
-     - 9.0 / 0.0
-     - 1,044.9 / 0.0
-     - 7.2 / 0.0
+     - 89,968 + 24
+     - 319.1 / 0.0
+     - 24.1 / 0.0
+     - 1,068.8 / 0.0
+     - 9.4 / 0.0
      - 0
      - 0
-     - 1,873
-     - pass
      - 1,574
+     - pass
+     - 1,237
      - pass
 
 Parameters are ``BUF_BYTES``, ``IRS_DEPTH`` and ``NUM_CLASSES`` where the unit
