@@ -453,7 +453,8 @@ Synthesis figures
 -----------------
 
 Synthesis gives its own estimate of the layout, with the clock tree and the
-wires. Both builds meet the clock on the current RTL:
+wires. Both builds met the clock on the RTL before the latest changes of the
+receive path, the exchange and the transmit store, and were not run again:
 
 .. list-table:: Synthesis estimates
    :header-rows: 1
@@ -486,6 +487,10 @@ the full size 1,014 s and 3.1 GB.
 
 Gate level
 ----------
+
+The gate-level runs below used the netlist of the RTL before the latest changes
+of the receive path, the exchange and the transmit store, and were not run
+again on the current RTL.
 
 ``make gl`` synthesizes the whole top at the sign-off build (``make
 gl-netlist``) and runs its netlist with the kit's cell models in place of the
