@@ -488,9 +488,12 @@ the full size 1,014 s and 3.1 GB.
 Gate level
 ----------
 
-The gate-level runs below used the netlist of the RTL before the latest changes
-of the receive path, the exchange and the transmit store, and were not run
-again on the current RTL.
+On the current RTL, ``make gl-netlist`` gave 896,779 cells (125,112
+registers) with the clock met by 171 ps by the synthesis estimate, and the
+reset test below passed on that netlist with 34,536 flop checks and 2,412
+port checks. The other gate-level figures below come from the netlist of the
+RTL before the latest changes of the receive path, the exchange and the
+transmit store.
 
 ``make gl`` synthesizes the whole top at the sign-off build (``make
 gl-netlist``) and runs its netlist with the kit's cell models in place of the

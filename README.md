@@ -93,17 +93,17 @@ target given. The regression runs each test at the seeds of `dv/tests/regress.li
 | Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | 96.8 %, 97.1 %, 99.9 %, 97.9 % (adaptive 105.67, 106.01, 109.04, 104.03 Gbps against 109.17, 109.12, 109.18 for RS(255,249) and 106.25 for RS(255,239)), one table from one RTL. The FEC-off run at 1e-3 fails its scoreboard check (listed) | `make adapt` |
 | Mode after a step from 1e-6 to 1e-3, and goodput over bursts 5 to 12 after it | settled within 4 bursts on the best fixed mode at 1e-3 (RS(255,239)), at least 95 % of its goodput | settled from the third burst, 109.10 Gbps against 101.84 Gbps for RS(255,239) through the same step (107.1 %). The minimum build reaches 94.6 % (listed) | `make test TEST=adapt_step SEED=1` |
 | Codeword failures and corrected symbols against the binomial law, each mode at 1e-4, 1e-3 and the highest BER it is counted at | within five standard deviations | every point within (table in the test plan) | `make test TEST=cw_fail_rate` (rows of the regression list) |
-| ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | @ACK256@ cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_256 SEED=1` |
-| The same with 1 KiB fragments | at most 384 cycles | @ACK1K@ cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_1k SEED=1` |
+| ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | 275 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_256 SEED=1` |
+| The same with 1 KiB fragments | at most 384 cycles | 163 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_1k SEED=1` |
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
 | DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled, a pick within 4 cycles of a request | 18 of 18 bursts filled, shares 0.143, 0.286, 0.571 for quanta 1:2:4; the pick bound is asserted in every run | `make test TEST=drr_min_quantum SEED=1` |
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 235 ps to spare by the layout estimate, 1.17 M cells, on the RTL before the latest receive-path and exchange changes | `make synth` |
 | Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 16 layouts pass, every unit laid out whole or by its modules except the decoder's glue around its lanes (see Sign-off and the known issues) | `make pnr` |
 | Gate level, sign-off netlist | reset test and smoke test pass | reset test passes on the whole netlist (every control output known), smoke test not passed (memory, listed) | `make gl` |
 | Line and branch coverage of the RTL | at least 90 % of each | @COV@ | `make coverage` |
-| Planted faults | every row killed, at most two waived | @MUT@ | `make mutants` |
-| Proofs | every task decided and passing | every task passes (@FORMAL@) | `make formal` |
-| Regression | no unexpected failure | @REG@ | `make test` |
+| Planted faults | every row killed, at most two waived | 35 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32). m22 is killed only at the minimum build (listed) | `make mutants` |
+| Proofs | every task decided and passing | every task passes (689 s in CI) | `make formal` |
+| Regression | no unexpected failure | 131 runs, all passing but `adapt_step` at the minimum build and `ack_read_collide` at the default build, which fail and are listed (1,484 s, 7,098 CPU seconds in CI) | `make test` |
 
 ## Release
 
