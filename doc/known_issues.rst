@@ -33,12 +33,13 @@ Targets and checks not yet met or not yet run
   should have skipped or the scoreboard matched an earlier delivery to the wrong frame has not been
   traced. The mode is useless there (0.03 Gbps by the goodput model), so the 1e-3 row of the table
   compares adaptation with the three coded modes.
-- ``make gl``: the reset test from an unknown start passes on the whole sign-off netlist (895,266
-  cells, 34,494 flop checks and 2,412 port checks, every control output known after reset), but the
+- ``make gl``: the reset test from an unknown start passes on the whole sign-off netlist (896,779
+  cells, 34,536 flop checks and 2,412 port checks, every control output known after reset), but the
   smoke test with the netlist as instance A and the RTL as instance B has not passed. The simulator
   held 5.0 GB after elaboration and passed 8.4 GB within 30 s of cycle 0, and the run was stopped
   before the first burst, three times, to stay within the memory that the shared machine gives one
-  job.
+  job. That run used the netlist of the RTL before the latest changes of the receive path and the
+  exchange.
 - ``make pnr`` lays out every unit but two parts. The decoder ``bnh_irs_dec`` is laid out by its
   modules (syndrome, Berlekamp-Massey, root count, Chien-Forney and output packer), but the glue
   around its lanes is not, because the whole unit (about 300,000 cells) is too large for one
