@@ -33,6 +33,16 @@ Targets and checks not yet met or not yet run
   should have skipped or the scoreboard matched an earlier delivery to the wrong frame has not been
   traced. The mode is useless there (0.03 Gbps by the goodput model), so the 1e-3 row of the table
   compares adaptation with the three coded modes.
+- CI does not fit a 2-core machine. Its steps took about 14,900 CPU seconds in the last run (test
+  7,164, coverage 5,836, mutants 1,327, formal 322, lint 270, elab 7), so on two cores it would take
+  about 124 minutes against the 110 allowed. On the 8-core machine it stays within its limit but
+  past the 30 minutes it aims at, mostly for the coverage models and runs.
+- ``make coverage`` reaches 93.2 % of lines and 94.6 % of branches, but its rows (the Verilator
+  runs at ``min`` and ``small_deep``) hit only 11 of the 24 cover points of the test plan. The
+  other 13 (SKIPs, the wrap points, spoilt mode and request headers, fragments spanning into a
+  destroyed block, the SKIP of a hole behind a full store and what follows it, SKIPs resent and
+  resends carried over) are hit by the corner tests of the regression in the simulator, which
+  counts no line coverage.
 - ``make gl``: the reset test from an unknown start passes on the whole sign-off netlist (896,779
   cells, 34,536 flop checks and 2,412 port checks, every control output known after reset), but the
   smoke test with the netlist as instance A and the RTL as instance B has not passed. The simulator

@@ -67,7 +67,26 @@ Verilator runs of the top-level testbench (smoke, ber, reset_clk, ack_loss and e
 design assertion as the regression does. The same runs without coverage are
 `REGRESS_LIST=dv/tests/regress_verilator.list make test`.
 
-@CI_TABLE@
+The last CI run (`.ci/run` on a clean clone, empty HOME, on an 8-core machine shared with layout
+and simulation jobs) took these times:
+
+| Step | Wall seconds | CPU seconds |
+|---|---|---|
+| `make lint` (five builds, beside elab) | 206 | 270 |
+| `make elab` | 20 | 7 |
+| `make test` (131 runs) | 1,484 | 7,164 |
+| `make formal` (beside test) | 689 | 322 |
+| `make mutants` (beside test) | 1,255 | 1,327 |
+| `make coverage` (beside test, the same models run again at eight jobs after the test step) | 1,587 | 5,836 |
+
+That run gave coverage two jobs; `.ci/run` now gives it half the cores and builds its models side by
+side. The steps add up to about 14,900 CPU seconds, so on a 2-core machine CI would take about
+124 minutes, past its 110-minute limit (listed).
+
+The Verilator models build at these times (`dv/coverage/notes.rst` has the causes of their size):
+`min` with coverage 203 s and `small_deep` with coverage 309 s at eight jobs (`make coverage`), and
+`default` without coverage 479 s wall, 960 CPU seconds at four jobs
+(`SIM=verilator BUILD_ONLY=1 JOBS=4 PARAMS=default dv/scripts/run_test.sh`), on a loaded machine.
 
 ## Features that work
 
@@ -100,7 +119,7 @@ target given. The regression runs each test at the seeds of `dv/tests/regress.li
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 235 ps to spare by the layout estimate, 1.17 M cells, on the RTL before the latest receive-path and exchange changes; the sign-off build on the current RTL meets it with 171 ps (`make gl-netlist`) | `make synth` |
 | Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 16 layouts pass, every unit laid out whole or by its modules except the decoder's glue around its lanes (see Sign-off and the known issues) | `make pnr` |
 | Gate level, sign-off netlist | reset test and smoke test pass | reset test passes on the whole netlist of the current RTL (34,536 flop checks, every control output known), smoke test not passed (memory, listed) | `make gl` |
-| Line and branch coverage of the RTL | at least 90 % of each | @COV@ | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % of each | 93.2 % of lines (2,532 of 2,716) and 94.6 % of branches (1,548 of 1,636), exclusions listed by the target; 11 of the 24 cover points of the test plan hit by its rows (the others by the regression's corner tests in the simulator) | `make coverage` |
 | Planted faults | every row killed, at most two waived | 35 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32). m22 is killed only at the minimum build (listed) | `make mutants` |
 | Proofs | every task decided and passing | every task passes (689 s in CI) | `make formal` |
 | Regression | no unexpected failure | 131 runs, all passing but `adapt_step` at the minimum build and `ack_read_collide` at the default build, which fail and are listed (1,484 s, 7,098 CPU seconds in CI) | `make test` |
