@@ -54,15 +54,19 @@
   endtask
 
   // Ends the measured traffic on a clean channel, so that what is left is delivered or expires.
-  // Every frame may be lost here, so the wait ends once deliveries stop for a few exchanges.
+  // Every frame may be lost here, so the wait ends once deliveries stop for a few exchanges. The
+  // quiet time counts from the clean channel at the earliest: a run that delivered nothing on the
+  // noisy channel still holds unexpired fragments that the first clean exchanges deliver.
   task goodput_finish();
     longint t0;
+    longint quiet_from;
     stop_traffic();
     env.ch.set_ber(0.0);
     t0 = bnh_log::cycle;
     while (bnh_log::cycle - t0 < 3000000 && !env.stop_requested) begin
+      quiet_from = (env.sb.last_delivery_cycle > t0) ? env.sb.last_delivery_cycle : t0;
       if (!sources_busy() && env.sb.pending(SIDE_A) == 0) break;
-      if (!sources_busy() && bnh_log::cycle - env.sb.last_delivery_cycle > 200000) break;
+      if (!sources_busy() && bnh_log::cycle - quiet_from > 200000) break;
       cycles(500);
     end
     cycles(20000);
