@@ -41,7 +41,10 @@ run_one() {
       SIM=tools SIM_CMD=tools/simulate IRS_DEPTH="${name#irs_d}" SEED="$s" dv/irs/run.sh > "$log" 2>&1
     fi
   else
-    SIM="$sim" TEST="$name" SEED="$s" BER="$b" PARAMS="$p" dv/scripts/run_test.sh > "$log" 2>&1
+    # A name may carry plusargs (adapt_goodput+FEC=0), which also tag the test's log
+    local plus="${name#"${name%%+*}"}"
+    SIM="$sim" TEST="${name%%+*}" SEED="$s" BER="$b" PARAMS="$p" PLUSARGS="$plus" LOG_TAG="${plus//[+=]/-}" \
+      dv/scripts/run_test.sh > "$log" 2>&1
   fi
   rc=$?
   if [ $rc -eq 0 ] && ! tail -n 5 "$log" | grep -q "PASS"; then
