@@ -436,6 +436,11 @@ class bnh_channel;
   int cut_ack_delta[2];
   longint cuts_sent[2];
 
+  // Directed: the cutting header names this burst type instead of the burst's own, -1 its own,
+  // and an epoch moved by cut_epoch_delta
+  int cut_btype[2] = '{-1, -1};
+  int cut_epoch_delta[2];
+
   // Directed: the CRC of this percentage of DATA fragments is spoilt, FEC off only
   int spoil_pct[2];
 
@@ -518,6 +523,8 @@ class bnh_channel;
     if (!bnh_codec::hdr_decode_clean(r.beats[0][255:0], f)) return;
     h = burst_hdr_t'(f);
     h.ack_len = 16'(int'(h.ack_len) + cut_ack_delta[s]);
+    if (cut_btype[s] >= 0) h.btype = burst_type_e'(cut_btype[s]);
+    h.epoch = 8'(int'(h.epoch) + cut_epoch_delta[s]);
     blk = bnh_codec::hdr_encode(104'(h));
     r.cut_by_hdr = 1;
     r.cut_gap = cut_gap[s];
