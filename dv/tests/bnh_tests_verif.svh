@@ -422,8 +422,8 @@
   endtask
 
   // Class 1 of B's egress held back for long stretches while A sends it short flushed fragments
-  // back to back and classes 0, 2 and 3 keep flowing. On release the held fragments finish one
-  // after another while class 1's completions are still queued.
+  // back to back and classes 0, 2 and 3 keep flowing. Each release lets the held fragments finish
+  // one after another, at full rate or under random ready, while class 1's completions queue up.
   task t_cq_full_other_class();
     int cls;
     exp_timeouts = '{0, 0};
@@ -441,25 +441,37 @@
     flush_idle_both(8);
     egress_ready(100);
     set_gaps(SIDE_A, 12, 16);
-    for (int i = 0; i < 3000; i++) begin
+    for (int c = 0; c < num_classes; c++)
+      if (c != cls) begin
+        env.src[SIDE_A][c].gap_min = 300;
+        env.src[SIDE_A][c].gap_max = 400;
+      end
+    for (int i = 0; i < 6000; i++) begin
       env.src[SIDE_A][cls].directed.push_back(frame_for_payload((i % 16 == 15) ? 1500 : 60));
-      if (i < 300)
+      if (i < 600)
         for (int c = 0; c < num_classes; c++)
           if (c != cls) env.src[SIDE_A][c].directed.push_back(frame_for_payload(200 + 37 * ((i + c) % 40)));
     end
     wait_data_bursts(SIDE_A, 2, 2000000);
     for (int round = 0; round < 6 && !env.stop_requested; round++) begin
       longint held;
+      longint others;
       // A beat offered in the cycle tready falls still goes through
       env.snk[SIDE_B][cls].ready_pct = 0;
       cycles(2);
       held = env.snk[SIDE_B][cls].beats;
-      wait_data_bursts(SIDE_A, int'(env.bursts_with_frags[SIDE_A]) + 3, 2000000);
+      others = 0;
+      for (int c = 0; c < num_classes; c++) if (c != cls) others -= env.snk[SIDE_B][c].beats;
+      cycles(25000);
+      for (int c = 0; c < num_classes; c++) if (c != cls) others += env.snk[SIDE_B][c].beats;
       expect_true(env.snk[SIDE_B][cls].beats == held, "hold", $sformatf("no class %0d beat while held", cls),
                   $sformatf("%0d", env.snk[SIDE_B][cls].beats - held));
+      expect_true(others > 0, "others", "other classes delivered while class 1 is held", "none");
+      bnh_log::info($sformatf("round %0d: class %0d held for 25000 cycles, %0d beats of the other classes meanwhile",
+                              round, cls, others));
       // Released at full rate on even rounds and at random on odd ones
       env.snk[SIDE_B][cls].ready_pct = (round % 2 == 0) ? 100 : 50;
-      wait_data_bursts(SIDE_A, int'(env.bursts_with_frags[SIDE_A]) + 2, 2000000);
+      cycles(10000);
     end
     env.snk[SIDE_B][cls].ready_pct = 100;
     drain();
