@@ -242,6 +242,11 @@
     wait_data_bursts(SIDE_A, int'(env.bursts_with_frags[SIDE_A]) + 2, 1000000);
     vf_own_case("SETUP header alone of the next epoch", int'(BURST_SETUP), 1, 0, done);
 
+    // A case that failed leaves the two ends in different epochs, so the drain would only time out
+    if (bnh_log::errors != 0) begin
+      bnh_log::info($sformatf("%0d of 6 cases done, %0d errors: drain skipped", done, bnh_log::errors));
+      return;
+    end
     stop_all();
     for (int s = 0; s < 2; s++) tail_frames(s, 40);
     wait_quiet(3000000, "hdr_own_section");
