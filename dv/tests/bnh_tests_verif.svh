@@ -441,6 +441,7 @@
       bnh_log::error("build", "at least three classes, so that class 1 is not the last", $sformatf("%0d", num_classes));
       return;
     end
+    env.ackp = new(env.buf_bytes / 256, env.irs_depth, env.ch);
     bring_up(0);
     corner_checks();
     flush_idle_both(8);
@@ -480,7 +481,20 @@
     end
     env.snk[SIDE_B][cls].ready_pct = 100;
     drain();
+
+    // At rest every slot was delivered, so B's freed counts equal the blocks sent in each class
+    env.ackp.freed_final = 1;
+    for (int i = 0; i < 3; i++) begin
+      wait_burst_start(SIDE_A);
+      wait_burst_start(SIDE_B);
+    end
+    cycles(5000);
+    env.ackp.freed_final = 0;
     check_counters();
+    rxq_summary();
+    expect_true(env.ackp.d[SIDE_A].freed_exact >= 4 * num_classes, "A->B freed", "freed counts compared at rest",
+                $sformatf("%0d", env.ackp.d[SIDE_A].freed_exact));
+    rxq_expect_sections(SIDE_A, 50, "A->B");
     for (int c = 0; c < num_classes; c++)
       bnh_log::info($sformatf("B egress class %0d: %0d frames, %0d beats", c, env.snk[SIDE_B][c].frames,
                               env.snk[SIDE_B][c].beats));
