@@ -1118,6 +1118,7 @@ class bnh_tests;
 `include "bnh_tests_rxq.svh"
 `include "bnh_tests_mutants.svh"
 `include "bnh_tests_fecoff.svh"
+`include "bnh_tests_verif.svh"
 
   task run();
     bit found;
@@ -1132,6 +1133,7 @@ class bnh_tests;
     if (!found) run_rxq(found);
     if (!found) run_mutants(found);
     if (!found) run_fecoff(found);
+    if (!found) run_verif(found);
     if (!found)
     case (name)
       "regs": t_regs();
