@@ -409,9 +409,11 @@ initiator's SETUP.
 The response timer starts at our own ``bb_tx_last`` and is held from ``bb_rx_first`` to the end of
 every burst heard. A burst ends at ``bb_rx_last``, or when ``RX_HOLD_MAX`` cycles have passed since its
 ``bb_rx_first``, or when a new ``bb_rx_first`` arrives. A burst cut off this way is ended internally:
-its unfinished IRS block counts as failed, and what its fragments lack is dropped. A burst that
-starts before the turnaround has passed is heard in full first, so a block answers ``TURNAROUND``
-cycles after the end of the last burst it heard, never during a reception. The initiator
+its unfinished IRS block counts as failed, and what its fragments lack is dropped. An ACK section
+that arrived whole is still used, and is judged by the type and epoch of its own burst header, not
+by those of the header that cut the burst off. A burst that starts before the turnaround has
+passed is heard in full first, so a block answers ``TURNAROUND`` cycles after the end of the last
+burst it heard, never during a reception. The initiator
 times out after ``TIMEOUT_INIT`` cycles, which must cover the peer's longest burst plus two
 turnarounds and a preamble. The responder times out after ``TIMEOUT_RESP``, which must be at least
 ``2 * TIMEOUT_INIT`` plus a preamble, an ACK_REQ burst and a turnaround, so that the two never expire

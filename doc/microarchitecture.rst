@@ -253,7 +253,10 @@ bnh_burst
 
 The exchange state machine owns the link state, the epoch, the response timer and the tries. A burst
 counts as heard from ``hrx_rx_active`` until its ``hrx_rx_end``, which comes a few cycles after the
-last beat. The answer is decided only once the turnaround has passed and no burst is heard. A
+last beat. A peer section result (credit, freed counts, SETUP and SETUP_ACK) is applied with the type
+and epoch that bnh_ack hands on with it, because the section of a burst cut off by the next header
+is checked only after that header is heard. The answer alone follows the last header heard, so a
+responder does not answer when that header was a SETUP whose section failed. The answer is decided only once the turnaround has passed and no burst is heard. A
 cut-off burst therefore gets no answer of its own when the next burst follows at once: the answer
 covers both. The region is built from the decision on, starting with the ACK section, so deciding at
 the end of the turnaround lets a burst that starts within it (a repeated burst, or the peer's
@@ -409,7 +412,9 @@ the builder. A word that base has passed since the builder took its copy of base
 flag, and it is read as all ones, because every seq below base is resolved. The section therefore
 shows every seq resolved when the build started. A seq resolved during the scan can show as resolved
 too. The parser checks the peer's section and expands it into the peer bitmap for the transmit
-store. A BITMAP body is copied one word per cycle. A RANGES body is read ahead two beats at a time,
+store. It takes the type and epoch of the section's burst from the region header queue at the
+region's first beat and carries them down its pipeline with the section, and the result goes to
+the exchange state machine with them. A BITMAP body is copied one word per cycle. A RANGES body is read ahead two beats at a time,
 and each cycle either takes a beat whose ranges all end in the current word, merging its 16 ranges
 into that word, or writes the word. The expansion therefore takes one cycle per word plus one per
 beat. A full window from an unaligned base is 129 words, and a RANGES body shorter than the BITMAP

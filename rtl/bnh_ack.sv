@@ -49,15 +49,17 @@ module bnh_ack
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Peer section
-    output logic                                           ack_bst_peer_done,
-    output logic                                           ack_bst_peer_ok,
-    output logic      [NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] ack_bst_peer_freed,
-    output logic      [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ack_bst_peer_caps,
-    output logic                                           ack_buf_peer_valid,
-    output peer_ack_t                                      ack_buf_peer,
-    input  logic                                           buf_ack_pbm_rd_en,
-    input  logic      [                6:0]                buf_ack_pbm_rd_addr,
-    output logic      [               63:0]                ack_buf_pbm_rd_data,
+    output logic                                             ack_bst_peer_done,
+    output logic                                             ack_bst_peer_ok,
+    output burst_type_e                                      ack_bst_peer_type,
+    output logic        [        EPOCH_W-1:0]                ack_bst_peer_epoch,
+    output logic        [NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] ack_bst_peer_freed,
+    output logic        [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ack_bst_peer_caps,
+    output logic                                             ack_buf_peer_valid,
+    output peer_ack_t                                        ack_buf_peer,
+    input  logic                                             buf_ack_pbm_rd_en,
+    input  logic        [                6:0]                buf_ack_pbm_rd_addr,
+    output logic        [               63:0]                ack_buf_pbm_rd_data,
 
     // Adaptation, registers and counters
     output logic            ack_la_fail,
@@ -117,6 +119,8 @@ module bnh_ack
       .in_last    (dec_ack_last),
       .peer_done  (ack_bst_peer_done),
       .peer_ok    (ack_bst_peer_ok),
+      .peer_type  (ack_bst_peer_type),
+      .peer_epoch (ack_bst_peer_epoch),
       .peer_freed (ack_bst_peer_freed),
       .peer_caps  (ack_bst_peer_caps),
       .peer_valid (ack_buf_peer_valid),

@@ -23,12 +23,14 @@ module bnh_ack_parse
     input logic                  in_last,
 
     // Section result
-    output logic                                           peer_done,
-    output logic                                           peer_ok,
-    output logic      [NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] peer_freed,
-    output logic      [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] peer_caps,
-    output logic                                           peer_valid,
-    output peer_ack_t                                      peer,
+    output logic                                             peer_done,
+    output logic                                             peer_ok,
+    output burst_type_e                                      peer_type,
+    output logic        [        EPOCH_W-1:0]                peer_epoch,
+    output logic        [NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] peer_freed,
+    output logic        [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] peer_caps,
+    output logic                                             peer_valid,
+    output peer_ack_t                                        peer,
 
     // Peer bitmap read port
     input  logic        pbm_rd_en,
@@ -111,9 +113,16 @@ module bnh_ack_parse
 
   // BURST OF THE SECTION
   // Type and epoch are taken with the region's first beat, because the check
-  // comes after the region has left the header queue
+  // comes after the region has left the header queue. They then travel with
+  // the section's beats, so the next region cannot overwrite them before the
+  // result is out.
   burst_type_e               sec_type_q;
   logic        [EPOCH_W-1:0] sec_epoch_q;
+  burst_type_e               sec_type_now;
+  logic        [EPOCH_W-1:0] sec_epoch_now;
+
+  assign sec_type_now  = in_first ? region_hdr.btype : sec_type_q;
+  assign sec_epoch_now = in_first ? region_hdr.epoch : sec_epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,14 +135,16 @@ module bnh_ack_parse
   end
 
   // Stage the beat before the CRC
-  logic                  st_valid;
-  logic                  st_first;
-  logic                  st_end;  // last section beat or cut off
-  logic                  st_cut;
-  logic [    SEC_AW-1:0] st_beat;
-  logic [    BEAT_W-1:0] st_data;
-  logic [BEAT_BYTES-1:0] st_fail;
-  logic                  st_bad_len;
+  logic                         st_valid;
+  logic                         st_first;
+  logic                         st_end;  // last section beat or cut off
+  logic                         st_cut;
+  logic        [    SEC_AW-1:0] st_beat;
+  logic        [    BEAT_W-1:0] st_data;
+  logic        [BEAT_BYTES-1:0] st_fail;
+  logic                         st_bad_len;
+  burst_type_e                  st_type;
+  logic        [   EPOCH_W-1:0] st_epoch;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,11 +152,17 @@ module bnh_ack_parse
       st_end     <= 1'b0;
       st_cut     <= 1'b0;
       st_bad_len <= 1'b0;
+      st_type    <= BURST_DATA;
+      st_epoch   <= '0;
     end else begin
       st_valid   <= cap_take;
       st_end     <= cap_take && ((take_beat == last_beat_now) || cap_cut);
       st_cut     <= cap_take && cap_cut;
       st_bad_len <= cap_start && !cap_len_ok_now;
+      if (cap_take || cap_start) begin
+        st_type  <= sec_type_now;
+        st_epoch <= sec_epoch_now;
+      end
     end
   end
 
@@ -228,20 +245,22 @@ module bnh_ack_parse
   end
 
   // CHECK
-  logic             fin_valid;
-  logic             fin_cut;
-  logic             fin_bad_len;
-  logic [SEQ_W-1:0] head_base;
-  logic [SEQ_W-1:0] head_end;
-  logic [      7:0] head_form;
-  logic [      7:0] head_zero;
-  logic [     15:0] head_body;
-  logic [SEQ_W-1:0] head_span;
-  logic             form_ok;
-  logic             section_ok;
-  logic             want_update;
-  logic             want_all;
-  logic             want_expand;
+  logic                      fin_valid;
+  logic                      fin_cut;
+  logic                      fin_bad_len;
+  burst_type_e               fin_type;
+  logic        [EPOCH_W-1:0] fin_epoch;
+  logic        [  SEQ_W-1:0] head_base;
+  logic        [  SEQ_W-1:0] head_end;
+  logic        [        7:0] head_form;
+  logic        [        7:0] head_zero;
+  logic        [       15:0] head_body;
+  logic        [  SEQ_W-1:0] head_span;
+  logic                      form_ok;
+  logic                      section_ok;
+  logic                      want_update;
+  logic                      want_all;
+  logic                      want_expand;
 
   assign head_base = head[15:0];
   assign head_end  = head[31:16];
@@ -263,8 +282,8 @@ module bnh_ack_parse
 
   assign section_ok = !fin_cut && !any_fail && (crc_out == trailer) && (head_zero == '0) &&
                       (head_body == cap_len - 16'(ACK_HEAD_BYTES + CRC32_BYTES)) && form_ok;
-  assign want_update = section_ok && linked && (sec_epoch_q == epoch) &&
-                       ((sec_type_q == BURST_DATA) || (sec_type_q == BURST_ACK_REQ));
+  assign want_update = section_ok && linked && (fin_epoch == epoch) &&
+                       ((fin_type == BURST_DATA) || (fin_type == BURST_ACK_REQ));
   assign want_all = want_update && (head_form == ACK_ALL);
   assign want_expand = want_update && (head_form != ACK_ALL);
 
@@ -273,10 +292,16 @@ module bnh_ack_parse
       fin_valid   <= 1'b0;
       fin_cut     <= 1'b0;
       fin_bad_len <= 1'b0;
+      fin_type    <= BURST_DATA;
+      fin_epoch   <= '0;
     end else begin
       fin_valid   <= st_valid && st_end;
       fin_cut     <= st_cut;
       fin_bad_len <= st_bad_len;
+      if ((st_valid && st_end) || st_bad_len) begin
+        fin_type  <= st_type;
+        fin_epoch <= st_epoch;
+      end
     end
   end
 
@@ -284,12 +309,16 @@ module bnh_ack_parse
     if (!rst_n) begin
       peer_done  <= 1'b0;
       peer_ok    <= 1'b0;
+      peer_type  <= BURST_DATA;
+      peer_epoch <= '0;
       peer_freed <= '0;
       peer_caps  <= '0;
     end else begin
       peer_done <= fin_valid || fin_bad_len;
       if (fin_valid || fin_bad_len) begin
-        peer_ok <= fin_valid && section_ok;
+        peer_ok    <= fin_valid && section_ok;
+        peer_type  <= fin_type;
+        peer_epoch <= fin_epoch;
         for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
           peer_freed[c] <= (c < NUM_CLASSES) ? head[64+32*c+:CREDIT_W] : '0;
           peer_caps[c]  <= (c < NUM_CLASSES) ? head[192+32*c+:BLK_CNT_W] : '0;

@@ -18,6 +18,8 @@ module bnh_burst_fsm
     input logic                      hrx_rx_end,
     input logic                      ack_peer_done,
     input logic                      ack_peer_ok,
+    input burst_type_e               ack_peer_type,   // header of the section's own burst
+    input logic        [EPOCH_W-1:0] ack_peer_epoch,
     input logic                      ack_sec_valid,
 
     // Transmit control
@@ -71,10 +73,7 @@ module bnh_burst_fsm
   logic                          linkdown_q;
   logic                          rx_tail_q;  // burst over at the input, its end not yet reported
 
-  // Record of the last burst heard
-  logic                          rec_ok_q;
-  burst_type_e                   rec_type_q;
-  logic        [    EPOCH_W-1:0] rec_epoch_q;
+  logic                          heard_setup_q;  // last burst header heard was a good SETUP
 
   // EVENTS
   logic                          link_en;
@@ -121,19 +120,20 @@ module bnh_burst_fsm
   // Bursts heard while we transmit are not answered
   assign ev_rx_end = hrx_rx_end && link_en && !tx_busy_q;
 
-  // Peer ACK section result of a burst with a good header
-  assign sec_event = ack_peer_done && rec_ok_q && !tx_busy_q && link_en && !restart_q;
-  assign setup_good = sec_event && ack_peer_ok && (rec_type_q == BURST_SETUP) && responder;
+  // Peer ACK section result, judged by the header of its own burst. A burst cut
+  // off by the next header has its section checked after that header is heard.
+  assign sec_event = ack_peer_done && !tx_busy_q && link_en && !restart_q;
+  assign setup_good = sec_event && ack_peer_ok && (ack_peer_type == BURST_SETUP) && responder;
   assign setup_linkup = setup_good && (state_q == LINK_DOWN);
-  assign setup_repeat = setup_good && (state_q == LINK_UP) && (rec_epoch_q == epoch_q) &&
+  assign setup_repeat = setup_good && (state_q == LINK_UP) && (ack_peer_epoch == epoch_q) &&
       !heard_data_q;
   assign setup_restart = setup_good && (state_q == LINK_UP) && !setup_repeat;
-  assign setup_ack_good = sec_event && ack_peer_ok && (rec_type_q == BURST_SETUP_ACK) &&
-      !responder && (state_q == LINK_SETUP) && (rec_epoch_q == epoch_q);
+  assign setup_ack_good = sec_event && ack_peer_ok && (ack_peer_type == BURST_SETUP_ACK) &&
+      !responder && (state_q == LINK_SETUP) && (ack_peer_epoch == epoch_q);
 
-  assign freed_load = ack_peer_done && ack_peer_ok && rec_ok_q && (state_q == LINK_UP) &&
-      (rec_epoch_q == epoch_q) &&
-      ((rec_type_q == BURST_DATA) || (rec_type_q == BURST_ACK_REQ));
+  assign freed_load = ack_peer_done && ack_peer_ok && (state_q == LINK_UP) &&
+      (ack_peer_epoch == epoch_q) &&
+      ((ack_peer_type == BURST_DATA) || (ack_peer_type == BURST_ACK_REQ));
   assign caps_load = setup_linkup || setup_restart || setup_ack_good;
 
   // ANSWER
@@ -157,7 +157,7 @@ module bnh_burst_fsm
         if (setup_ack_q) begin
           answer_yes  = 1'b1;
           answer_type = BURST_SETUP_ACK;
-        end else if (!(responder && rec_ok_q && (rec_type_q == BURST_SETUP))) begin
+        end else if (!(responder && heard_setup_q)) begin
           answer_yes  = 1'b1;
           answer_type = BURST_DATA;
         end
@@ -223,7 +223,7 @@ module bnh_burst_fsm
         burst_num_q  <= '0;
       end else if (setup_linkup || setup_ack_good) begin
         state_q      <= LINK_UP;
-        epoch_q      <= rec_epoch_q;
+        epoch_q      <= ack_peer_epoch;
         linkup_q     <= 1'b1;
         heard_data_q <= 1'b0;
         tries_q      <= '0;
@@ -231,7 +231,7 @@ module bnh_burst_fsm
       end else if (setup_restart) begin
         state_q         <= LINK_DOWN;
         restart_q       <= 1'b1;
-        restart_epoch_q <= rec_epoch_q;
+        restart_epoch_q <= ack_peer_epoch;
       end else if (ev_tries_down) begin
         state_q <= LINK_DOWN;
         tries_q <= '0;
@@ -251,18 +251,16 @@ module bnh_burst_fsm
     end
   end
 
-  // RECORD OF THE BURST HEARD
+  // SETUP HEARD
+  // A responder does not answer a SETUP whose section failed. The answer goes to
+  // the last burst heard, so this one bit follows the headers, not the sections.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_ok_q    <= 1'b0;
-      rec_type_q  <= BURST_DATA;
-      rec_epoch_q <= '0;
-      setup_ack_q <= 1'b0;
+      heard_setup_q <= 1'b0;
+      setup_ack_q   <= 1'b0;
     end else begin
       if (hrx_hdr_valid) begin
-        rec_ok_q    <= hrx_hdr_ok;
-        rec_type_q  <= hrx_btype;
-        rec_epoch_q <= hrx_epoch;
+        heard_setup_q <= hrx_hdr_ok && (hrx_btype == BURST_SETUP);
       end
 
       if (hrx_hdr_valid || ev_decide || ev_disable || ev_tries_down) begin

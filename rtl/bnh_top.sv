@@ -230,6 +230,8 @@ module bnh_top
   logic bst_ack_sec_taken;
   logic ack_bst_peer_done;
   logic ack_bst_peer_ok;
+  burst_type_e ack_bst_peer_type;
+  logic [EPOCH_W-1:0] ack_bst_peer_epoch;
   logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] ack_bst_peer_freed;
   logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ack_bst_peer_caps;
   logic ack_buf_peer_valid;
@@ -415,6 +417,8 @@ module bnh_top
       .bst_ack_sec_taken    (bst_ack_sec_taken),
       .ack_bst_peer_done    (ack_bst_peer_done),
       .ack_bst_peer_ok      (ack_bst_peer_ok),
+      .ack_bst_peer_type    (ack_bst_peer_type),
+      .ack_bst_peer_epoch   (ack_bst_peer_epoch),
       .ack_bst_peer_freed   (ack_bst_peer_freed),
       .ack_bst_peer_caps    (ack_bst_peer_caps),
       .hrx_bst_hdr_valid    (hrx_hdr_valid),
@@ -615,6 +619,8 @@ module bnh_top
       .bst_ack_sec_taken  (bst_ack_sec_taken),
       .ack_bst_peer_done  (ack_bst_peer_done),
       .ack_bst_peer_ok    (ack_bst_peer_ok),
+      .ack_bst_peer_type  (ack_bst_peer_type),
+      .ack_bst_peer_epoch (ack_bst_peer_epoch),
       .ack_bst_peer_freed (ack_bst_peer_freed),
       .ack_bst_peer_caps  (ack_bst_peer_caps),
       .ack_buf_peer_valid (ack_buf_peer_valid),

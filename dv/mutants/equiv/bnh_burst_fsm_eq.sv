@@ -13,6 +13,8 @@ module bnh_burst_fsm_eq
     input logic                      hrx_rx_end,
     input logic                      ack_peer_done,
     input logic                      ack_peer_ok,
+    input burst_type_e               ack_peer_type,
+    input logic        [EPOCH_W-1:0] ack_peer_epoch,
     input logic                      ack_sec_valid,
     input logic                      tx_end
 );
@@ -52,6 +54,8 @@ module bnh_burst_fsm_eq
       .hrx_rx_end    (hrx_rx_end),
       .ack_peer_done (ack_peer_done),
       .ack_peer_ok   (ack_peer_ok),
+      .ack_peer_type (ack_peer_type),
+      .ack_peer_epoch(ack_peer_epoch),
       .ack_sec_valid (ack_sec_valid),
       .tx_start      (gold.tx_start),
       .tx_type       (gold.tx_type),
@@ -85,6 +89,8 @@ module bnh_burst_fsm_eq
       .hrx_rx_end    (hrx_rx_end),
       .ack_peer_done (ack_peer_done),
       .ack_peer_ok   (ack_peer_ok),
+      .ack_peer_type (ack_peer_type),
+      .ack_peer_epoch(ack_peer_epoch),
       .ack_sec_valid (ack_sec_valid),
       .tx_start      (mutant.tx_start),
       .tx_type       (mutant.tx_type),
