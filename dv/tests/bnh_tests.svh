@@ -1119,6 +1119,7 @@ class bnh_tests;
 `include "bnh_tests_mutants.svh"
 `include "bnh_tests_fecoff.svh"
 `include "bnh_tests_verif.svh"
+`include "bnh_tests_xchg.svh"
 
   task run();
     bit found;
@@ -1134,6 +1135,7 @@ class bnh_tests;
     if (!found) run_mutants(found);
     if (!found) run_fecoff(found);
     if (!found) run_verif(found);
+    if (!found) run_xchg(found);
     if (!found)
     case (name)
       "regs": t_regs();
