@@ -359,6 +359,29 @@ module bnh_csr
   logic [        NUM_CNT-1:0][31:0] cnt_snap_q;
   logic [               31:0]       params_value;
   logic [               31:0]       status_value;
+  logic [$clog2(NUM_CNT)-1:0]       cnt_idx;
+  logic [               31:0]       cnt_lo_value;
+  logic [               31:0]       cnt_hi_value;
+  logic [               31:0]       cnt_snap_value;
+  logic                             cnt_carry_value;
+
+  assign cnt_idx = $clog2(NUM_CNT)'((acc_addr - ADDR_CNT) >> 3);
+
+  // Counter select by compare, because NUM_CNT is not a power of two
+  always_comb begin
+    cnt_lo_value    = '0;
+    cnt_hi_value    = '0;
+    cnt_snap_value  = '0;
+    cnt_carry_value = 1'b0;
+    for (int i = 0; i < NUM_CNT; i++) begin
+      if (cnt_idx == $clog2(NUM_CNT)'(i)) begin
+        cnt_lo_value    = cnt_lo_q[i];
+        cnt_hi_value    = cnt_hi_q[i];
+        cnt_snap_value  = cnt_snap_q[i];
+        cnt_carry_value = cnt_carry_q[i];
+      end
+    end
+  end
 
   assign params_value = {13'd0, 3'(NUM_CLASSES), 3'd0, 5'(IRS_DEPTH), 3'd0, 5'($clog2(BUF_BYTES))};
   assign status_value = {
@@ -392,14 +415,10 @@ module bnh_csr
         if (acc_addr >= ADDR_CNT && acc_addr < ADDR_CNT + 12'(8 * NUM_CNT)) begin
           rd_cnt_q <= 1'b1;
           rd_cnt_hi_q <= acc_addr[2];
-          rd_cnt_idx_q <= acc_addr[3+:$clog2(NUM_CNT)];
-          rd_value_q <= acc_addr[2] ? cnt_snap_q[acc_addr[3+:$clog2(
-              NUM_CNT
-          )]] : cnt_lo_q[acc_addr[3+:$clog2(
-              NUM_CNT
-          )]];
-          rd_cnt_hi_value_q <= cnt_hi_q[acc_addr[3+:$clog2(NUM_CNT)]];
-          rd_cnt_carry_q <= cnt_carry_q[acc_addr[3+:$clog2(NUM_CNT)]];
+          rd_cnt_idx_q <= cnt_idx;
+          rd_value_q <= acc_addr[2] ? cnt_snap_value : cnt_lo_value;
+          rd_cnt_hi_value_q <= cnt_hi_value;
+          rd_cnt_carry_q <= cnt_carry_value;
         end else begin
           case (1'b1)
             hit(acc_addr, ADDR_ID): rd_value_q <= ID_VALUE;
@@ -463,7 +482,11 @@ module bnh_csr
     if (!rst_n) begin
       cnt_snap_q <= '0;
     end else if (rd_cnt_q && !rd_cnt_hi_q) begin
-      cnt_snap_q[rd_cnt_idx_q] <= rd_cnt_hi_value_q + 32'(rd_cnt_carry_q);
+      for (int i = 0; i < NUM_CNT; i++) begin
+        if (rd_cnt_idx_q == $clog2(NUM_CNT)'(i)) begin
+          cnt_snap_q[i] <= rd_cnt_hi_value_q + 32'(rd_cnt_carry_q);
+        end
+      end
     end
   end
 

@@ -290,42 +290,46 @@ package bnh_pkg;
   } cfg_t;
 
   // Counter increments, one lane per counter (see CNT_* below)
-  localparam int unsigned NUM_CNT = 32;
+  localparam int unsigned NUM_CNT = 36;
   localparam int unsigned CNT_INC_W = 16;
 
-  typedef enum logic [4:0] {
-    CNT_GOODPUT_BYTES  = 5'd0,   // payload bytes delivered to egress ports
-    CNT_FRAG_SENT      = 5'd1,
-    CNT_FRAG_RESENT    = 5'd2,
-    CNT_FRAG_EXPIRED   = 5'd3,
-    CNT_CW_CORRECTED   = 5'd4,   // codewords with at least one correction
-    CNT_CW_FAILED      = 5'd5,
-    CNT_SYM_CORRECTED  = 5'd6,
-    CNT_HDR_FAIL       = 5'd7,   // burst headers failed
-    CNT_FHDR_FAIL      = 5'd8,   // fragment headers failed
-    CNT_CRC_FAIL       = 5'd9,   // fragments failing CRC or a failed codeword
-    CNT_DUP_DROP       = 5'd10,
-    CNT_TIMEOUT        = 5'd11,
-    CNT_LINK_DOWN      = 5'd12,
-    CNT_ACK_FAIL       = 5'd13,
-    CNT_EPOCH_DROP     = 5'd14,  // bursts of another epoch
-    CNT_BURST_TX       = 5'd15,
-    CNT_BURST_RX       = 5'd16,
-    CNT_FRAG_RCVD      = 5'd17,  // good fragments written to the reorder store
-    CNT_SKIP_SENT      = 5'd18,
-    CNT_SKIP_RCVD      = 5'd19,
-    CNT_FRAME_BAD      = 5'd20,  // frames delivered with tuser set
-    CNT_RX_NOSPACE     = 5'd21,  // fragments dropped for lack of store space
-    CNT_UNSENT_EXPIRED = 5'd22,  // unsent fragments expired at a queue head
-    CNT_FRAME_IN       = 5'd23,  // frames accepted on the ingress ports
-    CNT_DROP_C0        = 5'd24,  // per-class drops at the reorder store
-    CNT_DROP_C1        = 5'd25,
-    CNT_DROP_C2        = 5'd26,
-    CNT_DROP_C3        = 5'd27,
-    CNT_ACK_ONLY_TX    = 5'd28,  // bursts sent without fragments
-    CNT_TRUNC_RX       = 5'd29,  // bursts cut off or over the hold limit
-    CNT_SETUP_TX       = 5'd30,
-    CNT_RESTART        = 5'd31   // SETUP heard while linked that restarted the link
+  typedef enum logic [5:0] {
+    CNT_GOODPUT_BYTES  = 6'd0,   // payload bytes delivered to egress ports
+    CNT_FRAG_SENT      = 6'd1,
+    CNT_FRAG_RESENT    = 6'd2,
+    CNT_FRAG_EXPIRED   = 6'd3,
+    CNT_CW_CORRECTED   = 6'd4,   // codewords with at least one correction
+    CNT_CW_FAILED      = 6'd5,
+    CNT_SYM_CORRECTED  = 6'd6,
+    CNT_HDR_FAIL       = 6'd7,   // burst headers failed
+    CNT_FHDR_FAIL      = 6'd8,   // fragment headers failed
+    CNT_CRC_FAIL       = 6'd9,   // fragments failing CRC or a failed codeword
+    CNT_DUP_DROP       = 6'd10,
+    CNT_TIMEOUT        = 6'd11,
+    CNT_LINK_DOWN      = 6'd12,
+    CNT_ACK_FAIL       = 6'd13,
+    CNT_EPOCH_DROP     = 6'd14,  // bursts of another epoch
+    CNT_BURST_TX       = 6'd15,
+    CNT_BURST_RX       = 6'd16,
+    CNT_FRAG_RCVD      = 6'd17,  // good fragments written to the reorder store
+    CNT_SKIP_SENT      = 6'd18,
+    CNT_SKIP_RCVD      = 6'd19,
+    CNT_FRAME_BAD      = 6'd20,  // frames delivered with tuser set
+    CNT_RX_NOSPACE     = 6'd21,  // fragments dropped for lack of store space
+    CNT_UNSENT_EXPIRED = 6'd22,  // unsent fragments expired at a queue head
+    CNT_FRAME_IN       = 6'd23,  // frames accepted on the ingress ports
+    CNT_DROP_C0        = 6'd24,  // per-class drops at the reorder store
+    CNT_DROP_C1        = 6'd25,
+    CNT_DROP_C2        = 6'd26,
+    CNT_DROP_C3        = 6'd27,
+    CNT_ACK_ONLY_TX    = 6'd28,  // bursts sent without fragments
+    CNT_TRUNC_RX       = 6'd29,  // bursts cut off or over the hold limit
+    CNT_SETUP_TX       = 6'd30,
+    CNT_RESTART        = 6'd31,  // SETUP heard while linked that restarted the link
+    CNT_LDN_DROP_C0    = 6'd32,  // per-class sent fragments dropped at a link-down
+    CNT_LDN_DROP_C1    = 6'd33,
+    CNT_LDN_DROP_C2    = 6'd34,
+    CNT_LDN_DROP_C3    = 6'd35
   } cnt_id_e;
 
   typedef logic [NUM_CNT-1:0][CNT_INC_W-1:0] cnt_inc_t;

@@ -343,6 +343,7 @@ module bnh_txbuf
   logic               release_grant;
   logic               release_ret;
   logic [       63:0] release_bits;
+  logic [       63:0] release_dropped;
 
   bnh_txbuf_state #(
       .WINDOW(WINDOW)
@@ -380,7 +381,8 @@ module bnh_txbuf
       .release_word     (release_word),
       .release_grant    (release_grant),
       .release_ret      (release_ret),
-      .release_bits     (release_bits)
+      .release_bits     (release_bits),
+      .release_dropped  (release_dropped)
   );
 
   // ACK SCAN
@@ -437,38 +439,41 @@ module bnh_txbuf
   logic [      BLK_W-1:0] walk_free_last;
   logic [FRAG_BLKS_W-1:0] walk_free_nblk;
   logic [    CLASS_W-1:0] walk_free_cls;
+  logic                   walk_free_dropped;
   logic                   walk_free_ready;
 
   bnh_txbuf_walk #(
       .WINDOW(WINDOW)
   ) u_walk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .scan_start    (scan_start),
-      .floor_seq     (floor_seq),
-      .scan_busy     (scan_busy),
-      .scan_issue_seq(scan_issue_seq),
-      .limit_seq     (limit_seq),
-      .linkdown      (bst_buf_linkdown),
-      .linkdown_busy (linkdown_busy),
-      .linkdown_words(linkdown_words),
-      .release_valid (release_valid),
-      .release_word  (release_word),
-      .release_grant (release_grant),
-      .release_ret   (release_ret),
-      .release_bits  (release_bits),
-      .table_rd_valid(walk_rd_valid),
-      .table_rd_slot (walk_rd_slot),
-      .table_rd_grant(!present_rd_valid),
-      .table_rd_desc (table_rd_data.desc),
-      .free_valid    (walk_free_valid),
-      .free_first    (walk_free_first),
-      .free_last     (walk_free_last),
-      .free_nblk     (walk_free_nblk),
-      .free_cls      (walk_free_cls),
-      .free_ready    (walk_free_ready),
-      .walk_pos      (walk_pos),
-      .drain_done    (walk_drain_done)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .scan_start     (scan_start),
+      .floor_seq      (floor_seq),
+      .scan_busy      (scan_busy),
+      .scan_issue_seq (scan_issue_seq),
+      .limit_seq      (limit_seq),
+      .linkdown       (bst_buf_linkdown),
+      .linkdown_busy  (linkdown_busy),
+      .linkdown_words (linkdown_words),
+      .release_valid  (release_valid),
+      .release_word   (release_word),
+      .release_grant  (release_grant),
+      .release_ret    (release_ret),
+      .release_bits   (release_bits),
+      .release_dropped(release_dropped),
+      .table_rd_valid (walk_rd_valid),
+      .table_rd_slot  (walk_rd_slot),
+      .table_rd_grant (!present_rd_valid),
+      .table_rd_desc  (table_rd_data.desc),
+      .free_valid     (walk_free_valid),
+      .free_first     (walk_free_first),
+      .free_last      (walk_free_last),
+      .free_nblk      (walk_free_nblk),
+      .free_cls       (walk_free_cls),
+      .free_dropped   (walk_free_dropped),
+      .free_ready     (walk_free_ready),
+      .walk_pos       (walk_pos),
+      .drain_done     (walk_drain_done)
   );
 
   // RETRANSMISSION CANDIDATES
@@ -560,8 +565,10 @@ module bnh_txbuf
 
   assign splice_go = splice_valid && splice_ready;
 
-  // FREED EVENTS AND COUNTER
-  logic expired_q;
+  // FREED EVENTS AND COUNTERS
+  logic               expired_q;
+  logic               ldn_drop_q;
+  logic [CLASS_W-1:0] ldn_drop_cls_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -569,9 +576,15 @@ module bnh_txbuf
       buf_ing_freed_cls   <= '0;
       buf_ing_freed_nblk  <= '0;
       expired_q           <= 1'b0;
+      ldn_drop_q          <= 1'b0;
+      ldn_drop_cls_q      <= '0;
     end else begin
       buf_ing_freed_valid <= splice_go;
       expired_q           <= expire_valid && expire_ready;
+      ldn_drop_q          <= walk_free_valid && walk_free_ready && walk_free_dropped;
+      if (walk_free_valid) begin
+        ldn_drop_cls_q <= walk_free_cls;
+      end
       if (splice_go) begin
         buf_ing_freed_cls  <= splice_cls;
         buf_ing_freed_nblk <= splice_nblk;
@@ -582,6 +595,9 @@ module bnh_txbuf
   always_comb begin
     buf_csr_cnt                   = '0;
     buf_csr_cnt[CNT_FRAG_EXPIRED] = CNT_INC_W'(expired_q);
+    for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+      buf_csr_cnt[int'(CNT_LDN_DROP_C0)+c] = CNT_INC_W'(ldn_drop_q && (ldn_drop_cls_q == CLASS_W'(c)));
+    end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -52,7 +52,8 @@ module bnh_txbuf_state
     input  logic [WORD_AW-1:0] release_word,
     output logic               release_grant,
     output logic               release_ret,
-    output logic [       63:0] release_bits
+    output logic [       63:0] release_bits,
+    output logic [       63:0] release_dropped  // of release_bits, dropped at a link-down
 );
 
   localparam int unsigned BIND_DEPTH = 16;
@@ -69,8 +70,11 @@ module bnh_txbuf_state
     OP_RELEASE  = 3'd7
   } op_e;
 
+  // A link-down leaves live set on the seqs it drops until the walker
+  // releases them, so live with release_bits marks a dropped seq. Outside
+  // the drain no seq is both live and due for release.
   typedef struct packed {
-    logic [63:0] release_bits;  // resolved, chain still held
+    logic [63:0] release_bits;  // resolved or dropped, chain still held
     logic [63:0] skip;
     logic [63:0] queued;
     logic [63:0] live;
@@ -238,7 +242,7 @@ module bnh_txbuf_state
         new_e1.release_bits = cur_e1.release_bits | (resolved_e1 & ~cur_e1.skip);
       end
       OP_LINKDOWN: begin
-        new_e1.live         = '0;
+        new_e1.live         = cur_e1.live & ~cur_e1.skip;
         new_e1.queued       = '0;
         new_e1.skip         = '0;
         new_e1.release_bits = cur_e1.release_bits | (cur_e1.live & ~cur_e1.skip);
@@ -247,6 +251,7 @@ module bnh_txbuf_state
         new_e1.skip = cur_e1.skip | (new_expired_e1 ? onehot_e1 : '0);
       end
       OP_RELEASE: begin
+        new_e1.live         = cur_e1.live & ~cur_e1.release_bits;
         new_e1.release_bits = '0;
       end
       default: begin
@@ -297,7 +302,8 @@ module bnh_txbuf_state
       peek_bits <= cur_e1.queued & cur_e1.live;
     end
     if (op_e1 == OP_RELEASE) begin
-      release_bits <= cur_e1.release_bits;
+      release_bits    <= cur_e1.release_bits;
+      release_dropped <= cur_e1.release_bits & cur_e1.live;
     end
   end
 

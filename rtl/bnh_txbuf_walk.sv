@@ -26,6 +26,7 @@ module bnh_txbuf_walk
     input  logic               release_grant,
     input  logic               release_ret,
     input  logic [       63:0] release_bits,
+    input  logic [       63:0] release_dropped,
 
     // Seq table read
     output logic                    table_rd_valid,
@@ -39,6 +40,7 @@ module bnh_txbuf_walk
     output logic [      BLK_W-1:0] free_last,
     output logic [FRAG_BLKS_W-1:0] free_nblk,
     output logic [    CLASS_W-1:0] free_cls,
+    output logic                   free_dropped,  // dropped at a link-down
     input  logic                   free_ready,
 
     output logic [SEQ_W-1:0] walk_pos,
@@ -49,7 +51,7 @@ module bnh_txbuf_walk
   localparam logic [SEQ_W-1:0] WINDOW_SEQ = SEQ_W'(WINDOW);
   localparam int unsigned FREE_DEPTH = 4;
   localparam int unsigned FREE_CNT_W = $clog2(FREE_DEPTH + 1);
-  localparam int unsigned FREE_W = 2 * BLK_W + FRAG_BLKS_W + CLASS_W;
+  localparam int unsigned FREE_W = 2 * BLK_W + FRAG_BLKS_W + CLASS_W + 1;
 
   logic                  drain_mode;
   logic [     SEQ_W-1:0] walk_seq;  // next block to read
@@ -57,6 +59,9 @@ module bnh_txbuf_walk
   logic [     SEQ_W-1:0] peek_seq;
   logic                  holding;
   logic [          63:0] held_bits;
+  logic [          63:0] held_dropped;
+  logic                  pick_dropped;
+  logic                  rd_dropped;
   logic [     SEQ_W-1:0] held_seq;
   logic                  rd_inflight;
   logic [FREE_CNT_W-1:0] free_count;
@@ -94,6 +99,7 @@ module bnh_txbuf_walk
   end
 
   assign held_rest = held_bits & (held_bits - 64'(1));
+  assign pick_dropped = |(held_dropped & held_bits & ~held_rest);
   assign table_rd_valid = holding && ((free_count + FREE_CNT_W'(rd_inflight)) < FREE_CNT_W'(FREE_DEPTH));
   assign table_rd_slot = {held_seq[SLOT_W-1:6], pick_bit};
   assign pick = table_rd_valid && table_rd_grant;
@@ -147,9 +153,13 @@ module bnh_txbuf_walk
 
   always_ff @(posedge clk) begin
     if (release_ret && (release_bits != '0)) begin
-      held_bits <= release_bits;
+      held_bits    <= release_bits;
+      held_dropped <= release_dropped;
     end else if (pick) begin
       held_bits <= held_rest;
+    end
+    if (pick) begin
+      rd_dropped <= pick_dropped;
     end
   end
 
@@ -179,7 +189,11 @@ module bnh_txbuf_walk
       .clr(1'b0),
       .push(rd_inflight),
       .push_data({
-        table_rd_desc.first_blk, table_rd_desc.last_blk, table_rd_desc.nblk, table_rd_desc.cls
+        table_rd_desc.first_blk,
+        table_rd_desc.last_blk,
+        table_rd_desc.nblk,
+        table_rd_desc.cls,
+        rd_dropped
       }),
       .push_ready(free_room),
       .pop(free_any && free_ready),
@@ -189,7 +203,7 @@ module bnh_txbuf_walk
   );
 
   assign free_valid = free_any;
-  assign {free_first, free_last, free_nblk, free_cls} = free_head;
+  assign {free_first, free_last, free_nblk, free_cls, free_dropped} = free_head;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_walk;
