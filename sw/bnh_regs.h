@@ -93,6 +93,7 @@
 #define BNH_CNT_TRUNC_RX        29u
 #define BNH_CNT_SETUP_TX        30u
 #define BNH_CNT_RESTART         31u
+#define BNH_CNT_LDN_DROP(c)     (32u + (c))
 
 /* Interrupt sources */
 #define BNH_IRQ_LINK_UP         (1u << 0)
