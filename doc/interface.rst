@@ -851,7 +851,7 @@ expired, 4 codewords corrected, 5 codewords failed, 6 symbols corrected, 7 burst
 16 bursts heard, 17 fragments received, 18 SKIPs sent, 19 SKIPs received, 20 frames delivered bad,
 21 fragments dropped without room, 22 unsent fragments expired, 23 frames accepted, 24 to 27 drops
 of classes 0 to 3, 28 bursts sent without fragments, 29 bursts cut off, 30 SETUPs sent,
-31 restarts.
+31 restarts, 32 to 35 sent fragments of classes 0 to 3 dropped at link-down.
 
 Interrupt sources (bit): 0 link up, 1 link down, 2 timeout, 3 burst header failed, 4 fragment
 failed, 5 mode change, 6 fragment expired, 7 ACK section failed, 8 receive drop. ``irq`` is the OR
@@ -875,6 +875,17 @@ The counters that could be read more than one way count these events:
   because the link was not up. Interrupt bit 1 is raised exactly when this counter counts, and bit
   0 exactly when the link comes up, the link-up that completes a restart included.
 - Restarts (31) counts the restarts of the responder, each of which also counts as one link-down.
+- Link-down drops (32 to 35) count the sent fragments that a block drops at its own link-down, in
+  the counter of the fragment's class. A fragment counts when its seq belongs to the closing epoch,
+  was sent at least once and was not resolved by an ACK section that the block accepted before its
+  link-down. It counts once, however many times it was sent. A seq that is SKIP pending is not
+  counted, because its fragment was counted as expired (3) when it freed its blocks. Unsent
+  fragments stay queued and are not counted. A fragment therefore adds to at most one of the
+  counters 3, 22 and 32 to 35. The counts of a link-down are complete before the first fragment of
+  the next epoch is sent. A block applies an accepted section to its sent seqs at 64 seqs a cycle,
+  from the oldest unresolved seq to the next seq, and a link-down that ends this pass early counts
+  the seqs not yet reached as dropped, although the section resolved them. The peer's drops of classes 0 to 3 (24 to 27) are a different count,
+  because the reorder store also drops acknowledged fragments not yet delivered.
 - Interrupt bit 5 (mode change) is raised when the mode of the next data burst (``STATUS`` bits
   17:16) changes while linked because a peer's mode request was accepted under ``FEC.ADAPTIVE``.
   The mode set at link-up and a write of ``FEC`` do not raise it, so with adaptation off it is never
