@@ -15,7 +15,7 @@ class bnh_apb_agent;
   longint t_resp;
   longint preamble_cycles;
   longint turnaround_cycles;
-  longint cnt[32];
+  longint cnt[NUM_CNT];
   bit [31:0] status;
 
   function new(string name, virtual bnh_apb_if vif, int buf_bytes, int irs_depth, int num_classes);
@@ -146,16 +146,16 @@ class bnh_apb_agent;
   endtask
 
   task bnh_stats();
-    for (int i = 0; i < 32; i++) read_counter(i, cnt[i]);
+    for (int i = 0; i < NUM_CNT; i++) read_counter(i, cnt[i]);
     read(REG_STATUS, status);
   endtask
 
   function string stats_line();
     return $sformatf(
-        "%s: goodput %0d B, frames in %0d, frags sent %0d resent %0d expired %0d/%0d, cw corrected %0d failed %0d, hdr fail %0d, frag hdr fail %0d, crc fail %0d, dup %0d, timeouts %0d, link-downs %0d, ack fail %0d, bursts tx %0d rx %0d, drops %0d/%0d/%0d/%0d, mode %0d",
+        "%s: goodput %0d B, frames in %0d, frags sent %0d resent %0d expired %0d/%0d, cw corrected %0d failed %0d, hdr fail %0d, frag hdr fail %0d, crc fail %0d, dup %0d, timeouts %0d, link-downs %0d, ack fail %0d, bursts tx %0d rx %0d, drops %0d/%0d/%0d/%0d, link-down drops %0d/%0d/%0d/%0d, mode %0d",
         name, cnt[0], cnt[23], cnt[1], cnt[2], cnt[3], cnt[22], cnt[4], cnt[5], cnt[7], cnt[8],
         cnt[9], cnt[10], cnt[11], cnt[12], cnt[13], cnt[15], cnt[16], cnt[24], cnt[25], cnt[26],
-        cnt[27], status[17:16]);
+        cnt[27], cnt[32], cnt[33], cnt[34], cnt[35], status[17:16]);
   endfunction
 
   task link_state(output int state);

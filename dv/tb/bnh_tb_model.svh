@@ -569,6 +569,8 @@ class bnh_arq_dir;
 
   function void reset(int new_epoch);
     if (link_track) link_close();
+    link_drop_done = 0;
+    heard_valid = 0;
     active = 1;
     epoch = new_epoch;
     peer_joined = 0;
@@ -616,6 +618,26 @@ class bnh_arq_dir;
   longint link_frames_marked;
   bit link_untracked;  // a fragment whose stream offset was unknown
 
+  // Sent fragments the sender drops at its link-down, by class: new fragments of the epoch that no
+  // ACK section it took resolved, less those whose SKIP went out, whose chains went back at expiry.
+  // A test calls link_drop_count once the sender can take no further section of the epoch, else it
+  // runs when the next epoch starts.
+  longint link_dropped[4];
+  bit link_drop_done;  // counted for this epoch
+  bit link_drop_unsure;  // a section the sender may or may not have taken
+  bit heard_valid;
+  bnh_parsed heard;  // last section the sender surely took
+
+  function void link_drop_count();
+    if (link_drop_done) return;
+    link_drop_done = 1;
+    foreach (link_seq[i]) begin
+      if (heard_valid && heard.is_resolved(link_seq[i])) continue;
+      if (sent.exists(link_seq[i]) && sent[link_seq[i]].skipped) continue;
+      link_dropped[link_cls[i]]++;
+    end
+  endfunction
+
   function void link_note(int c, longint first, int len, int seq);
     link_cls.push_back(c);
     link_first.push_back(first);
@@ -634,6 +656,7 @@ class bnh_arq_dir;
   function void link_close();
     longint done_end[4];
     int from[4];
+    link_drop_count();
     if (link_cls.size() == 0) return;
     for (int c = 0; c < 4; c++) begin
       done_end[c] = link_delivered_end(c);
@@ -1086,6 +1109,14 @@ class bnh_arq_dir;
               full_behind[x&'hFFFF] = 1;
               cov_store_full++;
             end
+
+    // Sections the sender took, as far as the air shows
+    if (sender_hears && (p.hdr.btype == BURST_DATA || p.hdr.btype == BURST_ACK_REQ)) begin
+      if (p.possible() && p.sure_upto(int'(p.hdr.ack_len))) begin
+        heard = p;
+        heard_valid = 1;
+      end else if (p.ack_possible) link_drop_unsure = 1;
+    end
 
     // The sender may have accepted this section: any seq it shows missing may be resent
     if (sender_hears && p.ack_possible && (p.hdr.btype == BURST_DATA || p.hdr.btype == BURST_ACK_REQ))

@@ -159,7 +159,8 @@
     for (int s = 0; s < 2; s++) begin
       int zero[$] = '{CNT_FRAG_EXPIRED, CNT_CW_FAILED, CNT_HDR_FAIL, CNT_FHDR_FAIL, CNT_CRC_FAIL, CNT_DUP_DROP,
                       CNT_ACK_FAIL, CNT_SKIP_RCVD, CNT_RX_NOSPACE, CNT_UNSENT_EXPIRED, CNT_DROP_C0,
-                      CNT_DROP_C1, CNT_DROP_C2, CNT_DROP_C3, CNT_TRUNC_RX, CNT_SKIP_SENT};
+                      CNT_DROP_C1, CNT_DROP_C2, CNT_DROP_C3, CNT_TRUNC_RX, CNT_SKIP_SENT, CNT_LDN_DROP_C0,
+                      CNT_LDN_DROP_C1, CNT_LDN_DROP_C2, CNT_LDN_DROP_C3};
       foreach (zero[i])
         audit_eq($sformatf("%s counter %0d", s ? "B" : "A", zero[i]), 0, env.apb[s].cnt[zero[i]]);
       // Link-up, timeouts at A only, and no mode change with FEC fixed

@@ -438,11 +438,18 @@
     longint t0;
     string tag;
     int old_epoch;
+    int first;
+    int peer_bursts;
     tag = $sformatf("relink %0d", kind);
     env.apb[SIDE_A].read(REG_STATUS, st);
     old_epoch = int'(st[15:8]);
     for (int s = 0; s < 2; s++) env.apb[s].write(REG_IRQ_STATUS, 32'h3);
     cycles($urandom_range(3000));
+    // The side cleared first goes down while its peer's burst is in its preamble, so the last ACK
+    // section it took is the last one on air
+    first = (kind == 2) ? SIDE_B : SIDE_A;
+    wait_burst_start(1 - first);
+    peer_bursts = env.ch.bursts[1-first];
     bnh_log::info($sformatf("%s: LINK_EN cleared at %s", tag, kind == 2 ? "B" : (kind == 3 ? "both" : "A")));
     case (kind)
       0, 1: env.apb[SIDE_A].write(REG_CTRL, 32'(ROLE_INITIATOR << 1));
@@ -452,6 +459,12 @@
         env.apb[SIDE_B].write(REG_CTRL, 32'(ROLE_RESPONDER << 1));
       end
     endcase
+    if (env.ch.bursts[1-first] != peer_bursts || env.ch.cur[1-first] == null ||
+        env.ch.cur[1-first].beats.size() != 0) begin
+      bnh_log::info($sformatf("%s: the clear raced the peer's header", tag));
+      env.arq[first].link_drop_unsure = 1;
+    end
+    env.arq[first].link_drop_count();
     ev_wait_quiet(3 * env.ch.turnaround_cycles + 64);
 
     // A restart needs B still up: A's SETUP goes out well before B's first timeout
@@ -512,6 +525,7 @@
   // cut short with tuser; every other frame must arrive once and in class order.
   task t_relink_traffic();
     int kinds[$];
+    longint ldn_total[2] = '{0, 0};
     link_stable = 0;
     exp_timeouts = '{-1, -1};
     burst_max = (env.buf_bytes >= 1024 * 1024) ? 64 * 1024 : 16 * 1024;
@@ -584,7 +598,18 @@
       end
       expect_true(env.arq[d].link_epochs_closed >= kinds.size(), $sformatf("%s epochs", env.arq[d].name),
                   $sformatf("%0d closed", kinds.size()), $sformatf("%0d", env.arq[d].link_epochs_closed));
+
+      // Sent fragments dropped at the sender's link-downs, against the model's sent and acknowledged seqs
+      expect_true(!env.arq[d].link_drop_unsure, $sformatf("%s link-down drops", env.arq[d].name),
+                  "every ACK section known taken or not", "one the sender may or may not have taken");
+      for (int c = 0; c < 4; c++) begin
+        audit_eq($sformatf("%s class %0d fragments dropped at link-downs", env.arq[d].name, c),
+                 env.arq[d].link_dropped[c], env.apb[d].cnt[CNT_LDN_DROP_C0+c]);
+        if (c < num_classes) ldn_total[d] += env.arq[d].link_dropped[c];
+      end
     end
+    expect_true(ldn_total[0] > 0 && ldn_total[1] > 0, "link-down drops", "sent fragments dropped by both senders",
+                $sformatf("%0d and %0d", ldn_total[0], ldn_total[1]));
     for (int s = 0; s < 2; s++) begin
       string who;
       who = s ? "B" : "A";
