@@ -243,10 +243,13 @@ fragments, so it queues them as missing, and they wait for the next burst instea
 into this one. ``buf_bst_oldest_seq`` is the lower of the last scan's base and the oldest seq not
 yet freed, so a bind can never overwrite a seq the free walk still has to read. Binds arriving
 during a scan wait in a 16-entry queue. At link-down the scan walks every state word and marks each
-live seq for release, and the walker then returns every chain from seq 0 up to ``WINDOW``. The
-oldest seq is 0 from the link-down on, and ``buf_bst_drain`` shuts the window until the walk is
-done. The planner restarts its next seq at link-down as well as at link-up, so the span is 0 when
-the link comes back.
+live seq for release, and the walker then returns every chain from seq 0 up to ``WINDOW``. A seq
+dropped this way keeps its live bit beside its release bit until the walker reads its word, so the
+walker tags its chain as dropped, and the store counts it in the link-down drop counter of its
+class when the chain goes back. A SKIP-pending seq is cleared without a release, because its chain
+went back at expiry. The oldest seq is 0 from the link-down on, and ``buf_bst_drain`` shuts the
+window until the walk is done. The planner restarts its next seq at link-down as well as at
+link-up, so the span is 0 when the link comes back.
 
 bnh_burst
 ~~~~~~~~~
