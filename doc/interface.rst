@@ -884,8 +884,9 @@ The counters that could be read more than one way count these events:
   counters 3, 22 and 32 to 35. The counts of a link-down are complete before the first fragment of
   the next epoch is sent. A block applies an accepted section to its sent seqs at 64 seqs a cycle,
   from the oldest unresolved seq to the next seq, and a link-down that ends this pass early counts
-  the seqs not yet reached as dropped, although the section resolved them. The peer's drops of classes 0 to 3 (24 to 27) are a different count,
-  because the reorder store also drops acknowledged fragments not yet delivered.
+  the seqs not yet reached as dropped, although the section resolved them. The peer's drops of
+  classes 0 to 3 (24 to 27) are a different count, because the reorder store also drops
+  acknowledged fragments not yet delivered.
 - Interrupt bit 5 (mode change) is raised when the mode of the next data burst (``STATUS`` bits
   17:16) changes while linked because a peer's mode request was accepted under ``FEC.ADAPTIVE``.
   The mode set at link-up and a write of ``FEC`` do not raise it, so with adaptation off it is never
