@@ -539,8 +539,17 @@
     bring_up(2);
     for (int s = 0; s < 2; s++)
       for (int c = 0; c < 4; c++) env.snk[s][c].ready_pct = $urandom_range(100, 30);
-    traffic(SIDE_A, 1000000, 64, 9000, 0, 20);
-    traffic(SIDE_B, 1000000, 64, 9000, 0, 20);
+    // Class 0 has strict priority and would fill every burst of a saturated link, so with more
+    // classes it runs light and the others are in flight at the link-downs too
+    if (num_classes > 1) begin
+      for (int s = 0; s < 2; s++) begin
+        traffic(s, 1000000, 64, 9000, 0, 20, 'hE);
+        traffic(s, 1000000, 64, 9000, 0, 90, 'h1);
+      end
+    end else begin
+      traffic(SIDE_A, 1000000, 64, 9000, 0, 20);
+      traffic(SIDE_B, 1000000, 64, 9000, 0, 20);
+    end
     kinds = '{0, 1, 2, 3, 0, 2};
     kinds.shuffle();
     foreach (kinds[i]) begin
@@ -585,9 +594,9 @@
         longint hit;
         drops = env.apb[r].cnt[CNT_DROP_C0+c];
         hit = env.sb.lost[d][c] + env.sb.partial[d][c];
-        bnh_log::info($sformatf("%s class %0d: frames lost %0d, cut %0d, drops at the receiver %0d, surely held %0d, fragments sent %0d",
+        bnh_log::info($sformatf("%s class %0d: frames lost %0d, cut %0d, drops at the receiver %0d, surely held %0d, fragments sent %0d, dropped at the sender's link-downs %0d",
                                 env.arq[d].name, c, env.sb.lost[d][c], env.sb.partial[d][c], drops,
-                                env.arq[d].link_held[c], env.arq[d].link_sent_frags[c]));
+                                env.arq[d].link_held[c], env.arq[d].link_sent_frags[c], env.arq[d].link_dropped[c]));
         if (hit == 0) audit_eq($sformatf("%s class %0d drops without a lost frame", env.arq[d].name, c), 0, drops);
         expect_true(drops >= env.arq[d].link_held[c], $sformatf("%s class %0d drops", env.arq[d].name, c),
                     $sformatf("at least the %0d fragments held at link-downs", env.arq[d].link_held[c]),
