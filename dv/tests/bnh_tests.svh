@@ -1120,6 +1120,7 @@ class bnh_tests;
 `include "bnh_tests_fecoff.svh"
 `include "bnh_tests_verif.svh"
 `include "bnh_tests_xchg.svh"
+`include "bnh_tests_drops.svh"
 
   task run();
     bit found;
@@ -1136,6 +1137,7 @@ class bnh_tests;
     if (!found) run_fecoff(found);
     if (!found) run_verif(found);
     if (!found) run_xchg(found);
+    if (!found) run_drops(found);
     if (!found)
     case (name)
       "regs": t_regs();
