@@ -460,7 +460,9 @@ travel at SETUP and SETUP_ACK and take effect at link-up. A new fragment of clas
 ``reserved_c - freed_c + blocks <= capacity_c``, with 20-bit counters compared modulo 2^20. The receiver
 adds a fragment's blocks to ``freed_c`` exactly when class c's delivery pointer passes its slot, whether
 the fragment was delivered, discarded while looking for a frame start, or skipped. Retransmissions and
-SKIPs need no credit.
+SKIPs need no credit. The sender takes a class's freed count from an accepted ACK section only when it
+is not behind the count it holds (their difference modulo 2^20 is below 2^19), so a repeated older
+section never gives back credit that a newer one took.
 
 The transmit store is shared by the classes. Class c may hold at most ``TX_LIMIT[c]`` blocks in it,
 unsent or awaiting acknowledgment. A class at its limit is backpressured on its own ingress port and

@@ -98,6 +98,7 @@ module bnh_burst_plan
   logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] freed_q;
   logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] caps_q;
   logic [NUM_CLASSES_MAX-1:0][CREDIT_W:0] headroom_q;  // capacity minus blocks held
+  logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] freed_step;  // peer count minus the one held
   logic window_ok_q;
   logic ack_wait_q;  // accepted peer ACK whose scan has not started
   logic [ACK_WAIT_W-1:0] ack_wait_age_q;
@@ -147,6 +148,13 @@ module bnh_burst_plan
       class_ok[c] = (c < NUM_CLASSES) && ing_head_valid[c] && can_take && window_ok_q &&
           !headroom_q[c][CREDIT_W] && ((CREDIT_W + 1)'(ing_head_nblk[c]) <= headroom_q[c]) &&
           (slot_bound <= room_q);
+    end
+  end
+
+  // Freed counts run modulo 2^CREDIT_W and never move back within an epoch
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+      freed_step[c] = peer_freed[c] - freed_q[c];
     end
   end
 
@@ -263,8 +271,12 @@ module bnh_burst_plan
           class_next_q[ing_new.cls] <= class_next_q[ing_new.cls] + 1'b1;
           reserved_q[ing_new.cls]   <= reserved_q[ing_new.cls] + CREDIT_W'(ing_new.nblk);
         end
-        if (freed_load) begin
-          freed_q <= peer_freed;
+        // A replayed older section must not take freed blocks back, so a
+        // count is taken only when it is not behind the one held
+        for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+          if (freed_load && !freed_step[c][CREDIT_W-1]) begin
+            freed_q[c] <= peer_freed[c];
+          end
         end
       end
       if (caps_load) begin
