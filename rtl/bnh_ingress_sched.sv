@@ -35,20 +35,22 @@ module bnh_ingress_sched
   logic      [        CLASS_W-1:0]            ptr_q;  // DRR class, 1 to 3
   logic                                       added_q;  // quantum added on this visit
   logic      [NUM_CLASSES_MAX-1:0][DEF_W-1:0] def_q;
+  logic                                       waited_q;  // busy head waited for in this request
 
   logic      [NUM_CLASSES_MAX-1:0]            cand;
   logic      [        CLASS_W-1:0]            ptr_after;
   logic      [        CLASS_W-1:0]            ptr_later;
   logic      [        CLASS_W-1:0]            ptr_next;
   logic      [NUM_CLASSES_MAX-1:0]            passed;  // DRR classes skipped on the move
-  logic      [            DEF_W:0]            eff_sum;
-  logic      [          DEF_W-1:0]            eff;
-  logic      [            DEF_W:0]            rest;
-  logic                                       fits;
+  logic      [NUM_CLASSES_MAX-1:0][  DEF_W:0] eff_sum;
+  logic      [NUM_CLASSES_MAX-1:0][DEF_W-1:0] eff;
+  logic      [NUM_CLASSES_MAX-1:0][  DEF_W:0] rest;
+  logic      [NUM_CLASSES_MAX-1:0]            fits;
+  logic                                       hold;
+  logic                                       serve;
+  logic                                       visit_end;
   logic                                       pick;
   logic      [        CLASS_W-1:0]            pick_cls;
-  logic                                       drr_step;
-  logic                                       wait_head;
 
   // The break flag is read at the take, so a pick held across link-up still carries it
   always_comb begin
@@ -63,6 +65,21 @@ module bnh_ingress_sched
   always_comb begin
     for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
       cand[c] = (c < NUM_CLASSES) && head_valid[c] && class_ok[c] && !head_expired[c] && !head_busy[c];
+    end
+
+    // Deficit of every DRR class as its visit would see it, so that a move and
+    // its pick fall in one cycle. The quantum is added once per visit and the
+    // sum saturates.
+    for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+      eff_sum[c] = {1'b0, def_q[c]} + (DEF_W + 1)'(drr_quantum[c]);
+      if (added_q && (ptr_q == CLASS_W'(c))) begin
+        eff[c] = def_q[c];
+      end else begin
+        eff[c] = eff_sum[c][DEF_W] ? '1 : eff_sum[c][DEF_W-1:0];
+      end
+      // Deficit minus the payload length, len_m1 plus one
+      rest[c] = {1'b0, eff[c]} + ~(DEF_W + 1)'(head[c].len_m1);
+      fits[c] = !rest[c][DEF_W];
     end
 
     // The visit moves straight to the next DRR class with a candidate, or
@@ -81,20 +98,28 @@ module bnh_ingress_sched
       passed[ptr_later] = 1'b1;
     end
 
-    // Deficit of the visited class, quantum added once per visit, saturating
-    eff_sum = {1'b0, def_q[ptr_q]} + (added_q ? '0 : (DEF_W + 1)'(drr_quantum[ptr_q]));
-    eff = eff_sum[DEF_W] ? '1 : eff_sum[DEF_W-1:0];
-    rest = {1'b0, eff} - ((DEF_W + 1)'(head[ptr_q].len_m1) + (DEF_W + 1)'(1));
-    fits = !rest[DEF_W];
+    // A head is busy for a cycle after a pop, so a busy class 0 or visited
+    // class is waited for once per request. A run of expired heads keeps a
+    // class busy for longer, and the visit then passes it by.
+    hold = !new_valid_q && !cand[0] && (cand != '0) && !waited_q &&
+        ((head_busy[0] && class_ok[0]) || head_busy[ptr_q]);
 
-    // A head is busy for a few cycles after a pop; class 0 and the visited class are waited for
-    wait_head = (head_busy[0] && class_ok[0]) || head_busy[ptr_q];
     // The planner drops every class for a cycle after each take, so the visit
     // moves on only while some class is allowed; else DRR would turn into
     // plain round robin
-    drr_step = !new_valid_q && !cand[0] && !wait_head && (cand != '0);
-    pick = !new_valid_q && (cand[0] || (cand[ptr_q] && fits && !wait_head));
-    pick_cls = cand[0] ? '0 : ptr_q;
+    serve = !new_valid_q && !cand[0] && !hold && cand[ptr_q] && fits[ptr_q];
+    visit_end = !new_valid_q && !cand[0] && !hold && (cand != '0) && !serve;
+
+    // A move picks the new class at once when its fresh deficit covers the head
+    pick = !new_valid_q && (cand[0] || serve ||
+                            (visit_end && (ptr_next != ptr_q) && fits[ptr_next]));
+    if (cand[0]) begin
+      pick_cls = '0;
+    end else if (serve) begin
+      pick_cls = ptr_q;
+    end else begin
+      pick_cls = ptr_next;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,6 +129,7 @@ module bnh_ingress_sched
       ptr_q       <= CLASS_W'(1);
       added_q     <= 1'b0;
       def_q       <= '0;
+      waited_q    <= 1'b0;
     end else begin
       if (pick) begin
         new_valid_q     <= 1'b1;
@@ -117,26 +143,41 @@ module bnh_ingress_sched
         new_valid_q <= 1'b0;
       end
 
+      if (hold) begin
+        waited_q <= 1'b1;
+      end else if (pick || new_valid_q || (cand == '0)) begin
+        waited_q <= 1'b0;
+      end
+
       // DRR visit: serve while the deficit covers the head, then move on
-      if (drr_step) begin
-        if (cand[ptr_q] && fits) begin
-          def_q[ptr_q] <= rest[DEF_W-1:0];
-          added_q      <= 1'b1;
+      if (serve) begin
+        def_q[ptr_q] <= rest[ptr_q][DEF_W-1:0];
+        added_q      <= 1'b1;
+      end else if (visit_end) begin
+        // A class left unserved (no head, or not allowed) keeps no deficit, so
+        // a class blocked after each pick cannot save up rounds
+        for (int c = 1; c < NUM_CLASSES_MAX; c++) begin
+          if (passed[c]) begin
+            def_q[c] <= '0;
+          end
+        end
+        if (cand[ptr_q]) begin
+          def_q[ptr_q] <= eff[ptr_q];
         end else begin
-          // A class left unserved (no head, or not allowed) keeps no deficit, so
-          // a class blocked after each pick cannot save up rounds
-          for (int c = 1; c < NUM_CLASSES_MAX; c++) begin
-            if (passed[c]) begin
-              def_q[c] <= '0;
-            end
-          end
-          if (cand[ptr_q]) begin
-            def_q[ptr_q] <= eff;
-          end else begin
-            def_q[ptr_q] <= '0;
-          end
-          ptr_q   <= ptr_next;
+          def_q[ptr_q] <= '0;
+        end
+        if (ptr_next == ptr_q) begin
           added_q <= 1'b0;
+        end else begin
+          // The new visit has its quantum now, and a head longer than the
+          // deficit ends it on the next cycle
+          ptr_q   <= ptr_next;
+          added_q <= 1'b1;
+          if (fits[ptr_next]) begin
+            def_q[ptr_next] <= rest[ptr_next][DEF_W-1:0];
+          end else begin
+            def_q[ptr_next] <= eff[ptr_next];
+          end
         end
       end
     end
