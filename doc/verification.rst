@@ -127,8 +127,9 @@ makes the distance large and leaves the outputs free, which fails the
 proof. The proof then covers the interleave, the CRC-16 on both sides, the
 sum of the counts and the valid pipeline.
 
-The bounds of ``csr_apb`` (2 and 25 pclk edges) and ``ingress_sched`` (2
-visits, 4 cycles) are the smallest that pass: one less fails the proof.
+The bounds of ``csr_apb`` (2 and 25 pclk edges) and ``ingress_sched`` (1
+visit before the one that picks, 4 cycles) are the smallest that pass: one
+less fails the proof.
 An induction proof that a planted bug leaves undecided still fails the
 target; the bounded task of the same unit gives the counterexample.
 

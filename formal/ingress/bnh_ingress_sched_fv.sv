@@ -26,7 +26,7 @@ module bnh_ingress_sched_fv
   localparam int unsigned LEN_MAX = 2;
   localparam int unsigned TAKE_MAX = 1;  // cycles the planner may leave an offer
   localparam int unsigned BUSY_MAX = 2;  // cycles a head stays busy after its pop
-  localparam int unsigned VISITS_MAX = 2;  // visits of the watched class before it is picked
+  localparam int unsigned VISITS_MAX = 1;  // arrivals at the watched class before the one that picks it
   localparam int unsigned STEP_MAX = 4;  // cycles between picks or pointer moves
   localparam int unsigned AGE_W = 4;
 
