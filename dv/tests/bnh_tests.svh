@@ -1121,6 +1121,7 @@ class bnh_tests;
 `include "bnh_tests_verif.svh"
 `include "bnh_tests_xchg.svh"
 `include "bnh_tests_drops.svh"
+`include "bnh_tests_sched.svh"
 
   task run();
     bit found;
@@ -1138,6 +1139,7 @@ class bnh_tests;
     if (!found) run_verif(found);
     if (!found) run_xchg(found);
     if (!found) run_drops(found);
+    if (!found) run_sched(found);
     if (!found)
     case (name)
       "regs": t_regs();
