@@ -171,4 +171,40 @@ class bnh_env;
       stop_requested = 1;
     end
   endtask
+
+  // COVER REPORT
+  // One line per cover point of the test plan, summed over both directions, printed at the end of
+  // every test for the regression runner and the coverage target to read
+  function void cover_report();
+    longint most_ranges;
+    most_ranges = arq[0].cov_ranges_max > arq[1].cov_ranges_max ? arq[0].cov_ranges_max : arq[1].cov_ranges_max;
+    cover_point("fragments sent new", arq[0].new_frags + arq[1].new_frags);
+    cover_point("fragments resent", arq[0].resent + arq[1].resent);
+    cover_point("SKIPs", arq[0].skips + arq[1].skips);
+    cover_point("ACK sections checked", arq[0].acks_checked + arq[1].acks_checked);
+    cover_point("surely received fragments checked", arq[0].sure_checked + arq[1].sure_checked);
+    cover_point("resend duties checked", arq[0].obligations_checked + arq[1].obligations_checked);
+    cover_point("ACK sections of form ALL", arq[0].cov_form[0] + arq[1].cov_form[0]);
+    cover_point("ACK sections of form BITMAP", arq[0].cov_form[1] + arq[1].cov_form[1]);
+    cover_point("ACK sections of form RANGES", arq[0].cov_form[2] + arq[1].cov_form[2]);
+    cover_point("most ranges in one ACK section", most_ranges);
+    cover_point("ACK bursts lost whole", arq[0].cov_ack_burst_lost + arq[1].cov_ack_burst_lost);
+    cover_point("missing seqs on both sides of the wrap", arq[0].cov_wrap_hole + arq[1].cov_wrap_hole);
+    cover_point("SKIPs sent across the wrap", arq[0].cov_wrap_skip + arq[1].cov_wrap_skip);
+    cover_point("ACK base across the wrap", arq[0].cov_wrap_base + arq[1].cov_wrap_base);
+    cover_point("new mode in a header with one copy spoilt", arq[0].cov_mode_hdr[0] + arq[1].cov_mode_hdr[0]);
+    cover_point("new mode in a header with both copies spoilt", arq[0].cov_mode_hdr[1] + arq[1].cov_mode_hdr[1]);
+    cover_point("new request in a header with one copy spoilt", arq[0].cov_req_hdr[0] + arq[1].cov_req_hdr[0]);
+    cover_point("new request in a header with both copies spoilt", arq[0].cov_req_hdr[1] + arq[1].cov_req_hdr[1]);
+    cover_point("fragments spanning into a destroyed block", arq[0].cov_span_kill + arq[1].cov_span_kill);
+    cover_point("receive capacity used up behind a hole", arq[0].cov_store_full + arq[1].cov_store_full);
+    cover_point("SKIP of such a hole", arq[0].cov_skip_full + arq[1].cov_skip_full);
+    cover_point("new fragments of its class after that SKIP", arq[0].cov_credit_resumed + arq[1].cov_credit_resumed);
+    cover_point("SKIPs resent", arq[0].cov_skip_resent + arq[1].cov_skip_resent);
+    cover_point("resends carried over for lack of room", arq[0].cov_carried + arq[1].cov_carried);
+  endfunction
+
+  function void cover_point(string point, longint count);
+    $display("cover point %s: %0d", point, count);
+  endfunction
 endclass

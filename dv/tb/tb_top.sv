@@ -229,6 +229,7 @@ module tb_top
       wait (env.stop_requested);
     join_any
     disable fork;
+    env.cover_report();
 
     if (bnh_log::errors == 0) begin
       $display("PASS %s seed %0d params %0d/%0d/%0d cycles %0d", name, seed, BUF_BYTES, IRS_DEPTH,
