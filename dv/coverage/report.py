@@ -12,48 +12,9 @@ from mutants import unit_of  # noqa: E402
 KNOWN_ISSUES = "doc/known_issues.rst"
 
 # COVER POINTS OF THE TEST PLAN
-# Counted by the model and printed at the end of each top-level test, on a "model" and a "cover"
-# line per direction
-MODEL_LINE = re.compile(
-    r"model (A->B|B->A): new (\d+), resent (\d+), skips (\d+), acks checked (\d+), "
-    r"sure frags checked (\d+), resend duties (\d+)"
-)
-MODEL_POINTS = [
-    "fragments sent new",
-    "fragments resent",
-    "SKIPs",
-    "ACK sections checked",
-    "surely received fragments checked",
-    "resend duties checked",
-]
-COVER_LINE = re.compile(
-    r"cover (A->B|B->A): ACK forms ALL (\d+) BITMAP (\d+) RANGES (\d+) \(most ranges (\d+)\), "
-    r"ACK bursts lost whole (\d+), wrap holes (\d+), wrap SKIPs (\d+), base wraps (\d+), "
-    r"mode headers spoilt (\d+)/(\d+), request headers spoilt (\d+)/(\d+), "
-    r"spanning fragments under a dead block (\d+), store full behind a hole (\d+), its SKIPs (\d+), "
-    r"credit resumed (\d+), SKIPs resent (\d+), resends carried over (\d+)"
-)
-COVER_POINTS = [
-    "ACK sections of form ALL",
-    "ACK sections of form BITMAP",
-    "ACK sections of form RANGES",
-    "most ranges in one ACK section (largest)",
-    "ACK bursts lost whole",
-    "missing seqs on both sides of the wrap",
-    "SKIPs sent across the wrap",
-    "ACK base across the wrap",
-    "new mode in a header with one copy spoilt",
-    "new mode in a header with both copies spoilt",
-    "new request in a header with one copy spoilt",
-    "new request in a header with both copies spoilt",
-    "fragments spanning into a destroyed block",
-    "receive capacity used up behind a hole",
-    "SKIP of such a hole",
-    "new fragments of its class after that SKIP",
-    "SKIPs resent",
-    "resends carried over for lack of room",
-]
-LARGEST = {3}
+# Each passing top-level run leaves the counts that it printed (dv/coverage/points.py)
+sys.path.insert(0, os.path.dirname(__file__))
+import points  # noqa: E402
 
 
 def read_points(path):
@@ -214,38 +175,24 @@ def main():
     print(f"coverage: lines not reached are listed in {out}/missed_lines.txt")
 
     # COVER POINTS
-    # Summed over runs and directions; a point that no run reached is reported as not hit, which
-    # does not fail the target. A run without its summary lines does.
-    counts = [0] * len(MODEL_POINTS)
-    cover = [0] * len(COVER_POINTS)
-    summaries = 0
-    for tag, _rc, _secs, _name, _params in runs:
-        if tag.startswith("irs_d"):
+    # A passing top-level run without its cover report fails the target. The points are merged
+    # with the regression's by points.py merge.
+    listed = []
+    for tag, rc, _secs, _name, _params in sorted(runs):
+        if tag.startswith("irs_d") or rc != 0:
             continue
-        model_seen = cover_seen = 0
-        with open(os.path.join(out, "log", tag + ".log"), errors="replace") as handle:
-            for raw in handle:
-                match = MODEL_LINE.search(raw)
-                if match:
-                    model_seen += 1
-                    for i in range(len(MODEL_POINTS)):
-                        counts[i] += int(match.group(i + 2))
-                match = COVER_LINE.search(raw)
-                if match:
-                    cover_seen += 1
-                    for i in range(len(COVER_POINTS)):
-                        value = int(match.group(i + 2))
-                        cover[i] = max(cover[i], value) if i in LARGEST else cover[i] + value
-        if model_seen != 2 or cover_seen != 2:
-            print(f"coverage: FAILED, {tag} printed {model_seen} model and {cover_seen} cover summaries, not 2 and 2")
+        missing = points.write_report(os.path.join(out, "log", tag + ".log"), os.path.join(out, tag + ".cover"))
+        if missing:
+            print(f"coverage: FAILED, {tag} does not report {len(missing)} cover points, the first \"{missing[0]}\"")
             failed = True
-        summaries += model_seen
-    print(f"coverage: test-plan cover points, summed over {summaries} model summaries")
-    for point, count in zip(MODEL_POINTS + COVER_POINTS, counts + cover):
-        print(f"  {point:<58} {count:10d}  {'hit' if count > 0 else 'NOT HIT'}")
-    if summaries == 0:
-        print("coverage: FAILED, no model summary was found in the logs")
+        else:
+            listed.append(tag)
+    with open(os.path.join(out, points.RUNS), "w") as handle:
+        handle.write("".join(tag + "\n" for tag in listed))
+    if not listed:
+        print("coverage: FAILED, no run reported its cover points")
         failed = True
+    points.merge([out], need_all=False)
 
     if line_pct < need or branch_pct < need:
         print(f"coverage: FAILED, lines {line_pct:.1f} % and branches {branch_pct:.1f} % against {need:.0f} %")

@@ -47,12 +47,20 @@ run_one() {
   if [ $rc -eq 0 ] && ! tail -n 5 "$log" | grep -q "PASS"; then
     rc=3
   fi
+  # A passing top-level test leaves the counts of its cover points, and fails without them
+  rm -f "$out/$tag.cover"
+  if [ $rc -eq 0 ] && is_toplevel "$name"; then
+    python3 dv/coverage/points.py report "build/dv/$sim-$p/$name-$s.log" "$out/$tag.cover" >> "$log" 2>&1 || rc=6
+  fi
   # Wall seconds, then the CPU seconds of everything the run started
   times > "$out/$tag.times"
   echo "$rc $(( $(date +%s) - start )) $(tail -n 1 "$out/$tag.times" | sed 's/m/ /g; s/s//g' |
     awk '{ printf "%d", $1 * 60 + $2 + $3 * 60 + $4 }')" > "$out/$tag.result"
 }
-export -f run_one
+is_toplevel() {
+  [[ "$1" != verilator_build && "$1" != reg_offsets && "$1" != golay_word && "$1" != irs_d* ]]
+}
+export -f run_one is_toplevel
 export out
 
 # Known failing tests: lines "- ``name`` ..." of the known-issues list. A line that names builds
@@ -103,7 +111,7 @@ builds=$(echo "$entries" | awk '$5 == "verilator" && $1 !~ /^(irs_d|golay_word)/
   awk '{ print "verilator_build 1 - " $1 " verilator" }')
 order=$( { [ -n "$builds" ] && echo "$builds"; echo "$entries" | awk '$5 != "verilator"' | by_time;
   echo "$entries" | awk '$5 == "verilator"' | by_time; } )
-rm -f "$out"/*.result
+rm -f "$out"/*.result "$out"/*.cover "$out/cover_runs.txt"
 echo "$order" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 fail=0
@@ -128,6 +136,19 @@ while read -r name s b p sim; do
     fail=$((fail + 1))
   fi
 done <<< "$( { [ -n "$builds" ] && echo "$builds"; echo "$entries"; } )"
+
+# Cover points of the passing top-level tests. The list of their runs is written for the whole
+# regression alone, since the coverage target merges it as the regression's.
+while read -r name s b p sim; do
+  tag="${name}_${p}_${s}_${sim}"
+  [ -f "$out/$tag.cover" ] && echo "$tag"
+done <<< "$entries" > "$out/cover_runs.tmp"
+python3 dv/coverage/points.py merge --report --list cover_runs.tmp "$out"
+if [ -z "$params" ]; then
+  mv "$out/cover_runs.tmp" "$out/cover_runs.txt"
+else
+  rm -f "$out/cover_runs.tmp"
+fi
 
 echo "regression: $total run, $fail unexpected failures, $(( $(date +%s) - began )) s, $cpu CPU seconds"
 [ "$fail" -eq 0 ]
