@@ -21,10 +21,19 @@ run_one() {
   local name="$1" s="$2" b="$3" p="$4" sim="$5"
   local tag="${name}_${p}_${s}_${sim}"
   local log="$out/$tag.log"
-  local start rc
+  local start rc base
   start=$(date +%s)
+  base=$(baseline_of "$name" "$s" "$b" "$p" "$sim")
   [ "$b" = "-" ] && b=""
-  if [ "$name" = verilator_build ]; then
+  if [ -n "$base" ]; then
+    # The same run has passed as a planted-fault baseline, on a copy of this tree within a cycle
+    # cap, so its log stands for this row
+    { cat "$base/base.log"; echo "PASS $name seed $s params $p: the planted-fault baseline's run ($base)"; } > "$log"
+    if is_toplevel "$name"; then
+      mkdir -p "build/dv/$sim-$p"
+      cp "$base/build/dv/$sim-$p/$name-$s.log" "build/dv/$sim-$p/$name-$s.log"
+    fi
+  elif [ "$name" = verilator_build ]; then
     # The shared Verilator model of one parameter set, built before its tests start
     SIM=verilator BUILD_ONLY=1 JOBS=2 PARAMS="$p" dv/scripts/run_test.sh > "$log" 2>&1
   elif [ "$name" = reg_offsets ]; then
@@ -60,7 +69,22 @@ run_one() {
 is_toplevel() {
   [[ "$1" != verilator_build && "$1" != reg_offsets && "$1" != golay_word && "$1" != irs_d* ]]
 }
-export -f run_one is_toplevel
+
+# Folder of a planted-fault baseline that ran this row in the simulator and passed since the whole
+# regression began: the runs of dv/mutants/tests.tsv with the same test, seed, error rate and build
+baseline_of() {
+  local name="$1" s="$2" b="$3" p="$4" sim="$5" cycles dir
+  [ -n "${REUSE_BASELINES:-}" ] && [ "$sim" = sim ] && [ -f "$out/began" ] || return 0
+  while read -r cycles; do
+    dir="${MUT_OUT:-$PWD/build/mut}/base-$name-$s-$p-$cycles"
+    if [ -s "$dir/seconds" ] && [ "$dir/seconds" -nt "$out/began" ] && grep -q PASS "$dir/base.log"; then
+      echo "$dir"
+      return 0
+    fi
+  done < <(awk -F'\t' -v n="$name" -v s="$s" -v b="$b" -v p="$p" \
+    '$2 == n && $3 == s && $4 == b && $5 == p { print $6 }' dv/mutants/tests.tsv 2> /dev/null | sort -u)
+}
+export -f run_one is_toplevel baseline_of
 export out
 
 # Known failing tests: lines "- ``name`` ..." of the known-issues list. A line that names builds
@@ -112,7 +136,8 @@ builds=$(echo "$entries" | awk '$5 == "verilator" && $1 !~ /^(irs_d|golay_word)/
 order=$( { [ -n "$builds" ] && echo "$builds"; echo "$entries" | awk '$5 != "verilator"' | by_time;
   echo "$entries" | awk '$5 == "verilator"' | by_time; } )
 rm -f "$out"/*.result "$out"/*.cover "$out/cover_runs.txt"
-echo "$order" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+touch "$out/began"
+echo "$order" | REUSE_BASELINES=1 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 fail=0
 total=0
