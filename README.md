@@ -60,28 +60,53 @@ classes), `small_deep` (64 KiB, depth 16, four classes), `large_shallow` (2 MiB,
 classes) and `mid_three` (256 KiB, depth 8, three classes). The sign-off build of `make pnr` and
 `make gl` is 64 KiB, depth 8, four classes.
 
-CI runs `.ci/run`, which calls `make lint` beside `make elab`, then `make test` beside `make
-formal`, `make coverage` and `make mutants`, and prints the wall and CPU seconds of each step. The
-Verilator runs of the top-level testbench (smoke, ber, reset_clk, ack_loss and expiry at `min` and
-`small_deep`) are the rows of `make coverage`, which builds them with coverage and fails a run on a
-design assertion as the regression does. The same runs without coverage are
+CI runs `.ci/run`. The proofs start beside `make lint` and `make elab`; once lint and elab pass,
+`make coverage`, `make mutants` and `make test` run side by side. The regression runs at a lower
+priority, longest run first, so that its many short runs fill the cores that coverage (one long
+chain of model builds and runs) and the planted faults leave idle. A regression row that a
+planted-fault baseline has already run with the same test, seed, error rate and build, and passed,
+takes that run's log. A last step merges the cover points of the coverage runs and of the regression
+and fails when a point of the test plan was not hit or a report is missing. Each step prints its wall
+and CPU seconds, and each simulation takes one thread on one CPU (`tools/`). The Verilator runs of the
+top-level testbench (smoke, ber, reset_clk, ack_loss and expiry at `min` and `small_deep`) are the
+rows of `make coverage`, which builds them with coverage and fails a run on a design assertion as
+the regression does. The same runs without coverage are
 `REGRESS_LIST=dv/tests/regress_verilator.list make test`.
 
-The last CI run (`.ci/run` on a clean clone, empty HOME, on an 8-core machine shared with layout
-and simulation jobs) took these times:
+We keep CI under 100 minutes on a machine of two cores and aim at 30 minutes on eight. The steps
+took these times:
 
-| Step | Wall seconds | CPU seconds |
-|---|---|---|
-| `make lint` (five builds, beside elab) | 206 | 270 |
-| `make elab` | 20 | 7 |
-| `make test` (131 runs) | 1,484 | 7,164 |
-| `make formal` (beside test) | 689 | 322 |
-| `make mutants` (beside test) | 1,255 | 1,327 |
-| `make coverage` (beside test, the same models run again at eight jobs after the test step) | 1,587 | 5,836 |
+| Step | Last run before these changes, 8 cores: wall, CPU seconds | `taskset -c 0,1 bash .ci/run`, 2 cores: wall, CPU seconds | Expected CPU seconds on 2 cores |
+|---|---|---|---|
+| `make lint` (five builds, beside elab and the proofs) | 206, 270 | 969, 442 | 270 to 442 |
+| `make elab` | 20, 7 | 90, 13 | 13 |
+| `make formal` | 689, 322 | not finished | 322 |
+| `make coverage` | 1,587, 5,836 | not finished | 5,836 |
+| `make mutants` | 1,255, 1,327 | not finished | about 1,050 |
+| `make test` (131 runs) | 1,484, 7,164 | not finished | about 4,900 |
+| cover points of the test plan, merged | none | not reached | under 5 |
+| all | | | about 12,400 |
 
-That run gave coverage two jobs; `.ci/run` now gives it half the cores and builds its models side by
-side. The steps add up to about 14,900 CPU seconds, so on a 2-core machine CI would take about
-124 minutes, past its 110-minute limit (listed).
+The first column is `.ci/run` on a clean clone with an empty HOME, on the 8-core machine shared
+with layout and simulation jobs. The second is `taskset -c 0,1 bash .ci/run` on a clean clone with an
+empty HOME (`nproc` gives 2), taken before the regression list was reordered and before the
+baseline rows and the cover-point merge were added, on the same 8-core machine while other jobs kept a
+load average of 25 to 35 on it, so the two pinned cores gave the run a fraction of their time (lint
+used 442 CPU seconds in 969 s) and its wall times do not stand for a 2-core machine of its own. That
+run did not finish the long steps before these figures were written, and no 8-core run was made
+after these changes.
+
+The expected figures are therefore a projection from measured parts, not a measurement. The
+regression and the planted faults run in the simulator, whose runs now stay on one CPU each: two
+runs of `smoke` at `min` sharing two cores took 27 CPU seconds each against 37 and 38 before, so the
+regression's 7,164 CPU seconds come to about 5,200, and about 300 less with the ten rows that the
+planted-fault baselines run already. The planted faults' 1,327 come to about 1,050 the same way,
+their proofs unchanged. Coverage, lint and the proofs are unchanged. About 12,400 CPU seconds
+on two cores that never idle is about 103 minutes, short of the 100 aimed at. The regression at low
+priority keeps both cores busy to its end, longest run first, so little is lost to an idle core. The
+largest rows by the cycle counts of their `make test` runs are `adapt_goodput` (650,000 to 860,000
+cycles at `default`), the three `relink_traffic` rows at `default` (about 450,000 each) and
+`cw_fail_rate` (420,000 to 570,000 at `min`), together about half of the regression's CPU time.
 
 The Verilator models build at these times (`dv/coverage/notes.rst` has the causes of their size):
 `min` with coverage 203 s and `small_deep` with coverage 309 s at eight jobs (`make coverage`), and
