@@ -106,7 +106,8 @@ on two cores that never idle is about 103 minutes, short of the 100 aimed at. Th
 priority keeps both cores busy to its end, longest run first, so little is lost to an idle core. The
 largest rows by the cycle counts of their `make test` runs are `adapt_goodput` (650,000 to 860,000
 cycles at `default`), the three `relink_traffic` rows at `default` (about 450,000 each) and
-`cw_fail_rate` (420,000 to 570,000 at `min`), together about half of the regression's CPU time.
+`cw_fail_rate` (420,000 to 570,000 at `min`), by those counts more than half of the regression's CPU
+time.
 
 The Verilator models build at these times (`dv/coverage/notes.rst` has the causes of their size):
 `min` with coverage 203 s and `small_deep` with coverage 309 s at eight jobs (`make coverage`), and
