@@ -80,7 +80,7 @@ took these times:
 |---|---|---|---|
 | `make lint` (five builds, beside elab and the proofs) | 206, 270 | 969, 442 | 270 to 442 |
 | `make elab` | 20, 7 | 90, 13 | 13 |
-| `make formal` | 689, 322 | not finished | 322 |
+| `make formal` (beside lint and elab) | 689, 322 | 2,661, 507 | 322 |
 | `make coverage` | 1,587, 5,836 | not finished | 5,836 |
 | `make mutants` | 1,255, 1,327 | not finished | about 1,050 |
 | `make test` (131 runs) | 1,484, 7,164 | not finished | about 4,900 |
@@ -92,7 +92,8 @@ with layout and simulation jobs. The second is `taskset -c 0,1 bash .ci/run` on 
 empty HOME (`nproc` gives 2), taken before the regression list was reordered and before the
 baseline rows and the cover-point merge were added, on the same 8-core machine while other jobs kept a
 load average of 25 to 35 on it, so the two pinned cores gave the run a fraction of their time (lint
-used 442 CPU seconds in 969 s) and its wall times do not stand for a 2-core machine of its own. That
+used 442 CPU seconds in 969 s) and its wall times do not stand for a 2-core machine of its own. Under
+that load even the CPU seconds of the unchanged steps grew, by 1.6 times for lint and the proofs. That
 run did not finish the long steps before these figures were written, and no 8-core run was made
 after these changes.
 
