@@ -81,9 +81,9 @@ took these times:
 | `make lint` (five builds, beside elab and the proofs) | 206, 270 | 969, 442 | 270 to 442 |
 | `make elab` | 20, 7 | 90, 13 | 13 |
 | `make formal` (beside lint and elab) | 689, 322 | 2,661, 507 | 322 |
-| `make coverage` | 1,587, 5,836 | not finished | 5,836 |
-| `make mutants` | 1,255, 1,327 | not finished | about 1,050 |
-| `make test` (131 runs) | 1,484, 7,164 | not finished | about 4,900 |
+| `make coverage` | 1,587, 5,836 | stopped, 2,269 spent | 5,836 |
+| `make mutants` | 1,255, 1,327 | stopped, 746 spent | about 1,050 |
+| `make test` (131 runs) | 1,484, 7,164 | stopped, 178 spent | about 4,900 |
 | cover points of the test plan, merged | none | not reached | under 5 |
 | all | | | about 12,400 |
 
@@ -94,8 +94,9 @@ baseline rows and the cover-point merge were added, on the same 8-core machine w
 load average of 25 to 35 on it, so the two pinned cores gave the run a fraction of their time (lint
 used 442 CPU seconds in 969 s) and its wall times do not stand for a 2-core machine of its own. Under
 that load even the CPU seconds of the unchanged steps grew, by 1.6 times for lint and the proofs. That
-run did not finish the long steps before these figures were written, and no 8-core run was made
-after these changes.
+run was stopped after 63 minutes, 47 of them in the side steps. Coverage had built part of its
+models, the planted faults had run their 13 baselines and 11 of 30 rows, and the regression, at its
+low priority against the other jobs, 9 short rows. No 8-core run was made after these changes.
 
 The expected figures are therefore a projection from measured parts, not a measurement. The
 regression and the planted faults run in the simulator, whose runs now stay on one CPU each: two
