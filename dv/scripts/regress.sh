@@ -62,7 +62,9 @@ run_one() {
   # A passing top-level test leaves the counts of its cover points, and fails without them
   rm -f "$out/$tag.cover"
   if [ $rc -eq 0 ] && is_toplevel "$name"; then
-    python3 dv/coverage/points.py report "build/dv/$sim-$p/$name-$s.log" "$out/$tag.cover" >> "$log" 2>&1 || rc=6
+    local plus_tag="${name#"${name%%+*}"}"
+    python3 dv/coverage/points.py report "build/dv/$sim-$p/${name%%+*}-$s${plus_tag//[+=]/-}.log" "$out/$tag.cover" \
+      >> "$log" 2>&1 || rc=6
   fi
   # Wall seconds, then the CPU seconds of everything the run started
   times > "$out/$tag.times"
