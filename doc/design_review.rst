@@ -177,10 +177,14 @@ covers it. The status of each covering test is in the known-issues list when it 
      - test ``adapt_step``, ``make adapt``
    * - L-7
      - The exchange state machine judges an ACK section with the last header it latched, which for a
-       cut burst is the next burst's header.
+       cut burst is the next burst's header: a responder restarts on a DATA section cut by a SETUP
+       whose own section failed, takes its capacities from the cut section, and an initiator comes
+       up on a SETUP_ACK whose section failed.
      - medium
-     - None yet (listed). The ACK parser holds each section's own type and epoch for the fix.
-     - none
+     - The ACK parser carries each section's own type and epoch with its result, and the state
+       machine applies credit, freed counts, SETUP and SETUP_ACK with them. Only the answer follows
+       the last header heard.
+     - tests ``section_own_hdr``, ``hdr_own_section``
    * - L-8
      - A header beat carrying ``bb_rx_last`` counts ``IRS_DEPTH`` failed codewords for its missing
        block.
@@ -194,3 +198,36 @@ covers it. The status of each covering test is in the known-issues list when it 
      - The store hands its drain state to the planner and the checker, next seq restarts at
        link-down, and the window rule is asserted in every cycle.
      - tests ``irq_sources``, ``relink_traffic``
+   * - L-10
+     - The scheduler waited while the visited DRR class's head was busy. A run of expired heads kept
+       that class busy at the store for several cycles, so an allowed head of another class waited
+       past the 4-cycle pick bound and could leave the planner idle long enough to end the burst.
+     - medium
+     - A busy class 0 or visited class is waited for once per request, then passed by. A move to the
+       next DRR class picks its head in the same cycle.
+     - bound assertion ``ap_pick_rate``, tests ``sched_busy_visit`` (default, small_deep),
+       ``ack_read_collide``, ``fecoff_flood``, proof ``ingress_sched``
+   * - L-11
+     - The transmit store dropped every sent and unresolved fragment at a link-down without counting
+       it, so frames lost at a link-down could be reconciled only by bounds.
+     - low
+     - Counters 32 to 35 count these drops per class. The link-down pass leaves the live bit set
+       beside the release bit of each dropped seq, the walker tags that chain, and the store counts
+       it as the chain goes back. SKIP-pending seqs are not counted.
+     - tests ``relink_traffic`` (exact per class against the model), ``stats_exact``,
+       ``ldn_drop_regs``
+   * - L-12
+     - ``adapt_goodput`` with FEC off at BER 1e-3 counted 34 frames lost that the peer delivered
+       later. The test's finish step measured its quiet time from a last delivery at cycle 0 and
+       settled the scoreboard while those frames, unexpired, were still being resent.
+     - testbench only
+     - The finish step counts its quiet time from the later of the clean channel and the last
+       delivery. The delivered frames were checked byte for byte and were never skipped.
+     - ``adapt_goodput`` with ``+FEC=0`` at 1e-3, tests ``fecoff_expiry``, ``fecoff_flood``
+   * - L-13
+     - A repeated older ACK section (a replayed burst cut off by the next header) loaded freed counts
+       older than those held, which gave back credit and broke the credit bound until a newer
+       section arrived.
+     - low
+     - A class's freed count is taken only when it is not behind the one held (modulo 2^20).
+     - test ``hdr_own_section``, bound assertion ``ap_credit``

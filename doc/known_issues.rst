@@ -12,27 +12,20 @@ Failing tests
 - ``adapt_step`` (``PARAMS=min``) fails at seed 2 by a small margin: over bursts 5 to 12 after the
   step adaptation delivers 15.74 Gbps against 16.64 Gbps of the fixed RS(255,239) run of the same
   step (94.6 %, where the test asks for 95 %). The mode settles on RS(255,239) from the second
-  burst after the step. The same run gave 97.2 % on the RTL before the latest changes of the
-  exchange state machine and the receive path, and the cause of the drop has not been traced. The
-  default build (seed 1) passes.
-- ``ack_read_collide`` (``PARAMS=default``) fails at seed 1 on the bound assertion ``ap_pick_rate``
-  of the ingress checker, in B, for three cycles near cycle 71,860: the scheduler took more than
-  four cycles to offer an allowed head of one block. Every ACK-section and delivery check of the
-  test passes, and the minimum build (seed 2) passes. The assertion is new, and no other run of the
-  regression fires it. The cause has not been traced. A reading of the scheduler suggests, without a
-  trace to confirm it, that waiting for the visited class while its head is busy after a pop can
-  hold an offer of another class beyond four cycles.
+  burst after the step. The same run gave 97.2 % on earlier RTL. The cause is the rule that a block
+  decides its answer only once the turnaround has passed, so that a burst heard within the
+  turnaround is covered by the ACK section sent. The region's build then no longer overlaps the
+  turnaround, and one exchange at this build grows from 2,741 to 2,917 cycles for bursts of 289
+  beats, in the fixed and the adaptive runs alike. Adaptation itself loses nothing: over bursts 5
+  to 12 it takes 99.1 % of the fixed run's cycles with the same modes and fragments. The ratio moves
+  because the test counts whole delivered frames of up to 9,000 B in an eight-burst window, which
+  varies by about 3 points between runs of equal burst timing. A decision taken 128 cycles before
+  the turnaround ends restored the exchange period but broke that rule (``ack_read_collide`` failed
+  at both builds), and gave 94.3 %, so it was not kept. The default build (seed 1) passes.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
-- ``make adapt``: the run with FEC off at BER 1e-3 (``adapt_goodput``, ``+FEC=0``, default build,
-  seed 1) fails its scoreboard check. B delivers 34 frames of A's classes after the scoreboard has
-  counted every remaining frame of those classes as lost, because their fragments expired at A
-  (4,339 expired, 20,009 CRC failures at B, 821,298 bytes delivered). Whether B delivers frames it
-  should have skipped or the scoreboard matched an earlier delivery to the wrong frame has not been
-  traced. The mode is useless there (0.03 Gbps by the goodput model), so the 1e-3 row of the table
-  compares adaptation with the three coded modes.
 - CI does not fit a 2-core machine. Its steps took about 14,900 CPU seconds in the last run (test
   7,164, coverage 5,836, mutants 1,327, formal 322, lint 270, elab 7), so on two cores it would take
   about 124 minutes against the 110 allowed. On the 8-core machine it stays within its limit but
@@ -55,12 +48,7 @@ Targets and checks not yet met or not yet run
   around its lanes is not, because the whole unit (about 300,000 cells) is too large for one
   layout and the lanes were not built as hard macros. The top ``bnh_top`` holds only the packing
   and OR logic between the units and is not laid out on its own.
-- Mutant m22 (the room of a class's completion queue read from the next class) is killed only at
-  the minimum build, where its index runs past the one class and the simulator's two-state start
-  value for that read stalls delivery (``smoke``, seed 3, cycle watchdog). For every class but the
-  last, the case it changes (a class's completion queue full when another of its fragments
-  finishes without a pop) is reached by no test, so that part of the mutant is unchecked. Mutant
-  m32 is waived by reading the RTL (it changes only the latency count before the first burst is
+- Mutant m32 is waived by reading the RTL (it changes only the latency count before the first burst is
   heard, when no ACK section is built), not by a proof.
 
 Weaknesses found in the design
@@ -73,10 +61,6 @@ Weaknesses found in the design
 - Fragments queued for retransmission by a peer ACK that arrives while a burst is being planned
   wait for the next burst. If the peer's next ACK never arrives they are then resent although they
   may have been received. Each is still sent at most once per burst.
-- The exchange state machine keeps its own copy of the last burst header heard and applies it when
-  the peer's ACK section result arrives. A section of a burst cut off by the next header is
-  therefore judged with the next header's type and epoch for credit, freed counts and SETUP
-  handling. The ACK parser now holds each section's own type and epoch, which could be used instead.
 - A burst whose header beat carries ``bb_rx_last`` (a header with no region) is not counted as cut
   off, but its missing IRS block still counts ``IRS_DEPTH`` failed codewords, so adaptation moves
   up at its close. A conforming peer never sends such a burst.
@@ -99,11 +83,13 @@ Weaknesses found in the design
   1e-6 about 3.3 %, at the limit. Adaptation reaches 96.8 % and 97.1 % of the best fixed mode there.
 - With FEC off, adaptation moves up at most one row per burst, because one corrected header bit
   would otherwise jump straight to RS(255,223).
-- The sender drops every sent and unresolved fragment at a link-down, as the specification asks,
-  but no counter counts these drops. ``relink_traffic`` therefore reconciles frames lost at a
-  link-down with the receiver's class drops only by bounds, and its lower bound counts only the
-  fragments held at least 32 KiB of class stream past the last frame delivered, which is zero in
-  rounds with no held egress port. ``stats_events`` reads the timeout count of an end again after
+- A link-down while the transmit store is still applying an accepted ACK section (64 seqs a cycle)
+  counts the seqs not yet reached as link-down drops, although the section resolved them. The
+  specification states this. No test reaches the case, because ``relink_traffic`` clears
+  ``CTRL.LINK_EN`` only while the peer's burst is in its preamble. It no longer clears the first
+  side's ``LINK_EN`` during that side's own burst or while it receives; in its third kind of round
+  the second side is still cleared during its own burst.
+- ``stats_events`` reads the timeout count of an end again after
   the step in which its ``CTRL.LINK_EN`` was clear, and does not check that step's timeout
   interrupt.
 - The one-read one-write tables pack up to eight entries into each word of the 128 x 64 register
