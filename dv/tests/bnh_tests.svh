@@ -1117,6 +1117,7 @@ class bnh_tests;
 `include "bnh_tests_link.svh"
 `include "bnh_tests_rxq.svh"
 `include "bnh_tests_mutants.svh"
+`include "bnh_tests_rxend.svh"
 
   task run();
     bit found;
@@ -1130,6 +1131,7 @@ class bnh_tests;
     if (!found) run_link(found);
     if (!found) run_rxq(found);
     if (!found) run_mutants(found);
+    if (!found) run_rxend(found);
     if (!found)
     case (name)
       "regs": t_regs();
