@@ -409,7 +409,9 @@ initiator's SETUP.
 The response timer starts at our own ``bb_tx_last`` and is held from ``bb_rx_first`` to the end of
 every burst heard. A burst ends at ``bb_rx_last``, or when ``RX_HOLD_MAX`` cycles have passed since its
 ``bb_rx_first``, or when a new ``bb_rx_first`` arrives. A burst cut off this way is ended internally:
-its unfinished IRS block counts as failed, and what its fragments lack is dropped. A burst that
+its unfinished IRS block counts as failed, and what its fragments lack is dropped. A burst whose
+header beat carries ``bb_rx_last`` has no region. It counts as cut off, and it adds no codeword,
+fragment or ACK section to any counter. A burst that
 starts before the turnaround has passed is heard in full first, so a block answers ``TURNAROUND``
 cycles after the end of the last burst it heard, never during a reception. The initiator
 times out after ``TIMEOUT_INIT`` cycles, which must cover the peer's longest burst plus two
@@ -588,7 +590,8 @@ after ``hold_bursts`` bursts in a row each left the smoothed metric below the cu
 restarts that count, so a burst never moves the row below the row it asked for.
 
 Every burst heard with a good burst header is evaluated once, in the order heard, however closely
-bursts follow one another. A burst whose burst header failed is dropped whole here too: it carries
+bursts follow one another. A burst whose burst header failed, or whose header beat carried
+``bb_rx_last``, is dropped whole here too: it carries
 no figures, moves no row and does not count toward ``hold_bursts``. A burst ends for adaptation when
 the receive check reports it done, and anything that arrives in that cycle counts toward the next
 burst. A burst that ends while one burst is being evaluated and another waits is added into the

@@ -151,13 +151,15 @@ broadcasts ``hrx_hdr_valid`` with ``hrx_hdr_ok`` and the header fields. A failed
 burst: no beat reaches the decoder. ``hrx_rx_active`` is high from ``bb_rx_first`` to the end of the
 burst, and ``hrx_rx_end`` pulses at the end of every burst heard, good or not. A burst that outlasts
 ``rx_hold_max`` cycles, or that a new ``bb_rx_first`` cuts off, is ended internally: the decoder gets
-``hrx_dec_last`` with ``hrx_dec_trunc``.
+``hrx_dec_last`` with ``hrx_dec_trunc``. A burst whose header beat carries ``bb_rx_last`` sends
+nothing to the decoder and is counted as cut off.
 
 The header of every region sent to the decoder waits in a queue in bnh_hdr_rx until the region's last
 beat leaves the decoder. The head of the queue, ``hrx_region_hdr`` with ``hrx_region_valid``, is
 therefore the header of the region now leaving the decoder, however many bursts have started since.
-bnh_rxchk and bnh_ack read it at the region's first beat. ``hrx_la_valid`` gives bnh_la the header
-of each region as the region ends, with its mode and the bits corrected in the copy used.
+bnh_rxchk and bnh_ack read it at the region's first beat. ``hrx_rx_end`` of a burst that sent a
+region comes with its mode and the bits corrected in the header copy used (``hrx_rx_end_mode``,
+``hrx_rx_end_bits``), which bnh_rxchk keeps with the burst end for bnh_la.
 
 The decoder output is the dense region byte stream with pad and parity removed, ``dec_rxc_fail[i]``
 set where byte i belongs to a codeword that failed. It goes to bnh_rxchk and bnh_ack alike.
@@ -193,8 +195,9 @@ bnh_rxchk, bnh_reorder and bnh_ack
      - base, end and a pulse once every verdict of the burst just heard is final, for every burst
        heard. bnh_ack then builds the ACK section for our next burst.
    * - ``rxc_la_valid``, ``rxc_la_hdr_ok``
-     - The same pulse for bnh_la, with the fragment counts of the burst and whether its burst header
-       was good. Bursts are reported in the order heard.
+     - The same pulse for bnh_la, with the fragment counts of the burst, its mode and header bits
+       corrected, and whether it is to be evaluated: it sent a region and its header was decided
+       after the last link-up. Bursts are reported in the order heard.
    * - ``ack_bst_sec_*``, ``bst_ack_sec_*``
      - The built section: length in bytes, read by beat, and a pulse when the planner has copied it.
    * - ``ack_bst_peer_*``
@@ -308,8 +311,8 @@ front end decodes both header copies at once, delays the coded beats by three cy
 reaches the decoder with the first coded beat, and ends a burst internally on the hold limit or a
 new ``bb_rx_first``.
 
-The region header queue is a ``bnh_fifo`` of 16 entries of 56 bits (the 50 field bits below the
-spare bits and the 6 corrected bits). An entry is pushed as the region's first beat goes to the
+The region header queue is a ``bnh_fifo`` of 16 entries of 50 bits (the field bits below the
+spare bits). An entry is pushed as the region's first beat goes to the
 decoder and popped when its last beat comes out, so the queue holds one entry for each region
 between those two points. We count them at the decoder's stages:
 
@@ -437,16 +440,14 @@ fragments that the peer's credit allows. A bound assertion checks that the copy 
 bnh_la and bnh_csr
 ~~~~~~~~~~~~~~~~~~
 
-Adaptation accumulates the decoder's per-block counts and queues the mode and corrected bits of each
-region's header as the region leaves the decoder. When bnh_rxchk reports a burst done, the burst is
-closed: its figures (symbol errors, codewords, failed units and units) are computed in that cycle
-from the head of the queue, so that bursts received in different modes can be added together.
-Regions leave the decoder in the order heard and each good burst closes after its region, so the
-head is always the header of the burst being closed. The queue has four entries, because the receive
-check keeps at most four ended bursts open. A burst whose header failed is reported as such at its
-close, carries no figures and is dropped, and it leaves the queue to the next good burst. Every
-header decision, failed ones included, is counted until its burst closes, so the bursts still open
-at a link-up, whose headers were heard before it, are dropped at their close. One closed burst waits
+Adaptation accumulates the decoder's per-block counts. When bnh_rxchk reports a burst done, the
+burst is closed: its figures (symbol errors, codewords, failed units and units) are computed in that
+cycle from the mode and corrected header bits reported with it, so that bursts received in different
+modes can be added together. These travel in the receive check's four-entry queue of burst ends, so
+adaptation keeps no queue of its own. A burst that sent no region (a failed header, or a header beat
+with ``bb_rx_last``) carries no figures and is dropped at its close. The receive check marks the
+ends queued at a link-up, and the end of a burst whose header was decided before it, so that these
+bursts are dropped at their close too. One closed burst waits
 while another is evaluated, and a burst closed while one already waits is added into it with
 saturating sums, so none is lost. An evaluation decays and updates the smoothed sums and then
 compares by multiplication on two shared 16-by-16 multipliers. The row changes 13 cycles after the

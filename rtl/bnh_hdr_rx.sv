@@ -30,13 +30,11 @@ module bnh_hdr_rx
     output logic hrx_rx_active,
     output logic hrx_rx_end,
     output logic hrx_rx_end_region,  // the burst ending sent a region to the decoder
+    output fec_mode_e hrx_rx_end_mode,  // with rx_end_region: the burst's mode
+    output logic [5:0] hrx_rx_end_bits,  // and the bits corrected in its header
     // Header of the region leaving the decoder
     output logic hrx_region_valid,
     output burst_hdr_t hrx_region_hdr,
-    // Adaptation: the header of each region as the region ends
-    output logic hrx_la_valid,
-    output logic [5:0] hrx_la_bits_corrected,
-    output fec_mode_e hrx_la_mode,
     // Registers
     output fec_mode_e hrx_csr_rx_mode,
     output cnt_inc_t hrx_csr_cnt
@@ -44,7 +42,6 @@ module bnh_hdr_rx
 
   localparam int unsigned SPARE_LSB = 50;  // burst header spare bits 103:50
   localparam int unsigned REGION_DEPTH = 16;  // regions held by the decoder, see the microarchitecture
-  localparam int unsigned REGION_W = SPARE_LSB + 6;
 
   // Delay line slot, one per baseband cycle
   typedef struct packed {
@@ -52,7 +49,8 @@ module bnh_hdr_rx
     logic beat;   // region beat of the open burst
     logic fin;    // the burst ends in this slot
     logic trunc;  // the end is sent as a zero beat
-    logic cut;    // the burst was cut off or held too long, not ended by bb_rx_last
+    logic cut;    // the burst was cut off, held too long or heard as its header alone
+    logic empty;  // the header beat carried bb_rx_last, so no region is sent
   } slot_t;
 
   // INPUT SIDE
@@ -70,13 +68,15 @@ module bnh_hdr_rx
   assign rx_region  = rx_open && !rx_first && !rx_timeout && bb_rx_valid;
 
   // A header beat that carries bb_rx_last ends its burst in the next slot, so
-  // that every slot holds at most one burst end.
+  // that every slot holds at most one burst end. Such a burst sends nothing to
+  // the decoder, so that it adds no failed codeword and no adaptation figure.
   always_comb begin
     slot_in.head = rx_first;
     slot_in.beat = rx_region;
     slot_in.fin = (rx_region && bb_rx_last) || rx_timeout || (rx_open && rx_first) || rx_head_only;
-    slot_in.trunc = rx_timeout || (rx_open && rx_first) || rx_head_only;
-    slot_in.cut = rx_timeout || (rx_open && rx_first);
+    slot_in.trunc = rx_timeout || (rx_open && rx_first);
+    slot_in.cut = rx_timeout || (rx_open && rx_first) || rx_head_only;
+    slot_in.empty = rx_head_only;
   end
 
   always_comb begin
@@ -207,6 +207,7 @@ module bnh_hdr_rx
   logic      [BEAT_W-1:0] data_s2;
   logic                   gate_good;
   fec_mode_e              gate_mode;
+  logic      [       5:0] gate_bits;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,13 +230,14 @@ module bnh_hdr_rx
 
   assign gate_good = dec_a_valid ? hdr_good : burst_good;
   assign gate_mode = dec_a_valid ? hdr_pick.mode : burst_mode;
+  assign gate_bits = dec_a_valid ? bits_pick : burst_bits;
 
   // DECODER OUTPUT
   logic emit;
   logic emit_end;
   logic first_pending;  // no beat of the current burst sent yet
 
-  assign emit_end = slot_s2.fin && gate_good;
+  assign emit_end = slot_s2.fin && !slot_s2.empty && gate_good;
   assign emit = emit_end || (slot_s2.beat && gate_good);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -247,6 +249,8 @@ module bnh_hdr_rx
       hrx_dec_mode  <= MODE_RS223;
       hrx_rx_end    <= 1'b0;
       hrx_rx_end_region <= 1'b0;
+      hrx_rx_end_mode <= MODE_RS223;
+      hrx_rx_end_bits <= '0;
       first_pending <= 1'b0;
     end else begin
       hrx_dec_valid <= emit;
@@ -255,6 +259,10 @@ module bnh_hdr_rx
       hrx_dec_trunc <= emit_end && slot_s2.trunc;
       hrx_rx_end    <= slot_s2.fin;
       hrx_rx_end_region <= emit_end;
+      if (emit_end) begin
+        hrx_rx_end_mode <= gate_mode;
+        hrx_rx_end_bits <= gate_bits;
+      end
       if (emit) begin
         hrx_dec_mode <= gate_mode;
       end
@@ -277,22 +285,21 @@ module bnh_hdr_rx
   // leaves when the region's last beat comes out. The receive check and the
   // ACK parser read the head at the region's first beat, so a burst cut off
   // before its region has left the decoder keeps its own header.
-  logic                region_push;
-  logic [REGION_W-1:0] region_in;
-  logic                region_pop;
-  logic [REGION_W-1:0] region_head;
+  logic                 region_push;
+  logic [SPARE_LSB-1:0] region_in;
+  logic                 region_pop;
+  logic [SPARE_LSB-1:0] region_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                region_room;  // checked by the bound assertions
-  logic [         4:0] region_count;
+  logic                 region_room;  // checked by the bound assertions
+  logic [          4:0] region_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign region_push = emit && first_pending;
-  assign region_in = dec_a_valid ? {bits_pick, hdr_pick[SPARE_LSB-1:0]} :
-                                   {burst_bits, hrx_hdr[SPARE_LSB-1:0]};
-  assign region_pop = dec_hrx_valid && dec_hrx_last;
+  assign region_in   = dec_a_valid ? hdr_pick[SPARE_LSB-1:0] : hrx_hdr[SPARE_LSB-1:0];
+  assign region_pop  = dec_hrx_valid && dec_hrx_last;
 
   bnh_fifo #(
-      .WIDTH(REGION_W),
+      .WIDTH(SPARE_LSB),
       .DEPTH(REGION_DEPTH)
   ) u_region_fifo (
       .clk       (clk),
@@ -307,21 +314,7 @@ module bnh_hdr_rx
       .count     (region_count)
   );
 
-  assign hrx_region_hdr = burst_hdr_t'(HDR_FIELD_W'(region_head[SPARE_LSB-1:0]));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hrx_la_valid          <= 1'b0;
-      hrx_la_mode           <= MODE_RS223;
-      hrx_la_bits_corrected <= '0;
-    end else begin
-      hrx_la_valid <= region_pop;
-      if (region_pop) begin
-        hrx_la_mode           <= hrx_region_hdr.mode;
-        hrx_la_bits_corrected <= region_head[REGION_W-1:SPARE_LSB];
-      end
-    end
-  end
+  assign hrx_region_hdr = burst_hdr_t'(HDR_FIELD_W'(region_head));
 
   // COUNTERS
   logic cnt_burst;

@@ -17,7 +17,7 @@ module bnh_hdr_rx_chk
     input logic                 hrx_rx_active,
     input logic                 hrx_rx_end,
     input logic                 hrx_rx_end_region,
-    input logic                 hrx_la_valid,
+    input logic                 slot_empty,
     input logic                 region_push,
     input logic                 region_pop,
     input logic                 region_valid,
@@ -36,14 +36,17 @@ module bnh_hdr_rx_chk
   logic dec_open;  // between hrx_dec_first and hrx_dec_last
   logic hdr_open;  // header broadcast and its end not yet seen
   logic last_ok;
+  logic end_empty;  // the end now reported is that of a header beat alone
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age      <= '0;
-      dec_open <= 1'b0;
-      hdr_open <= 1'b0;
-      last_ok  <= 1'b0;
+      age       <= '0;
+      dec_open  <= 1'b0;
+      hdr_open  <= 1'b0;
+      last_ok   <= 1'b0;
+      end_empty <= 1'b0;
     end else begin
+      end_empty <= slot_empty;
       if (age != '1) begin
         age <= age + 3'd1;
       end
@@ -80,9 +83,6 @@ module bnh_hdr_rx_chk
   hdr_spare_a :
   assert property (@(posedge clk) disable iff (!armed)
     hrx_hdr_valid && hrx_hdr_ok |-> hrx_hdr_spare == '0);
-
-  la_valid_a :
-  assert property (@(posedge clk) disable iff (!armed) hrx_la_valid |-> $past(region_pop));
 
   active_a :
   assert property (@(posedge clk) disable iff (!armed) $past(
@@ -121,7 +121,14 @@ module bnh_hdr_rx_chk
 
   end_closes_good_a :
   assert property (@(posedge clk) disable iff (!armed)
-    hrx_rx_end && (hrx_hdr_valid ? hrx_hdr_ok : last_ok) |-> hrx_dec_valid && hrx_dec_last);
+    hrx_rx_end && !end_empty && (hrx_hdr_valid ? hrx_hdr_ok : last_ok) |-> hrx_dec_valid && hrx_dec_last);
+
+  // A burst heard as its header alone sends nothing to the decoder
+  empty_sends_nothing_a :
+  assert property (@(posedge clk) disable iff (!armed) hrx_rx_end && end_empty |-> !hrx_dec_valid);
+
+  empty_counts_cut_a :
+  assert property (@(posedge clk) disable iff (!armed) hrx_rx_end && end_empty |-> cnt_trunc_rx != '0);
 
   // The region flag tells the receive check whether a decoded region follows
   region_flag_a :
@@ -167,7 +174,7 @@ bind bnh_hdr_rx bnh_hdr_rx_chk u_hdr_rx_chk (
     .hrx_rx_active    (hrx_rx_active),
     .hrx_rx_end       (hrx_rx_end),
     .hrx_rx_end_region(hrx_rx_end_region),
-    .hrx_la_valid     (hrx_la_valid),
+    .slot_empty       (slot_s2.empty),
     .region_push      (region_push),
     .region_pop       (region_pop),
     .region_valid     (hrx_region_valid),

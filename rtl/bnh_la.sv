@@ -9,18 +9,14 @@ module bnh_la
     input  cfg_t                         cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         bst_la_linkup,
-    // Every burst header decision, failed ones included
-    input  logic                         hrx_la_hdr_valid,
-    // Header of each region as the region leaves the decoder
-    input  logic                         hrx_la_valid,
-    input  logic      [             5:0] hrx_la_bits_corrected,
-    input  fec_mode_e                    hrx_la_mode,
     // Decoder, per block
     input  logic                         dec_la_stat_valid,
     input  dec_stat_t                    dec_la_stat,
     // Burst complete
     input  logic                         rxc_la_valid,
     input  logic                         rxc_la_hdr_ok,
+    input  fec_mode_e                    rxc_la_mode,
+    input  logic      [             5:0] rxc_la_hdr_bits,
     input  logic      [            15:0] rxc_la_frags,
     input  logic      [            15:0] rxc_la_frags_failed,
     input  logic                         ack_la_fail,
@@ -111,81 +107,23 @@ module bnh_la
     return sum;
   endfunction
 
-  // HEADERS OF CLOSED BURSTS
-  // Regions leave the decoder in the order heard, and a burst with a good
-  // header closes after its region has left, so the oldest queued region
-  // header is that of the next good burst to close. The receive check keeps
-  // at most four ended bursts open, which bounds the queue.
-  localparam int unsigned REGION_DEPTH = 4;
-  localparam int unsigned OPEN_W = 4;
-
-  logic            region_pop;
-  logic      [7:0] region_head;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            region_room;  // checked by the bound assertions
-  logic      [2:0] region_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic            region_valid;
-  fec_mode_e       close_mode;
-  logic      [5:0] close_hdr_bits;
-
-  assign region_pop = rxc_la_valid && rxc_la_hdr_ok;
-
-  bnh_fifo #(
-      .WIDTH(8),
-      .DEPTH(REGION_DEPTH)
-  ) u_region_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clr       (1'b0),
-      .push      (hrx_la_valid),
-      .push_data ({hrx_la_bits_corrected, hrx_la_mode}),
-      .push_ready(region_room),
-      .pop       (region_pop),
-      .pop_data  (region_head),
-      .pop_valid (region_valid),
-      .count     (region_count)
-  );
-
-  assign close_mode     = fec_mode_e'(region_head[1:0]);
-  assign close_hdr_bits = region_head[7:2];
-
-  // Bursts whose header was heard before the last link-up are dropped at their
-  // close. Each header decision is followed by exactly one close, in order, so
-  // the bursts open at link-up are the next ones to close.
-  logic [OPEN_W-1:0] open_bursts;
-  logic [OPEN_W-1:0] open_next;
-  logic [OPEN_W-1:0] stale;
-
-  assign open_next = open_bursts + OPEN_W'(hrx_la_hdr_valid) - OPEN_W'(rxc_la_valid);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_bursts <= '0;
-      stale       <= '0;
-    end else begin
-      open_bursts <= open_next;
-      if (bst_la_linkup) begin
-        stale <= open_next;
-      end else if (rxc_la_valid && (stale != '0)) begin
-        stale <= stale - OPEN_W'(1);
-      end
-    end
-  end
-
   // BURST ACCUMULATORS
   // A burst is closed in the cycle of its rxc_la_valid, and inputs of that
-  // same cycle count toward the next burst. A burst closed without a good
-  // header has no figures and is dropped here.
-  logic               close;
-  logic               close_hdr_good;
-  logic [ CORR_W-1:0] acc_corr;
-  logic [COUNT_W-1:0] acc_failed;
-  logic [COUNT_W-1:0] acc_cw;
-  logic               acc_ack_fail;
+  // same cycle count toward the next burst. A burst closed without a region,
+  // or heard before the last link-up, has no figures and is dropped here.
+  logic                    close;
+  logic                    close_hdr_good;
+  fec_mode_e               close_mode;
+  logic      [        5:0] close_hdr_bits;
+  logic      [ CORR_W-1:0] acc_corr;
+  logic      [COUNT_W-1:0] acc_failed;
+  logic      [COUNT_W-1:0] acc_cw;
+  logic                    acc_ack_fail;
 
   assign close = rxc_la_valid && !bst_la_linkup;
-  assign close_hdr_good = rxc_la_hdr_ok && region_valid && (stale == '0);
+  assign close_hdr_good = rxc_la_hdr_ok;
+  assign close_mode = rxc_la_mode;
+  assign close_hdr_bits = rxc_la_hdr_bits;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -10,12 +10,7 @@ module bnh_la_chk
     input logic      [FRAG_UNITS_W-1:0] frag_units_m1,
     input logic                         bst_la_linkup,
     input logic                         rxc_la_valid,
-    input logic                         rxc_la_hdr_ok,
     input logic                         hdr_seen,
-    input logic                         hrx_la_valid,
-    input logic                         region_valid,
-    input logic      [             2:0] region_count,
-    input logic      [             3:0] open_bursts,
     input fec_mode_e                    row,
     input logic      [             1:0] target,
     input logic                         idle,
@@ -116,21 +111,6 @@ module bnh_la_chk
       target
   ));
 
-  // HEADERS OF CLOSED BURSTS
-  // Every good burst closes after its region, and the queue never fills,
-  // because the receive check keeps at most four ended bursts open
-  region_queue_room_a :
-  assert property (@(posedge clk) disable iff (!armed) hrx_la_valid |-> region_count < 3'd4);
-
-  region_before_close_a :
-  assert property (@(posedge clk) disable iff (!armed) rxc_la_valid && rxc_la_hdr_ok |-> region_valid);
-
-  close_after_header_a :
-  assert property (@(posedge clk) disable iff (!armed) rxc_la_valid |-> open_bursts != '0);
-
-  open_bursts_bounded_a :
-  assert property (@(posedge clk) disable iff (!armed) open_bursts <= 4'd6);
-
   // EVERY BURST EVALUATED
   // Each burst closed with a good header is owed one decision until it is
   // decided or merged into the waiting one. Nothing may stay owed once the
@@ -180,12 +160,7 @@ bind bnh_la bnh_la_chk u_la_chk (
     .frag_units_m1  (cfg.frag_units_m1),
     .bst_la_linkup  (bst_la_linkup),
     .rxc_la_valid   (rxc_la_valid),
-    .rxc_la_hdr_ok  (rxc_la_hdr_ok),
     .hdr_seen       (close_hdr_good),
-    .hrx_la_valid   (hrx_la_valid),
-    .region_valid   (region_valid),
-    .region_count   (region_count),
-    .open_bursts    (open_bursts),
     .row            (row),
     .target         (target),
     .idle           (state == ST_IDLE),

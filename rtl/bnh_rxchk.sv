@@ -18,10 +18,13 @@ module bnh_rxchk
     input logic [EPOCH_W-1:0] bst_rxc_epoch,
 
     // Burst ends and the header of the region leaving the decoder
-    input logic       hrx_rxc_region_valid,
-    input burst_hdr_t hrx_rxc_region_hdr,
-    input logic       hrx_rxc_rx_end,
-    input logic       hrx_rxc_rx_region,     // with rx_end: a decoded region follows
+    input logic             hrx_rxc_hdr_valid,     // every burst header decision
+    input logic             hrx_rxc_region_valid,
+    input burst_hdr_t       hrx_rxc_region_hdr,
+    input logic             hrx_rxc_rx_end,
+    input logic             hrx_rxc_rx_region,     // with rx_end: a decoded region follows
+    input fec_mode_e        hrx_rxc_rx_mode,       // with rx_region: the burst's mode
+    input logic       [5:0] hrx_rxc_rx_bits,       // and the bits corrected in its header
 
     // Decoded region
     input logic                  dec_rxc_valid,
@@ -52,11 +55,13 @@ module bnh_rxchk
     output logic             rxc_ack_done,
 
     // Adaptation and counters
-    output logic            rxc_la_valid,
-    output logic            rxc_la_hdr_ok,        // the burst closed had a good header
-    output logic     [15:0] rxc_la_frags,
-    output logic     [15:0] rxc_la_frags_failed,
-    output cnt_inc_t        rxc_csr_cnt
+    output logic             rxc_la_valid,
+    output logic             rxc_la_hdr_ok,        // region sent, header after link-up
+    output fec_mode_e        rxc_la_mode,
+    output logic      [ 5:0] rxc_la_hdr_bits,
+    output logic      [15:0] rxc_la_frags,
+    output logic      [15:0] rxc_la_frags_failed,
+    output cnt_inc_t         rxc_csr_cnt
 );
 
   localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
@@ -307,7 +312,13 @@ module bnh_rxchk
   end
 
   // BURST END BOOKKEEPING
+  // Each entry also carries the burst's mode and header bits corrected for
+  // adaptation, and whether the burst's header was heard before the last
+  // link-up, in which case adaptation drops it.
   logic [END_DEPTH-1:0] end_needs;  // a decoded region follows
+  logic [END_DEPTH-1:0] end_stale;
+  logic                 hdr_open;  // a header decided, its end not yet queued
+  logic                 open_stale;  // and that header came before the last link-up
   logic [   END_AW-1:0] end_head;
   logic [   END_AW-1:0] end_tail;
   logic [     END_AW:0] end_count;
@@ -328,14 +339,47 @@ module bnh_rxchk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      hdr_open   <= 1'b0;
+      open_stale <= 1'b0;
+    end else begin
+      if (hrx_rxc_rx_end) begin
+        hdr_open <= 1'b0;
+      end else if (hrx_rxc_hdr_valid) begin
+        hdr_open <= 1'b1;
+      end
+      if (bst_rxc_linkup) begin
+        open_stale <= (hdr_open || hrx_rxc_hdr_valid) && !hrx_rxc_rx_end;
+      end else if (hrx_rxc_rx_end) begin
+        open_stale <= 1'b0;
+      end
+    end
+  end
+
+  fec_mode_e       end_mode[END_DEPTH];
+  logic      [5:0] end_bits[END_DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (hrx_rxc_rx_end) begin
+      end_mode[end_tail] <= hrx_rxc_rx_mode;
+      end_bits[end_tail] <= hrx_rxc_rx_bits;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       end_needs     <= '0;
+      end_stale     <= '0;
       end_head      <= '0;
       end_tail      <= '0;
       end_count     <= '0;
       regions_ended <= '0;
     end else begin
+      if (bst_rxc_linkup) begin
+        end_stale <= '1;
+      end
       if (hrx_rxc_rx_end) begin
         end_needs[end_tail] <= hrx_rxc_rx_region;
+        end_stale[end_tail] <= open_stale || bst_rxc_linkup;
         end_tail            <= end_tail + END_AW'(1);
       end
       if (done_fire) begin
@@ -361,13 +405,17 @@ module bnh_rxchk
       rxc_ack_done        <= 1'b0;
       rxc_la_valid        <= 1'b0;
       rxc_la_hdr_ok       <= 1'b0;
+      rxc_la_mode         <= MODE_RS223;
+      rxc_la_hdr_bits     <= '0;
       rxc_la_frags        <= '0;
       rxc_la_frags_failed <= '0;
     end else begin
       rxc_ack_done <= done_fire;
       rxc_la_valid <= done_fire;
       if (done_fire) begin
-        rxc_la_hdr_ok       <= head_needs;
+        rxc_la_hdr_ok       <= head_needs && !end_stale[end_head] && !bst_rxc_linkup;
+        rxc_la_mode         <= end_mode[end_head];
+        rxc_la_hdr_bits     <= end_bits[end_head];
         rxc_la_frags        <= head_needs ? burst_frags : '0;
         rxc_la_frags_failed <= head_needs ? burst_failed : '0;
       end

@@ -183,9 +183,8 @@ module bnh_top
   logic hrx_rx_end_region;
   logic hrx_region_valid;  // to bnh_rxchk
   burst_hdr_t hrx_region_hdr;  // to bnh_rxchk and bnh_ack
-  logic hrx_la_valid;
-  logic [5:0] hrx_la_bits_corrected;
-  fec_mode_e hrx_la_mode;
+  fec_mode_e hrx_rx_end_mode;  // to bnh_rxchk
+  logic [5:0] hrx_rx_end_bits;
 
   // DECODER OUTPUT (to bnh_rxchk and bnh_ack)
   logic dec_rxc_valid;
@@ -219,6 +218,8 @@ module bnh_top
   logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] ror_ack_freed;
   logic rxc_la_valid;
   logic rxc_la_hdr_ok;
+  fec_mode_e rxc_la_mode;
+  logic [5:0] rxc_la_hdr_bits;
   logic [15:0] rxc_la_frags;
   logic [15:0] rxc_la_frags_failed;
 
@@ -457,34 +458,33 @@ module bnh_top
   assign enc_bst_tx_end = bb_tx_valid & bb_tx_ready & bb_tx_last;
 
   bnh_hdr_rx u_hdr_rx (
-      .clk                  (clk),
-      .rst_n                (rst_core_n),
-      .cfg                  (cfg),
-      .bb_rx_valid          (bb_rx_valid),
-      .bb_rx_data           (bb_rx_data),
-      .bb_rx_first          (bb_rx_first),
-      .bb_rx_last           (bb_rx_last),
-      .hrx_dec_valid        (hrx_dec_valid),
-      .hrx_dec_data         (hrx_dec_data),
-      .hrx_dec_first        (hrx_dec_first),
-      .hrx_dec_last         (hrx_dec_last),
-      .hrx_dec_trunc        (hrx_dec_trunc),
-      .hrx_dec_mode         (hrx_dec_mode),
-      .dec_hrx_valid        (dec_rxc_valid),
-      .dec_hrx_last         (dec_rxc_last),
-      .hrx_hdr_valid        (hrx_hdr_valid),
-      .hrx_hdr_ok           (hrx_hdr_ok),
-      .hrx_hdr              (hrx_hdr),
-      .hrx_rx_active        (hrx_rx_active),
-      .hrx_rx_end           (hrx_rx_end),
-      .hrx_rx_end_region    (hrx_rx_end_region),
-      .hrx_region_valid     (hrx_region_valid),
-      .hrx_region_hdr       (hrx_region_hdr),
-      .hrx_la_valid         (hrx_la_valid),
-      .hrx_la_bits_corrected(hrx_la_bits_corrected),
-      .hrx_la_mode          (hrx_la_mode),
-      .hrx_csr_rx_mode      (hrx_csr_rx_mode),
-      .hrx_csr_cnt          (hrx_csr_cnt)
+      .clk              (clk),
+      .rst_n            (rst_core_n),
+      .cfg              (cfg),
+      .bb_rx_valid      (bb_rx_valid),
+      .bb_rx_data       (bb_rx_data),
+      .bb_rx_first      (bb_rx_first),
+      .bb_rx_last       (bb_rx_last),
+      .hrx_dec_valid    (hrx_dec_valid),
+      .hrx_dec_data     (hrx_dec_data),
+      .hrx_dec_first    (hrx_dec_first),
+      .hrx_dec_last     (hrx_dec_last),
+      .hrx_dec_trunc    (hrx_dec_trunc),
+      .hrx_dec_mode     (hrx_dec_mode),
+      .dec_hrx_valid    (dec_rxc_valid),
+      .dec_hrx_last     (dec_rxc_last),
+      .hrx_hdr_valid    (hrx_hdr_valid),
+      .hrx_hdr_ok       (hrx_hdr_ok),
+      .hrx_hdr          (hrx_hdr),
+      .hrx_rx_active    (hrx_rx_active),
+      .hrx_rx_end       (hrx_rx_end),
+      .hrx_rx_end_region(hrx_rx_end_region),
+      .hrx_rx_end_mode  (hrx_rx_end_mode),
+      .hrx_rx_end_bits  (hrx_rx_end_bits),
+      .hrx_region_valid (hrx_region_valid),
+      .hrx_region_hdr   (hrx_region_hdr),
+      .hrx_csr_rx_mode  (hrx_csr_rx_mode),
+      .hrx_csr_cnt      (hrx_csr_cnt)
   );
 
   bnh_irs_dec #(
@@ -519,10 +519,13 @@ module bnh_top
       .bst_rxc_linkdown     (bst_all_linkdown),
       .bst_rxc_linked       (bst_all_linked),
       .bst_rxc_epoch        (bst_all_epoch),
+      .hrx_rxc_hdr_valid    (hrx_hdr_valid),
       .hrx_rxc_region_valid (hrx_region_valid),
       .hrx_rxc_region_hdr   (hrx_region_hdr),
       .hrx_rxc_rx_end       (hrx_rx_end),
       .hrx_rxc_rx_region    (hrx_rx_end_region),
+      .hrx_rxc_rx_mode      (hrx_rx_end_mode),
+      .hrx_rxc_rx_bits      (hrx_rx_end_bits),
       .dec_rxc_valid        (dec_rxc_valid),
       .dec_rxc_data         (dec_rxc_data),
       .dec_rxc_fail         (dec_rxc_fail),
@@ -547,6 +550,8 @@ module bnh_top
       .rxc_ack_done         (rxc_ack_done),
       .rxc_la_valid         (rxc_la_valid),
       .rxc_la_hdr_ok        (rxc_la_hdr_ok),
+      .rxc_la_mode          (rxc_la_mode),
+      .rxc_la_hdr_bits      (rxc_la_hdr_bits),
       .rxc_la_frags         (rxc_la_frags),
       .rxc_la_frags_failed  (rxc_la_frags_failed),
       .rxc_csr_cnt          (rxc_csr_cnt)
@@ -629,23 +634,21 @@ module bnh_top
   );
 
   bnh_la u_la (
-      .clk                  (clk),
-      .rst_n                (rst_core_n),
-      .cfg                  (cfg),
-      .bst_la_linkup        (bst_all_linkup),
-      .hrx_la_hdr_valid     (hrx_hdr_valid),
-      .hrx_la_valid         (hrx_la_valid),
-      .hrx_la_bits_corrected(hrx_la_bits_corrected),
-      .hrx_la_mode          (hrx_la_mode),
-      .dec_la_stat_valid    (dec_la_stat_valid),
-      .dec_la_stat          (dec_la_stat),
-      .rxc_la_valid         (rxc_la_valid),
-      .rxc_la_hdr_ok        (rxc_la_hdr_ok),
-      .rxc_la_frags         (rxc_la_frags),
-      .rxc_la_frags_failed  (rxc_la_frags_failed),
-      .ack_la_fail          (ack_la_fail),
-      .la_bst_req_mode      (la_bst_req_mode),
-      .la_bst_req_frag      (la_bst_req_frag)
+      .clk                (clk),
+      .rst_n              (rst_core_n),
+      .cfg                (cfg),
+      .bst_la_linkup      (bst_all_linkup),
+      .dec_la_stat_valid  (dec_la_stat_valid),
+      .dec_la_stat        (dec_la_stat),
+      .rxc_la_valid       (rxc_la_valid),
+      .rxc_la_hdr_ok      (rxc_la_hdr_ok),
+      .rxc_la_mode        (rxc_la_mode),
+      .rxc_la_hdr_bits    (rxc_la_hdr_bits),
+      .rxc_la_frags       (rxc_la_frags),
+      .rxc_la_frags_failed(rxc_la_frags_failed),
+      .ack_la_fail        (ack_la_fail),
+      .la_bst_req_mode    (la_bst_req_mode),
+      .la_bst_req_frag    (la_bst_req_frag)
   );
 
 endmodule

@@ -963,9 +963,10 @@ class bnh_arq_dir;
         end
     end
 
-    // A move up is immediate: the receiver's next request is at least the strongest row exceeded
+    // A move up is immediate: the receiver's next request is at least the strongest row exceeded.
+    // A burst heard as its header beat alone, with bb_rx_last, has no figures.
     la_floor = -1;
-    if (fixed_mode < 0 && p.mode != 0 && p.hdr_sure && peer_joined)
+    if (fixed_mode < 0 && p.mode != 0 && p.hdr_sure && peer_joined && !(p.rec.rx_beats == 1 && p.rec.rx_last_early))
       for (int m = 3; m > 0; m--)
         if (p.metric_x256 > enter_above[m] + 2) begin
           la_floor = m;

@@ -276,11 +276,12 @@
           end
         end
         expect_true(missing.size() > 0, {tag, " holes"}, "B seqs shown missing by the cut burst's section", "none");
-        // The cutting header's own section never arrives, so it may count as failed
-        expect_true(ack_fail1 - ack_fail0 <= 1, {tag, " B ACK sections failed"},
-                    $sformatf("%0d or %0d (the cutting header's)", ack_fail0, ack_fail0 + 1), $sformatf("%0d", ack_fail1));
-        expect_true(trunc1 == trunc0 + 1, {tag, " B bursts cut off"}, $sformatf("%0d", trunc0 + 1),
-                    $sformatf("%0d", trunc1));
+        // The cutting header beat carries bb_rx_last: a burst with no region, cut off itself, whose
+        // section is never counted
+        expect_true(ack_fail1 == ack_fail0, {tag, " B ACK sections failed"}, $sformatf("%0d", ack_fail0),
+                    $sformatf("%0d", ack_fail1));
+        expect_true(trunc1 == trunc0 + 2, {tag, " B bursts cut off"},
+                    $sformatf("%0d (the cut burst and the cutting header)", trunc0 + 2), $sformatf("%0d", trunc1));
 
         // A does not resend what was complete before the cut
         parsed_a = env.bursts_parsed[SIDE_A];
