@@ -29,6 +29,8 @@ module bnh_rxchk_chk
     input logic                      ack_rd_gnt,
     input logic                      ram_rd_en,
     input logic     [           7:0] ram_rd_addr,
+    input logic                      ram_wr_en,
+    input logic     [           7:0] ram_wr_addr,
     input logic                      vop_valid,
     input logic     [     PEND_AW:0] dq_count,
     input logic                      desc_valid,
@@ -132,6 +134,20 @@ module bnh_rxchk_chk
       ack_rd_addr
   ));
 
+  // Where the builder's read meets the receive side: the port is held by a
+  // duplicate check, verdict or base step, on the same word or another, or
+  // the read is granted while the word it names is written
+  cover_builder_read_retried :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_rd_en && !ack_rd_gnt && !clear);
+
+  cover_builder_read_retried_same_word :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ack_rd_en && !ack_rd_gnt && !clear && (ram_rd_addr == ack_rd_addr));
+
+  cover_builder_read_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ack_rd_en && ack_rd_gnt && ram_wr_en && (ram_wr_addr == ack_rd_addr));
+
   // PAYLOAD PATH
   descriptor_room :
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> (32'(dq_count) < PEND_DEPTH));
@@ -178,6 +194,8 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .ack_rd_gnt      (rxc_ack_bm_rd_gnt),
     .ram_rd_en       (u_bitmap.u_bitmap.rd_en),
     .ram_rd_addr     (8'(u_bitmap.u_bitmap.rd_addr)),
+    .ram_wr_en       (u_bitmap.ram_wr_en),
+    .ram_wr_addr     (8'(u_bitmap.ram_wr_addr)),
     .vop_valid       (vop_valid),
     .dq_count        (u_data.dq_count),
     .desc_valid      (desc_valid),
