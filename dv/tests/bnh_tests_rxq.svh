@@ -297,7 +297,7 @@
         done[m]++;
       end
     end
-    // Control: a header beat alone with bb_rx_last ends normally and is not a burst cut off
+    // A header beat alone with bb_rx_last has no region and counts as a burst cut off
     begin
       longint trunc0;
       longint trunc1;
@@ -316,7 +316,7 @@
       bnh_log::info($sformatf("header beat alone: burst %0d, B bursts cut off %0d before and %0d after", rec.index,
                               trunc0, trunc1));
       if (rec.rx_beats == 1)
-        expect_true(trunc1 == trunc0, "header alone B bursts cut off", $sformatf("%0d, unchanged", trunc0),
+        expect_true(trunc1 == trunc0 + 1, "header alone B bursts cut off", $sformatf("%0d", trunc0 + 1),
                     $sformatf("%0d", trunc1));
     end
 
