@@ -1122,6 +1122,7 @@ class bnh_tests;
 `include "bnh_tests_xchg.svh"
 `include "bnh_tests_drops.svh"
 `include "bnh_tests_sched.svh"
+`include "bnh_tests_rxend.svh"
 
   task run();
     bit found;
@@ -1140,6 +1141,7 @@ class bnh_tests;
     if (!found) run_xchg(found);
     if (!found) run_drops(found);
     if (!found) run_sched(found);
+    if (!found) run_rxend(found);
     if (!found)
     case (name)
       "regs": t_regs();

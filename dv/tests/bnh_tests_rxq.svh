@@ -276,11 +276,12 @@
           end
         end
         expect_true(missing.size() > 0, {tag, " holes"}, "B seqs shown missing by the cut burst's section", "none");
-        // The cutting header's own section never arrives, so it may count as failed
-        expect_true(ack_fail1 - ack_fail0 <= 1, {tag, " B ACK sections failed"},
-                    $sformatf("%0d or %0d (the cutting header's)", ack_fail0, ack_fail0 + 1), $sformatf("%0d", ack_fail1));
-        expect_true(trunc1 == trunc0 + 1, {tag, " B bursts cut off"}, $sformatf("%0d", trunc0 + 1),
-                    $sformatf("%0d", trunc1));
+        // The cutting header beat carries bb_rx_last: a burst with no region, cut off itself, whose
+        // section is never counted
+        expect_true(ack_fail1 == ack_fail0, {tag, " B ACK sections failed"}, $sformatf("%0d", ack_fail0),
+                    $sformatf("%0d", ack_fail1));
+        expect_true(trunc1 == trunc0 + 2, {tag, " B bursts cut off"},
+                    $sformatf("%0d (the cut burst and the cutting header)", trunc0 + 2), $sformatf("%0d", trunc1));
 
         // A does not resend what was complete before the cut
         parsed_a = env.bursts_parsed[SIDE_A];
@@ -296,7 +297,7 @@
         done[m]++;
       end
     end
-    // Control: a header beat alone with bb_rx_last ends normally and is not a burst cut off
+    // A header beat alone with bb_rx_last has no region and counts as a burst cut off
     begin
       longint trunc0;
       longint trunc1;
@@ -315,7 +316,7 @@
       bnh_log::info($sformatf("header beat alone: burst %0d, B bursts cut off %0d before and %0d after", rec.index,
                               trunc0, trunc1));
       if (rec.rx_beats == 1)
-        expect_true(trunc1 == trunc0, "header alone B bursts cut off", $sformatf("%0d, unchanged", trunc0),
+        expect_true(trunc1 == trunc0 + 1, "header alone B bursts cut off", $sformatf("%0d", trunc0 + 1),
                     $sformatf("%0d", trunc1));
     end
 
