@@ -416,8 +416,7 @@ current RTL, which ``dv/mutants/mutants.tsv`` records in its status column.
 A result "within N cycles" ran under that cycle cap. m06, m07, m14, m15 and
 m29 were killed by the cap itself: their tests ran past 1.5 times their
 cycles on the unchanged RTL. The run before it, without caps, killed each of
-them with the same test. m22 is also killed by the cap, in a later run of
-its row alone (see below). The other kills are failing checks or bound
+them with the same test. The other kills are failing checks or bound
 assertions.
 
 .. list-table:: Mutant rows on the current RTL (make mutants)
@@ -537,7 +536,7 @@ assertions.
      - reorder
      - data
      - index_plus_one
-     - killed by ``smoke`` seed 3 min within 57000 cycles (cycle cap)
+     - killed by ``cq_full_other_class`` seed 1 default within 300000 cycles
    * - m23
      - burst
      - data
@@ -642,73 +641,23 @@ assertions.
   with its section builder is too large for the kind of proof used for m08
   and m17.
 
-m22 reads a class's completion-queue room from the next class, and the
-last class reads outside the array. That read has no defined value. The
-simulator's two-state mode draws it from the seed, and with seed 3 at the
-``min`` build (one class) delivery stalls from the start, as it does when
-that read returns a full queue. A monitor bound into a copy counted no
-more than five finishes in any 500-cycle window, and ``smoke`` runs into
-its cycle cap (57,000 cycles, against 38,095 on the unchanged RTL). ``dv/mutants/run.sh m22`` killed it
-this way. The kill therefore rests on the simulator's value for a read
-outside the array, and another simulator or version may draw a different
-one. The reading of the next class's room by every other class is still
-not met by any test. It matters only when a class's queue holds two
-entries and a finish of that class meets no pop in the same cycle. A probe
-of the unchanged RTL (a display added to a copy of the delivery module) saw
-no full queue after reset in ``egress_stall`` at the default build, and two
-full queues of class 0 at each build in a first form of ``mut_cq_full``
-without the lost fragments. The mutant passed that form at both builds with
-the same cycle counts as the unchanged RTL. It also passes the final form
-of ``mut_cq_full`` (default, seed 1), ``smoke`` (seed 2) and
-``rx_worst_mix`` (``min``), ``egress_stall`` and ``expiry_held`` (default), ``skip``
-(``min``), and ``skip_lost`` and ``full_hole`` at both builds. No test yet
-meets a finish blocked by a full queue. ``mut_cq_full`` stays in the
-regression because it fills a completion queue (the probe saw its final
-form fill class 0's queue twice at ``min``, seed 1), which the probe did
-not see ``egress_stall`` do.
-
-A second probe, a monitor bound into the delivery module of a copy, counted
-the cycles in which a class's queue held two entries, did not pop, and had
-a context at its last beat or at a fragment that finishes without a read.
-In the mutant copy it also counted the finishes into such a full queue,
-which overwrite the head entry and would break the bound assertion that a
-finished seq equals the delivery pointer. None occurred in
-``mut_cq_full`` (default seed 1, ``min`` seed 2, ``small_deep`` seed 1) nor
-in ``skip`` (``small_deep`` and ``mid_three``, seed 1). In each of the 86
-such cycles that the monitor printed with the read state, the request stage
-held a last beat and the store's read port was refused, so no fragment could
-be issued, and the head entry was waiting for a free port that the allocator
-had closed. Our reading of the RTL is that both stalls come from one
-incoming fragment: its store write takes the bank of the read, and its block
-allocation or chain link closes the free port. The queue therefore drains
-before the class can issue again. A third form of the test (short flushed fragments in
-class 0 and the last class, both held behind holes at their capacity and
-released while 8,000-byte frames of the middle classes arrive) did not meet
-the case either, with the mutant in seeds 1, 2, 4 and 5 at ``small_deep``
-and seed 1 at ``mid_three``, and is not in the regression. In no window of
-500 cycles did the allocator close the free port on more than 104 cycles,
-because the long fragments did not arrive at full rate while the short
-classes were released.
-
-The case the mutant needs is most likely reached by fragments that finish
-without a read (a run of discarded fragments after a SKIP in the middle of
-a long frame cut into short fragments), because their finishes need no
-store read and so do not wait with the free port. We tried this with a
-test that is not committed: in 256-byte fragments, the first fragment of
-each of four 8,188-byte frames of the last class is lost at every send
-until it expires, after warm-up traffic that uses up the store's fresh
-blocks, and the other classes start long frames shortly before the
-expiry. At ``mid_three`` (seed 1) it passes on the unchanged RTL, and
-the last class then finishes 128 fragments without a read, one in each of
-its 128 busy cycles. The free port was refused on 32 cycles in which that
-class asked for it, and its queue was full on four cycles, never with a
-fragment waiting to finish. The mutant passed seeds 1 and 2 with the same
-cycle count (132,853). Earlier forms at ``small_deep`` with one doomed
-frame met no full queue during the release, because the other classes
-sent nothing between about cycle 36,000 and the SKIP (we take this to be
-the sequence window held by the hole, which at that build is 256 seqs).
-A test that reaches this case would check the part of m22 that the kill
-above leaves unchecked.
+m22 reads a class's completion-queue room from the next class. The case it
+changes is a class's completion queue full while another fragment of that
+class finishes without a pop, for a class other than the last. The longer
+tests never met it: a full queue was seen only while one incoming fragment
+held both the store's read port and its free port, so the queue drained
+before the class could issue again. ``cq_full_other_class`` reaches it at
+the default build with short flushed fragments on class 1, 12 to 16 cycles
+apart, while B holds that class's egress for 25,000 cycles at a time and
+the other classes keep flowing. On the mutant its exact freed-count check
+fails (class 1 expected 7,800 blocks at rest, 7,795 seen) and the reorder
+checker's in-order assertion fires from about cycle 142,000.
+``dv/mutants/run.sh m22`` killed it within its 300,000-cycle cap (the
+unchanged RTL passes in 270,433 cycles), in 171 CPU seconds for the
+baseline and the mutant together. An earlier row ran ``smoke`` seed 3 at
+``min``, where the one class reads outside the array and the simulator's
+two-state value for that read stalled delivery. That kill rested on the
+simulator's value for an undefined read, and is replaced.
 
 One run of ``make mutants`` (``JOBS=2``, ``SIM_THREADS=1``) took 1,735 CPU
 seconds (1,671 user and 64 system, as ``time`` counted them for the whole

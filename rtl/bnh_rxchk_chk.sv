@@ -140,6 +140,23 @@ module bnh_rxchk_chk
   cover_builder_read_retried :
   cover property (@(posedge clk) disable iff (!rst_n) ack_rd_en && !ack_rd_gnt && !clear);
 
+  // Counted as well for the test plan's cover points, because Verilator runs
+  // no cover action; the count starts again at each reset
+  int unsigned builder_read_retried_count;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      builder_read_retried_count <= 0;
+    end else if (ack_rd_en && !ack_rd_gnt && !clear) begin
+      builder_read_retried_count <= builder_read_retried_count + 1;
+    end
+  end
+  final
+    $display(
+        "cover point %s: %0d",
+        "ACK builder's bitmap read meets a receive-side access",
+        builder_read_retried_count
+    );
+
   cover_builder_read_retried_same_word :
   cover property (@(posedge clk) disable iff (!rst_n)
       ack_rd_en && !ack_rd_gnt && !clear && (ram_rd_addr == ack_rd_addr));
