@@ -52,7 +52,8 @@ set unit_out [other_ports [all_outputs] [concat $apb_out $chip_out]]
 
 # CHIP PORTS
 # The neighbouring block spends up to 30 % of the cycle outside, and holds its
-# outputs 20 ps after the edge
+# outputs 20 ps after the edge. The minimum delays of the client, baseband and
+# irq ports are moved to the tree reference below, with the unit ports.
 proc port_delays {clock period share inputs outputs} {
   if {[llength $inputs] > 0} {
     set_input_delay -max [expr {$share * $period}] -clock $clock [get_ports $inputs]
@@ -83,6 +84,12 @@ if {$has_pclk} {
 # tree. Before the clock tree is built the reference arrives at zero, as
 # before; where no register is known yet (synthesis of the RTL) the plain
 # delays stand.
+#
+# The client, baseband and irq ports on clk take the same reference. In the
+# SoC the client logic, the modem interface and the interrupt controller are
+# clocked from the balanced tree that clocks this block, so the flops behind
+# these ports switch with this block's own registers and not at the clock
+# port. Their maximum delays stay at the budget above.
 proc tree_reference {clock} {
   set pins {}
   if {[catch {
@@ -101,11 +108,13 @@ proc tree_reference {clock} {
 port_delays clk $clk_period 0.3 $unit_in $unit_out
 set reference [tree_reference clk]
 if {$reference ne ""} {
-  if {[llength $unit_in] > 0} {
-    set_input_delay -min 20 -clock clk -reference_pin [get_pins $reference] [get_ports $unit_in]
+  set tree_in [concat $chip_in $unit_in]
+  set tree_out [concat $chip_out $unit_out]
+  if {[llength $tree_in] > 0} {
+    set_input_delay -min 20 -clock clk -reference_pin [get_pins $reference] [get_ports $tree_in]
   }
-  if {[llength $unit_out] > 0} {
-    set_output_delay -min -20 -clock clk -reference_pin [get_pins $reference] [get_ports $unit_out]
+  if {[llength $tree_out] > 0} {
+    set_output_delay -min -20 -clock clk -reference_pin [get_pins $reference] [get_ports $tree_out]
   }
 }
 
