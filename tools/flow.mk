@@ -67,6 +67,8 @@ EQCHECK    ?= eqcheck
 FLOW_HOME  ?= /opt/orfs/flow
 PNR_CORES  ?= 3
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
+# Wall-clock budget of one equivalence check, in seconds
+PNR_EQ_BUDGET ?= 1200
 
 empty :=
 space := $(empty) $(empty)
@@ -115,7 +117,7 @@ $(GATESYN) ref --top $(1) $(foreach a,$(2),-G $(a)) $(foreach l,$(SYNTH_LIBS),--
   echo "hints: ['in/stages']"; \
   echo "report_json: 'report.json'"; \
   echo "log_file: 'eqcheck.log'"; \
-  echo "budget_wall_s: 1200"; } > $(3)/eq/job.yaml && \
+  echo "budget_wall_s: $(PNR_EQ_BUDGET)"; } > $(3)/eq/job.yaml && \
 rc=0; ( cd $(3)/eq && $(EQCHECK) --config job.yaml > run.log 2>&1 ) || rc=$$?; \
 echo $$rc > $(3)/eq/exit_code; \
 grep -h 'Verdict' $(3)/eq/run.log | sed 's/.*Verdict: //' | head -n 1 > $(3)/eq/verdict.txt; \
