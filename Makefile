@@ -122,8 +122,8 @@ clean:
 
 # LAYOUT
 # Each unit is laid out on its own at the sign-off build from syn/pnr/config.mk
-# and syn/pnr/constraints.sdc. A unit is laid out whole where it fits in one
-# layout; the decoder is taken by its modules, with the parameters that the
+# and syn/pnr/constraints.sdc. The decoder is laid out whole (dec), and its
+# lane modules and packer on their own too, with the parameters that the
 # sign-off build gives them. A row is: top, then parameters.
 PNR_DIR  := $(BUILD)/pnr
 PNR_JOBS ?= 2
@@ -139,6 +139,7 @@ PNR_dec_bm           := bnh_rs_bm
 PNR_dec_root_count   := bnh_rs_root_count C=16
 PNR_dec_chien_forney := bnh_rs_chien_forney P=8
 PNR_dec_pack         := bnh_irs_dec_pack IRS_DEPTH=8
+PNR_dec              := bnh_irs_dec IRS_DEPTH=8
 PNR_rxchk            := bnh_rxchk BUF_BYTES=65536 NUM_CLASSES=4
 PNR_reorder          := bnh_reorder BUF_BYTES=65536 NUM_CLASSES=4
 PNR_ack              := bnh_ack BUF_BYTES=65536 NUM_CLASSES=4
@@ -146,8 +147,11 @@ PNR_la               := bnh_la
 PNR_CLOCKS_csr       := clk pclk
 # The platform's grid needs a die some 20 um wide, more than two flops fill
 PNR_ENV_rst_sync     := CORE_UTILIZATION= DIE_AREA="0 0 24 24" CORE_AREA="2 2 22 22"
+# The whole decoder is about twice the largest unit, so its equivalence check
+# gets a longer budget
+pnr-dec: PNR_EQ_BUDGET = 3600
 PNR_UNITS := rst_sync la csr ingress txbuf burst irs_enc hdr_rx dec_syndrome dec_bm dec_root_count \
-             dec_chien_forney dec_pack rxchk reorder ack
+             dec_chien_forney dec_pack dec rxchk reorder ack
 
 # Layouts run PNR_JOBS at a time; the table lists every unit, and a unit
 # without a row fails
