@@ -195,6 +195,16 @@ GL_SEED ?= 1
 # Extra plusargs of the smoke test, such as +TRACE to follow its bursts
 GL_PLUSARGS ?=
 
+# Design assertion failures are those whose scope lies in instance A or B, as
+# in the RTL regression. A line whose scope cannot be read counts.
+GL_ASSERT_SCOPE := '\
+  match($$0, /Assertion failed in [^ :]+/) { \
+    scope = substr($$0, RSTART + 20, RLENGTH - 20); \
+    if (scope !~ /^(TOP\.)?tb_top\.u_[ab]\./) next \
+  } \
+  { count++ } \
+  END { print count + 0 }'
+
 gl:
 	@$(MAKE) --no-print-directory gl-netlist
 	@$(MAKE) --no-print-directory gl-sim
@@ -212,7 +222,7 @@ gl-sim:
 	grep -q '^PASS gl_reset' $(GL_DIR)/gl_reset.log || rc=1; \
 	log=$(GL_DIR)/smoke-$(GL_SEED).log; \
 	$(call gl_smoke_test,$(GL_SEED),$(PARAMS_signoff),+TEST=smoke +SEED=$(GL_SEED) +CRC_VECTORS=$(CURDIR)/dv/tests/cases/crc32_vectors.txt $(GL_PLUSARGS),$$log) || rc=1; \
-	asserts=$$(grep -E 'Assertion failed|ProcAssertFail' $$log | grep -vc 'tb_top'); \
+	asserts=$$(grep -E 'Assertion failed|ProcAssertFail' $$log | awk $(GL_ASSERT_SCOPE)); \
 	grep -E '^(PASS|FAIL) |^ERROR|Assertion failed' $$log | head -20; \
 	{ grep -q '^PASS ' $$log && [ "$$asserts" -eq 0 ]; } || { echo "gl: smoke test failed, $$asserts design assertion failures, see $$log"; rc=1; }; \
 	[ $$rc -eq 0 ] || echo "gl: FAILED"; exit $$rc
