@@ -34,7 +34,8 @@ delay:
    * - Client, baseband and ``irq``
      - ``clk``
      - 30 % of 2,604 ps
-     - 20 ps (inputs), -20 ps (outputs), from the clock port
+     - 20 ps (inputs), -20 ps (outputs), from the clock's arrival at a
+       register of the unit
    * - APB and ``presetn``
      - ``pclk`` (5,000 ps)
      - 30 % of 5,000 ps
@@ -52,6 +53,13 @@ launch and capture one tree latency after the edge at the clock port, and the
 reference follows that latency at each corner. Before the clock tree is built
 the reference arrives with the ideal clock, so nothing changes there.
 
+The client, baseband and ``irq`` ports take the same reference. In the SoC
+the client logic, the modem interface and the interrupt controller are
+clocked from the same balanced tree as this block, so the flops on the other
+side of these ports switch with the block's own registers. Their maximum
+delays stay at 30 % of the cycle from the clock port. The APB ports keep both
+delays from ``pclk``, whose source need not share the tree.
+
 Setup carries 50 ps of uncertainty on both clocks and hold 20 ps. Jitter drops
 out of a hold check, which launches and captures on the same edge, and after
 the clock tree the skew is timed, so hold keeps 20 ps for on-chip variation
@@ -62,9 +70,10 @@ through reset synchronizers, whose release is timed inside. A unit's own
 ``rst_n`` is the synchronized core reset and is timed like data, so recovery
 and removal are checked on it.
 
-A unit is laid out whole where it fits in one layout. The decoder (298,437
-cells at an earlier synthesis) does not, so it is taken as its lane modules and output packer, with
-the parameters that the sign-off build hands them.
+Every unit is laid out whole. The decoder (297,495 cells after synthesis at
+``IRS_DEPTH=8``) is laid out flat, lanes and glue in one layout, from the same
+config and SDC, and its lane modules and output packer are also laid out on
+their own with the parameters that the sign-off build hands them.
 
 Macro pins
 ----------
@@ -156,15 +165,49 @@ first macro):
      - 167 (167, 0, 0)
      - -11.7
 
-The client, baseband and APB ports still count their minimum delays from the
-clock port, because the logic that the integrator puts behind them need not
-hang from the same tree. Where a unit has many such inputs, they are what is
-left of its hold buffers: the 2,316 client inputs of ingress (46,248 buffers,
-the worst miss about -360 ps at ``u_pack.u_in.mem``) and the 512 baseband data
-inputs of ``bnh_hdr_rx`` (6,234 buffers, the worst -134 ps from
-``bb_rx_data``, the core reset next at -6 ps). If the integrator clocks the
-client and the modem from the same tree, these ports can take the tree
-reference too.
+The client, baseband and APB ports counted their minimum delays from the
+clock port until the change above. Where a unit has many such inputs, they
+were what was left of its hold buffers: the 2,316 client inputs of ingress
+(46,248 buffers, the worst miss about -360 ps at ``u_pack.u_in.mem``) and the
+512 baseband data inputs of ``bnh_hdr_rx`` (6,234 buffers, the worst -134 ps
+from ``bb_rx_data``, and 6,506 in its last layout). With the client,
+baseband and ``irq`` ports on the tree reference, the units that have them
+take these hold buffers (``make pnr-UNIT``):
+
+.. list-table:: Hold buffers before and after the chip port change
+   :header-rows: 1
+
+   * - Unit
+     - Chip ports
+     - Before
+     - After
+   * - ``bnh_ingress``
+     - client inputs, ``s_axis_tready``
+     - 46,248
+     - 4,630
+   * - ``bnh_hdr_rx``
+     - baseband receive inputs
+     - 6,506
+     - 589
+   * - ``bnh_csr``
+     - ``irq``
+     - 725
+     - 725
+   * - ``bnh_irs_enc``
+     - baseband transmit ports
+     - 1,878
+     - 634
+   * - ``bnh_reorder``
+     - client outputs, ``m_axis_tready``
+     - 2,530
+     - not laid out again
+
+Before repair, ingress had 4,339 hold misses after the clock tree, against
+which the flow put 2,474 buffers there and 2,156 more after global routing. We
+did not sort these misses by where they start. ``bnh_csr`` gives the same
+cell and hold buffer counts as before.
+``bnh_reorder`` has client ports too, but was not laid out again after the
+change, so its figure is from the earlier SDC.
 
 Results
 -------
@@ -173,14 +216,18 @@ Slack is in picoseconds, as worst slack and total negative slack (TNS) from the
 routed netlist and its parasitics. Cells are the flow's count of standard
 cells after layout, hold buffers included, plus macros. Hold buffers
 are those that every repair of the flow inserted, from its logs. Time is
-synthesis, layout, timing and the equivalence check on one core of a machine
-shared with seven other jobs, so it says little about the flow itself. All
-figures come from ``make pnr-UNIT`` with ``PNR_CORES=1``, one row of
-``make pnr`` each, on the constraints above. The rows of ``bnh_txbuf``,
-``bnh_burst``, ``bnh_rxchk``, ``bnh_csr``, ``bnh_hdr_rx``, ``bnh_la`` and
-``bnh_ack`` were laid out again on the current RTL, after the latest changes
-of those units. The other units have not changed since their layouts, except
-a simulation pragma in the encoder lane, which synthesis ignores.
+synthesis, layout, timing and the equivalence check on a machine shared with
+seven other jobs, so it says little about the flow itself. All figures come
+from ``make pnr-UNIT``, one row of ``make pnr`` each.
+
+The rows of ``bnh_ingress``, ``bnh_hdr_rx``, ``bnh_csr``, ``bnh_irs_enc`` and the
+whole decoder come from layouts on the current SDC with ``PNR_CORES=3`` (2
+for ``bnh_csr``), on the RTL of the main line at that time. The other rows
+were laid out with ``PNR_CORES=1`` on the SDC before the chip port change,
+which does not touch them, except ``bnh_reorder``, whose client ports it does
+touch and which was not laid out again. ``bnh_txbuf``, ``bnh_burst``,
+``bnh_rxchk``, ``bnh_la`` and ``bnh_ack`` were laid out after the latest
+changes of those units then.
 
 .. list-table:: Unit layouts at the sign-off build (``make pnr``)
    :header-rows: 1
@@ -227,28 +274,28 @@ a simulation pragma in the encoder lane, which synthesis ignores.
    * - ``bnh_csr``
      - BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
      - 19,531
-     - 328.9 / 0.0
+     - 329.2 / 0.0
      - 27.3 / 0.0
-     - 1,066.1 / 0.0
+     - 1,066.6 / 0.0
      - 10.6 / 0.0
      - 0
      - 0
      - 725
      - pass
-     - 206
+     - 374
      - pass
    * - ``bnh_ingress``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 157,151 + 2
-     - 71.0 / 0.0
-     - 25.3 / 0.0
-     - 620.5 / 0.0
-     - 11.8 / 0.0
+     - 115,534 + 2
+     - 86.8 / 0.0
+     - 10.7 / 0.0
+     - 625.6 / 0.0
+     - 7.3 / 0.0
      - 0
      - 0
-     - 46,248
+     - 4,630
      - pass
-     - 2,591
+     - 623
      - pass
    * - ``bnh_txbuf``
      - BUF_BYTES=65536 NUM_CLASSES=4
@@ -278,29 +325,29 @@ a simulation pragma in the encoder lane, which synthesis ignores.
      - pass
    * - ``bnh_irs_enc``
      - IRS_DEPTH=8
-     - 138,908
-     - 436.5 / 0.0
-     - 41.3 / 0.0
-     - 809.7 / 0.0
-     - 17.7 / 0.0
+     - 137,550
+     - 569.3 / 0.0
+     - 42.1 / 0.0
+     - 900.6 / 0.0
+     - 17.1 / 0.0
      - 0
      - 0
-     - 1,878
+     - 634
      - pass
-     - 1,363
+     - 1,215
      - pass
    * - ``bnh_hdr_rx``
      - none
-     - 35,869
-     - 306.8 / 0.0
-     - 27.2 / 0.0
-     - 1,042.2 / 0.0
-     - 10.1 / 0.0
+     - 29,952
+     - 437.5 / 0.0
+     - 26.8 / 0.0
+     - 1,135.2 / 0.0
+     - 9.7 / 0.0
      - 0
      - 0
-     - 6,506
+     - 589
      - pass
-     - 288
+     - 391
      - pass
    * - ``bnh_rs_syndrome`` (decoder lane)
      - P=8
@@ -367,6 +414,19 @@ a simulation pragma in the encoder lane, which synthesis ignores.
      - pass
      - 326
      - pass
+   * - ``bnh_irs_dec`` (whole decoder)
+     - IRS_DEPTH=8
+     - 334,960 + 16
+     - 774.9 / 0.0
+     - 23.2 / 0.0
+     - 1,337.3 / 0.0
+     - 8.4 / 0.0
+     - 0
+     - 0
+     - 1,993
+     - pass
+     - 2,848
+     - pass
    * - ``bnh_rxchk``
      - BUF_BYTES=65536 NUM_CLASSES=4
      - 55,180 + 20
@@ -427,27 +487,36 @@ Every unit in the table passes. Against the layouts before the port change:
   56,830 cells against 85,616. It meets setup at WC by 82.8 ps against
   35.1 ps. The reorder egress took about 17,600 as a module of its own, and
   the whole reorder unit now takes 2,530.
-- Ingress is laid out whole at four classes and meets setup at WC by 71.0 ps.
-  Its hold buffers are for the client inputs, as said above.
+- Ingress is laid out whole at four classes and meets setup at WC by 86.8 ps.
+  With its client ports on the tree reference it takes 4,630 hold buffers,
+  against 46,248 before, and 115,534 cells against 157,151.
 - ``bnh_rxchk`` (20 macros) and the ACK unit (24 macros, the ACK builder
   included) route with no violation at their macro pins, so the grid script
   mends them as it did ingress and burst.
-- The encoder is laid out whole, lanes and glue, with 138,908 cells.
+- The encoder is laid out whole, lanes and glue, with 137,550 cells.
+- The decoder is laid out whole, lanes and glue, at ``IRS_DEPTH=8`` (row
+  ``dec``, ``make pnr-dec``).
 - ``bnh_rst_sync`` is laid out on a fixed die of 24 um, because the
   platform's grid does not fit the die that two flops give at 45 %
   utilization.
 
-Every module of the design is laid out in one of these rows, but for two
-pieces of glue logic:
+Every module of the design is laid out in one of these rows, but for the top's
+own logic, which packs the status word and ORs the counter increments of the
+units. The reset synchronizer of the top is laid out, as ``bnh_rst_sync``.
 
-- The logic of ``bnh_irs_dec`` around its lanes (input register, delay
-  buffer, block queue, output sequencer, statistics and correction pipeline)
-  is not laid out. The whole decoder is about 300,000 cells, twice what one
-  layout takes here, and laying out the glue alone needs the lanes as hard
-  macros of their own, built from their layouts, which we have not set up.
-- The top's own logic, which packs the status word and ORs the counter
-  increments of the units, is not laid out. The reset synchronizer of the top
-  is, as ``bnh_rst_sync``.
+The whole decoder at ``IRS_DEPTH=8`` (``make pnr-dec``) is laid out flat. It
+has 297,495 cells after synthesis and 334,960 standard cells and 16 macros
+after layout, and the router took it to GDS in 42 minutes with at most 4.7 GB
+(detailed routing), on three cores of the shared machine. It meets setup at
+WC by 774.9 ps and hold at BC by 8.4 ps with 1,993 hold buffers, routes with
+no DRC violation, and the equivalence check proves it equal to the RTL (exit
+0, the 16 macros compared at their pins) in about four minutes of its budget
+of 3,600 s, where the other units keep 1,200 s. The whole run took 2,848 s. The
+routed-netlist timing of the decoder leaves 48,119 drivers without
+parasitics. Each of them is the ``CON`` output of a full adder whose net has
+no load, so no timed path runs through them. ``bnh_hdr_rx`` has 825
+drivers without parasitics, as many as its adder outputs without a load. The
+32 of ingress were not looked at.
 
 Synthesis figures
 -----------------
