@@ -165,7 +165,7 @@ first macro):
      - 167 (167, 0, 0)
      - -11.7
 
-The client, baseband and APB ports counted their minimum delays from the
+The client, baseband and ``irq`` ports counted their minimum delays from the
 clock port until the change above. Where a unit has many such inputs, they
 were what was left of its hold buffers: the 2,316 client inputs of ingress
 (46,248 buffers, the worst miss about -360 ps at ``u_pack.u_in.mem``) and the
