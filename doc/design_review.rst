@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it, wit
 requirements and the plan in hand. They worked concrete cases through it and reported faults they
 could show. A second reading of the plan added cases R-1 to R-6, and the protocol models added M-1
 to M-3. Later changes to the receive path, the exchange and adaptation were reviewed the same way,
-and the new tests at the ports found the cases L-1 to L-9 along with that review. Each row gives the failing case, its severity, the change made and the test or run that
+and the new tests at the ports found the cases L-1 to L-14 along with that review. Each row gives the failing case, its severity, the change made and the test or run that
 covers it. The status of each covering test is in the known-issues list when it does not pass.
 
 .. list-table::
@@ -186,11 +186,13 @@ covers it. The status of each covering test is in the known-issues list when it 
        the last header heard.
      - tests ``section_own_hdr``, ``hdr_own_section``
    * - L-8
-     - A header beat carrying ``bb_rx_last`` counts ``IRS_DEPTH`` failed codewords for its missing
-       block.
+     - A header beat carrying ``bb_rx_last`` counts ``IRS_DEPTH`` failed codewords and a failed ACK
+       section, is not counted as cut off, and moves adaptation up at its close.
      - low
-     - None (listed), because a conforming peer never sends a burst without a region.
-     - test ``cut_short_fec`` (its cut-off count only)
+     - Such a burst sends nothing to the decoder. It counts as cut off and adds no codeword, ACK
+       section or adaptation step.
+     - tests ``no_region_burst``, ``header_alone_burst``, ``cut_short_fec``, ``rx_burst_shapes``;
+       bound assertions ``empty_sends_nothing_a``, ``empty_counts_cut_a``
    * - L-9
      - The window assertion took the transmit store's drain from a seq value and missed the planner's
        next seq, which was not restarted at link-down.
@@ -231,3 +233,11 @@ covers it. The status of each covering test is in the known-issues list when it 
      - low
      - A class's freed count is taken only when it is not behind the one held (modulo 2^20).
      - test ``hdr_own_section``, bound assertion ``ap_credit``
+   * - L-14
+     - Adaptation kept its own four-entry queue of region modes and counts of open and stale bursts
+       in step with the receive check's burst ends only by argument. A slip would judge a burst in
+       another burst's mode.
+     - low
+     - The receive check's burst-end entry carries the mode, the corrected header bits and a flag
+       for a header decided before the last link-up. Adaptation keeps no queue or count of its own.
+     - ``make adapt``, tests ``adapt_step``, ``la_cut_burst``, ``cut_short_fec``, ``cut_burst``

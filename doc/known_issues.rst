@@ -61,12 +61,6 @@ Weaknesses found in the design
 - Fragments queued for retransmission by a peer ACK that arrives while a burst is being planned
   wait for the next burst. If the peer's next ACK never arrives they are then resent although they
   may have been received. Each is still sent at most once per burst.
-- A burst whose header beat carries ``bb_rx_last`` (a header with no region) is not counted as cut
-  off, but its missing IRS block still counts ``IRS_DEPTH`` failed codewords, so adaptation moves
-  up at its close. A conforming peer never sends such a burst.
-- Adaptation keeps a queue of region modes in step with the receive check's queue of burst ends and
-  the header front end's queue of region headers. The three are sized together by argument, not
-  by construction; their bound assertions check that none overflows.
 - The ACK builder's bitmap read is now retried when the receive side holds the port, and sees the
   write of the same cycle, with bound assertions on both. No top-level test makes the two reads
   meet (``ack_read_collide`` gives identical results with and without the fix), so the fix was
