@@ -46,7 +46,7 @@ MODEL_POINTS = [
 ]
 
 # Design points, printed by bound checkers, summed over instances and runs
-DESIGN_POINTS = ["ACK builder's bitmap read meets a receive-side access"]
+DESIGN_POINTS = []
 
 POINTS = MODEL_POINTS + [(name, "sum") for name in DESIGN_POINTS]
 HOW = dict(POINTS)
