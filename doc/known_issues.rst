@@ -26,28 +26,40 @@ Failing tests
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
-- CI does not fit a 2-core machine. Its steps took about 14,900 CPU seconds in the last run (test
-  7,164, coverage 5,836, mutants 1,327, formal 322, lint 270, elab 7), so on two cores it would take
-  about 124 minutes against the 110 allowed. On the 8-core machine it stays within its limit but
-  past the 30 minutes it aims at, mostly for the coverage models and runs.
-- ``make coverage`` reaches 93.2 % of lines and 94.6 % of branches, but its rows (the Verilator
-  runs at ``min`` and ``small_deep``) hit only 11 of the 24 cover points of the test plan. The
-  other 13 (SKIPs, the wrap points, spoilt mode and request headers, fragments spanning into a
-  destroyed block, the SKIP of a hole behind a full store and what follows it, SKIPs resent and
-  resends carried over) are hit by the corner tests of the regression in the simulator, which
-  counts no line coverage.
+- CI does not meet its time limits. A run of ``.ci/run`` pinned to six cores of the 8-core machine
+  (``taskset -c 2-7``, beside a 2-core run and lowest-priority jobs) spent about 20,980 CPU seconds:
+  coverage 7,542, the regression's 151 rows 10,958 by their own counts, planted faults 1,659, the
+  proofs 416, lint 394, elab 11. On two cores that never idle that is about 175 minutes, past the 100
+  minutes allowed and the 120 after which a run does not land, and on eight cores it is past the 30
+  minutes aimed at. A 2-core run (``taskset -c 0,1 bash .ci/run``) had finished lint, elab, the
+  proofs and the planted faults and built the coverage models when it was stopped at 82 minutes.
+  Both runs ran 74 regression rows twice, since mended. The largest costs are the coverage models
+  and runs (the two top-level models with coverage took 1,970 and 2,424 s to build in the 2-core
+  run) and the
+  long rows at the default build (``adapt_goodput``, ``relink_traffic``, ``bitmap_read_meet``,
+  ``hdr_own_section``). The simulator's runs now stay on one CPU each, the steps share the cores,
+  and the regression fills them at a lower priority, but no cut yet brings the total near the 2-core
+  budget.
 - ``make gl``: the reset test from an unknown start passes on the whole sign-off netlist (896,779
   cells, 34,536 flop checks and 2,412 port checks, every control output known after reset), but the
   smoke test with the netlist as instance A and the RTL as instance B has not passed. The simulator
   held 5.0 GB after elaboration and passed 8.4 GB within 30 s of cycle 0, and the run was stopped
   before the first burst, three times, to stay within the memory that the shared machine gives one
-  job. That run used the netlist of the RTL before the latest changes of the receive path and the
-  exchange.
-- ``make pnr`` lays out every unit but two parts. The decoder ``bnh_irs_dec`` is laid out by its
-  modules (syndrome, Berlekamp-Massey, root count, Chien-Forney and output packer), but the glue
-  around its lanes is not, because the whole unit (about 300,000 cells) is too large for one
-  layout and the lanes were not built as hard macros. The top ``bnh_top`` holds only the packing
-  and OR logic between the units and is not laid out on its own.
+  job. Its peak has not been measured on a machine with nothing else running, and the Verilator
+  form of the recipe has not been written. Both tests used the netlist of earlier RTL. The recipe
+  now counts design assertion failures by scope, as the regression runner does.
+- ``make pnr`` lays out every unit whole, the decoder ``bnh_irs_dec`` flat at ``IRS_DEPTH=8``. The
+  top ``bnh_top`` holds only the packing and OR logic between the units and is not laid out on its
+  own. Not every row is on the current RTL and constraints. ``bnh_txbuf`` and ``bnh_csr`` were laid
+  out on the RTL with the link-down drop counters (``bnh_csr`` before its ``irq`` minimum delay
+  took the clock tree reference). ``bnh_ingress``, ``bnh_hdr_rx`` and ``bnh_irs_enc`` were laid out
+  with the new port constraints on the RTL before the scheduler and receive-path changes, and the
+  units changed since (``bnh_ingress`` scheduler, ``bnh_burst`` planner and exchange state
+  machine, ``bnh_ack`` parser, ``bnh_rxchk``, ``bnh_la``, ``bnh_hdr_rx``) and ``bnh_reorder``
+  (whose client ports changed constraints) have not been laid out again. Synthesis with the layout
+  constraints met the clock for the scheduler alone (139 ps to spare), ``bnh_la`` (161 ps),
+  ``bnh_hdr_rx`` (160 ps) and ``bnh_rxchk`` (144 ps); ``bnh_burst`` and ``bnh_ack`` were not
+  synthesized after their changes.
 - Mutant m32 is waived by reading the RTL (it changes only the latency count before the first burst is
   heard, when no ACK section is built), not by a proof.
 

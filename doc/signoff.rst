@@ -222,12 +222,19 @@ from ``make pnr-UNIT``, one row of ``make pnr`` each.
 
 The rows of ``bnh_ingress``, ``bnh_hdr_rx``, ``bnh_csr``, ``bnh_irs_enc`` and the
 whole decoder come from layouts on the current SDC with ``PNR_CORES=3`` (2
-for ``bnh_csr``), on the RTL of the main line at that time. The other rows
-were laid out with ``PNR_CORES=1`` on the SDC before the chip port change,
-which does not touch them, except ``bnh_reorder``, whose client ports it does
-touch and which was not laid out again. ``bnh_txbuf``, ``bnh_burst``,
-``bnh_rxchk``, ``bnh_la`` and ``bnh_ack`` were laid out after the latest
-changes of those units then.
+for ``bnh_csr``), on the RTL before the scheduler, link-down counter,
+exchange and receive-path changes described in the design review (L-7, L-8,
+L-10, L-11, L-13, L-14). The row of ``bnh_txbuf`` comes from a layout on the
+RTL with the link-down drop counters, on the SDC before the chip port change,
+which does not touch it. The other rows were laid out with ``PNR_CORES=1`` on
+the SDC before the chip port change, on earlier RTL. Since these layouts the
+RTL of ``bnh_ingress`` (scheduler), ``bnh_burst`` (planner and exchange state
+machine), ``bnh_ack`` (parser), ``bnh_rxchk``, ``bnh_la``, ``bnh_hdr_rx`` and
+``bnh_csr`` (counters 32 to 35) has changed, and ``bnh_reorder``'s client
+ports took the new minimum delays, so those eight rows are not yet on the
+current RTL and constraints. A layout of ``bnh_csr`` on the RTL with the new
+counters and the earlier SDC passed every check with 21,193 cells, setup
+met by 333.4 ps at WC and 822 hold buffers.
 
 .. list-table:: Unit layouts at the sign-off build (``make pnr``)
    :header-rows: 1
@@ -299,16 +306,16 @@ changes of those units then.
      - pass
    * - ``bnh_txbuf``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 43,154 + 13
-     - 497.0 / 0.0
-     - 35.9 / 0.0
-     - 756.9 / 0.0
-     - 12.1 / 0.0
+     - 44,390 + 13
+     - 444.9 / 0.0
+     - 36.6 / 0.0
+     - 758.7 / 0.0
+     - 11.7 / 0.0
      - 0
      - 0
-     - 1,515
+     - 2,258
      - pass
-     - 664
+     - 1,007
      - pass
    * - ``bnh_burst``
      - BUF_BYTES=65536 NUM_CLASSES=4

@@ -73,44 +73,28 @@ rows of `make coverage`, which builds them with coverage and fails a run on a de
 the regression does. The same runs without coverage are
 `REGRESS_LIST=dv/tests/regress_verilator.list make test`.
 
-We keep CI under 100 minutes on a machine of two cores and aim at 30 minutes on eight. The steps
-took these times:
+CI must finish within 100 minutes on a machine of two cores and aims at 30 minutes on eight. It
+does not yet meet either (listed). The last runs, each on a clean clone with an empty HOME on this
+8-core machine, took these times:
 
-| Step | Last run before these changes, 8 cores: wall, CPU seconds | `taskset -c 0,1 bash .ci/run`, 2 cores: wall, CPU seconds | Expected CPU seconds on 2 cores |
-|---|---|---|---|
-| `make lint` (five builds, beside elab and the proofs) | 206, 270 | 969, 442 | 270 to 442 |
-| `make elab` | 20, 7 | 90, 13 | 13 |
-| `make formal` (beside lint and elab) | 689, 322 | 2,661, 507 | 322 |
-| `make coverage` | 1,587, 5,836 | stopped, 2,269 spent | 5,836 |
-| `make mutants` | 1,255, 1,327 | stopped, 746 spent | about 1,050 |
-| `make test` (131 runs) | 1,484, 7,164 | stopped, 178 spent | about 4,900 |
-| cover points of the test plan, merged | none | not reached | under 5 |
-| all | | | about 12,400 |
+| Step | `taskset -c 2-7 bash .ci/run` (`nproc` 6): wall, CPU seconds | `taskset -c 0,1 bash .ci/run` (`nproc` 2): wall, CPU seconds |
+|---|---|---|
+| `make formal` (beside lint and elab) | 308, 416 | 1,155, 483 |
+| `make lint` (five builds) | 160, 394 | 346, 414 |
+| `make elab` | 14, 11 | 38, 12 |
+| `make mutants` | 1,463, 1,659 | 3,514, 1,793 |
+| `make coverage` | 3,099, 7,542 | stopped after 82 minutes, its four models built and 8 of its 12 runs done |
+| `make test` | stopped at about 4,740 s wall with 148 of its 151 rows done and passing but `adapt_step` at `min` (listed), 10,958 CPU seconds by the rows' own counts; the other three rows and the cover-point merge were then run on the same tree (below) | stopped after 82 minutes, 5 rows done |
+| cover points merged | run by hand on the same tree, see below | not reached |
 
-The first column is `.ci/run` on a clean clone with an empty HOME, on the 8-core machine shared
-with layout and simulation jobs. The second is `taskset -c 0,1 bash .ci/run` on a clean clone with an
-empty HOME (`nproc` gives 2), taken before the regression list was reordered and before the
-baseline rows and the cover-point merge were added, on the same 8-core machine while other jobs kept a
-load average of 25 to 35 on it, so the two pinned cores gave the run a fraction of their time (lint
-used 442 CPU seconds in 969 s) and its wall times do not stand for a 2-core machine of its own. Under
-that load even the CPU seconds of the unchanged steps grew, by 1.6 times for lint and the proofs. That
-run was stopped after 63 minutes, 47 of them in the side steps. Coverage had built part of its
-models, the planted faults had run their 13 baselines and 11 of 30 rows, and the regression, at its
-low priority against the other jobs, 9 short rows. No 8-core run was made after these changes.
-
-The expected figures are therefore a projection from measured parts, not a measurement. The
-regression and the planted faults run in the simulator, whose runs now stay on one CPU each: two
-runs of `smoke` at `min` sharing two cores took 27 CPU seconds each against 37 and 38 before, so the
-regression's 7,164 CPU seconds come to about 5,200, and about 300 less with the ten rows that the
-planted-fault baselines run already. The planted faults' 1,327 come to about 1,050 the same way,
-their proofs unchanged. Coverage, lint and the proofs are unchanged. About 12,400 CPU seconds
-on two cores that never idle is about 103 minutes, short of the 100 aimed at. The regression at low
-priority keeps both cores busy to its end, longest run first, so little is lost to an idle core. The
-largest rows by the cycle counts of their `make test` runs are `adapt_goodput` (650,000 to 860,000
-cycles at `default`), the three `relink_traffic` rows at `default` (about 450,000 each) and
-`cw_fail_rate` (420,000 to 570,000 at `min`), by those counts more than half of the regression's CPU
-time.
-
+Both runs were made side by side, each pinned to its own cores, with `make adapt` and layouts at
+the lowest priority on the six cores of the first, and both were stopped together at 82 minutes by
+one signal meant for the 2-core run alone. In both, the regression list held 74 of its rows twice
+(the same test, seed and build), which has since been mended, so their test steps ran about half as
+many rows again as the list now holds. On the 6-core run the steps add up to about 20,980 CPU
+seconds (the test step by its rows), which would be about 175 minutes on two cores that never idle.
+The CPU seconds grow under load: the same lint took 270 CPU seconds in a run on a quiet machine and
+394 here, and coverage 5,836 against 7,542.
 The Verilator models build at these times (`dv/coverage/notes.rst` has the causes of their size):
 `min` with coverage 203 s and `small_deep` with coverage 309 s at eight jobs (`make coverage`), and
 `default` without coverage 479 s wall, 960 CPU seconds at four jobs
@@ -138,27 +122,27 @@ target given. The regression runs each test at the seeds of `dv/tests/regress.li
 | Client goodput, 128 Gbps raw, 1.891 us preamble, 1 us turnaround, 1 MiB bursts, 1 KiB fragments, RS(255,239), BER 1e-4, bursts 2 to 5 | at least 100 Gbps | 104.96 Gbps, lowest of seeds 1 to 3 (105.18, 104.96, 105.24) | `make test TEST=goodput SEED=1 BER=1e-4` (seeds 1 to 3) |
 | The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | 101.56 Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
 | Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | 96.8 %, 97.1 %, 99.9 %, 97.9 % (adaptive 105.67, 106.01, 109.04, 104.03 Gbps against 109.17, 109.12, 109.18 for RS(255,249) and 106.25 for RS(255,239)), one table from one RTL. The FEC-off run at 1e-3 fails its scoreboard check (listed) | `make adapt` |
-| Mode after a step from 1e-6 to 1e-3, and goodput over bursts 5 to 12 after it | settled within 4 bursts on the best fixed mode at 1e-3 (RS(255,239)), at least 95 % of its goodput | settled from the third burst, 109.10 Gbps against 101.84 Gbps for RS(255,239) through the same step (107.1 %). The minimum build reaches 94.6 % (listed) | `make test TEST=adapt_step SEED=1` |
+| Mode after a step from 1e-6 to 1e-3, and goodput over bursts 5 to 12 after it | settled within 4 bursts on the best fixed mode at 1e-3 (RS(255,239)), at least 95 % of its goodput | settled from the third burst, 109.10 Gbps against 101.84 Gbps for RS(255,239) through the same step (107.1 %). The minimum build settles from the second burst and reaches 94.6 % (listed, cause traced) | `make test TEST=adapt_step SEED=1` |
 | Codeword failures and corrected symbols against the binomial law, each mode at 1e-4, 1e-3 and the highest BER it is counted at | within five standard deviations | every point within (table in the test plan) | `make test TEST=cw_fail_rate` (rows of the regression list) |
 | ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | 275 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_256 SEED=1` |
 | The same with 1 KiB fragments | at most 384 cycles | 163 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_1k SEED=1` |
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
-| DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled, a pick within 4 cycles of a request | 18 of 18 bursts filled, shares 0.143, 0.286, 0.571 for quanta 1:2:4; the pick bound is asserted in every run | `make test TEST=drr_min_quantum SEED=1` |
+| DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled, a pick within 4 cycles of a request | 18 of 18 bursts filled, shares 0.143, 0.286, 0.571 for quanta 1:2:4; the pick bound is asserted in every run, and `sched_busy_visit` (default, `small_deep`) reaches a busy visited class beside other candidates | `make test TEST=drr_min_quantum SEED=1` |
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 235 ps to spare by the layout estimate, 1.17 M cells, on the RTL before the latest receive-path and exchange changes; the sign-off build on the current RTL meets it with 171 ps (`make gl-netlist`) | `make synth` |
-| Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 16 layouts pass, every unit laid out whole or by its modules except the decoder's glue around its lanes (see Sign-off and the known issues) | `make pnr` |
+| Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 17 layouts pass, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros, 1,993 hold buffers, setup met by 774.9 ps at WC); the client and baseband ports now take the clock tree's arrival as the reference of their minimum delays, which took ingress from 46,248 to 4,630 hold buffers. eight rows are not yet on the current RTL and constraints (listed) | `make pnr` |
 | Gate level, sign-off netlist | reset test and smoke test pass | reset test passes on the whole netlist of the current RTL (34,536 flop checks, every control output known), smoke test not passed (memory, listed) | `make gl` |
-| Line and branch coverage of the RTL | at least 90 % of each | 93.2 % of lines (2,532 of 2,716) and 94.6 % of branches (1,548 of 1,636), exclusions listed by the target; 11 of the 24 cover points of the test plan hit by its rows (the others by the regression's corner tests in the simulator) | `make coverage` |
-| Planted faults | every row killed, at most two waived | 35 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32). m22 is killed only at the minimum build (listed) | `make mutants` |
+| Line and branch coverage of the RTL | at least 90 % of each, every cover point of the test plan | 93.2 % of lines (2,559 of 2,745) and 94.7 % of branches (1,574 of 1,662), exclusions listed by the target; all 24 cover points of the test plan hit by the coverage runs and the regression together, merged in CI (`python3 dv/coverage/points.py merge build/cov build/regress` after `make test`); the design point of the ACK builder's bitmap read meeting a receive-side access is reported by every run and hit by none (listed) | `make coverage` |
+| Planted faults | every row killed, at most two waived | 35 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32). m22 is killed at the default build by `cq_full_other_class`, on a class other than the last | `make mutants` |
 | Proofs | every task decided and passing | every task passes (689 s in CI) | `make formal` |
-| Regression | no unexpected failure | 131 runs, all passing but `adapt_step` at the minimum build and `ack_read_collide` at the default build, which fail and are listed (1,484 s, 7,098 CPU seconds in CI) | `make test` |
+| Regression | no unexpected failure | 151 runs, all passing but `adapt_step` at the minimum build, which fails and is listed (the CI run described above) | `make test` |
 
 ## Release
 
 Version 1.0 is not declared. Every feature of the requirements is present and the known-issues
 list holds no data corruption or hang, but the release checks are not all met: the gate-level smoke
-test has not passed, the decoder's glue around its lanes is not laid out, and `adapt_step` at the
-minimum build and the FEC-off run of `make adapt` at 1e-3 fail. `doc/known_issues.rst` lists each
-with its reason.
+test has not passed, eight layout rows are not on the current RTL and constraints, `adapt_step` at
+the minimum build fails by a small margin, and CI does not meet its time limits.
+`doc/known_issues.rst` lists each with its reason.
 
 ## Known issues
 
