@@ -121,7 +121,7 @@ target given. The regression runs each test at the seeds of `dv/tests/regress.li
 |---|---|---|---|
 | Client goodput, 128 Gbps raw, 1.891 us preamble, 1 us turnaround, 1 MiB bursts, 1 KiB fragments, RS(255,239), BER 1e-4, bursts 2 to 5 | at least 100 Gbps | 104.96 Gbps, lowest of seeds 1 to 3 (105.18, 104.96, 105.24) | `make test TEST=goodput SEED=1 BER=1e-4` (seeds 1 to 3) |
 | The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | 101.56 Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
-| Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | 96.8 %, 97.1 %, 99.9 %, 97.9 % (adaptive 105.67, 106.01, 109.04, 104.03 Gbps against 109.17, 109.12, 109.18 for RS(255,249) and 106.25 for RS(255,239)), one table from one RTL. The FEC-off run at 1e-3 fails its scoreboard check (listed) | `make adapt` |
+| Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | 96.8 %, 97.2 %, 98.9 %, 97.9 % (adaptive 105.67, 106.10, 107.95, 104.03 Gbps against 109.21, 109.16, 109.18 for RS(255,249) and 106.25 for RS(255,239)); every fixed mode, FEC off included, measured at every BER, one table from one run on the current RTL | `make adapt` |
 | Mode after a step from 1e-6 to 1e-3, and goodput over bursts 5 to 12 after it | settled within 4 bursts on the best fixed mode at 1e-3 (RS(255,239)), at least 95 % of its goodput | settled from the third burst, 109.10 Gbps against 101.84 Gbps for RS(255,239) through the same step (107.1 %). The minimum build settles from the second burst and reaches 94.6 % (listed, cause traced) | `make test TEST=adapt_step SEED=1` |
 | Codeword failures and corrected symbols against the binomial law, each mode at 1e-4, 1e-3 and the highest BER it is counted at | within five standard deviations | every point within (table in the test plan) | `make test TEST=cw_fail_rate` (rows of the regression list) |
 | ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | 275 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_256 SEED=1` |
