@@ -82,7 +82,8 @@ model:
 
 # Line and branch coverage of the RTL in Verilator over the rows of dv/coverage/tests.list (top-level
 # tests at two builds and the IRS testbench at both depths), per unit, with the test plan's cover
-# points; fails on a failed build or run, a missing report, or a figure below COV_MIN percent
+# points merged with those of the last whole regression (make test first); fails on a failed build
+# or run, a missing report, a cover point not hit, or a figure below COV_MIN percent
 COV_JOBS ?= 2
 COV_MIN  ?= 90
 coverage:

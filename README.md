@@ -49,7 +49,7 @@ make formal                    # SymbiYosys proofs
 make adapt                     # adaptive goodput against every fixed mode at four BERs, outside CI
 make model                     # protocol models (rumur), outside CI
 make mutants                   # every planted fault against its own test
-make coverage                  # Verilator line and branch coverage, and the Verilator runs
+make coverage                  # Verilator line and branch coverage, and the cover points with those of the last make test
 make synth                     # full-size chip synthesis and timing, outside CI
 make pnr                       # unit layouts at the sign-off build, both corners, equivalence, outside CI
 make gl                        # sign-off netlist (gl-netlist), reset test and smoke test (gl-sim), outside CI
