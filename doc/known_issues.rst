@@ -79,7 +79,9 @@ Weaknesses found in the design
   top-level run prints that count as the cover point "ACK builder's bitmap read meets a receive-side
   access". No run reaches it: ``bitmap_read_meet`` (copies of bursts 0 to 95 idle cycles after the
   original, default seed 1, ``small_deep`` seed 2), ``ack_read_collide``, ``rx_worst_mix``,
-  ``rx_region_after_cut``, ``rx_burst_shapes`` and ``skip_lost`` at ``min`` all count 0. The build
+  ``rx_region_after_cut``, ``rx_burst_shapes`` and ``skip_lost`` at ``min`` all count 0, and so did
+  a form of ``bitmap_read_meet`` with 16 KiB bursts and five times the traffic (``min``, seed 2),
+  which was not kept. The build
   starts only once the receive check is idle and reads one bitmap word a cycle, so a meeting needs the
   next region's first fragment within the few cycles of a scan over a wide open span (many
   unresolved seqs between base and end), which these tests do not build. The point is therefore
