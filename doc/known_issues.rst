@@ -50,16 +50,12 @@ Targets and checks not yet met or not yet run
   now counts design assertion failures by scope, as the regression runner does.
 - ``make pnr`` lays out every unit whole, the decoder ``bnh_irs_dec`` flat at ``IRS_DEPTH=8``. The
   top ``bnh_top`` holds only the packing and OR logic between the units and is not laid out on its
-  own. Not every row is on the current RTL and constraints. ``bnh_txbuf`` and ``bnh_csr`` were laid
-  out on the RTL with the link-down drop counters (``bnh_csr`` before its ``irq`` minimum delay
-  took the clock tree reference). ``bnh_ingress``, ``bnh_hdr_rx`` and ``bnh_irs_enc`` were laid out
-  with the new port constraints on the RTL before the scheduler and receive-path changes, and the
-  units changed since (``bnh_ingress`` scheduler, ``bnh_burst`` planner and exchange state
-  machine, ``bnh_ack`` parser, ``bnh_rxchk``, ``bnh_la``, ``bnh_hdr_rx``) and ``bnh_reorder``
-  (whose client ports changed constraints) have not been laid out again. Synthesis with the layout
-  constraints met the clock for the scheduler alone (139 ps to spare), ``bnh_la`` (161 ps),
-  ``bnh_hdr_rx`` (160 ps) and ``bnh_rxchk`` (144 ps); ``bnh_burst`` and ``bnh_ack`` were not
-  synthesized after their changes.
+  own. Three rows are not on the current RTL and constraints: ``bnh_ingress`` (laid out with the new
+  port constraints before the scheduler change), ``bnh_ack`` (laid out before its parser change) and
+  ``bnh_reorder`` (laid out before its client ports took the clock tree reference). Their layouts
+  on the current RTL were started and stopped unfinished. Synthesis with the layout constraints met
+  the clock for the changed scheduler alone with 139 ps to spare; ``bnh_ack`` was not synthesized
+  after its change.
 - Mutant m32 is waived by reading the RTL (it changes only the latency count before the first burst is
   heard, when no ACK section is built), not by a proof.
 

@@ -220,21 +220,18 @@ synthesis, layout, timing and the equivalence check on a machine shared with
 seven other jobs, so it says little about the flow itself. All figures come
 from ``make pnr-UNIT``, one row of ``make pnr`` each.
 
-The rows of ``bnh_ingress``, ``bnh_hdr_rx``, ``bnh_csr``, ``bnh_irs_enc`` and the
-whole decoder come from layouts on the current SDC with ``PNR_CORES=3`` (2
-for ``bnh_csr``), on the RTL before the scheduler, link-down counter,
-exchange and receive-path changes described in the design review (L-7, L-8,
-L-10, L-11, L-13, L-14). The row of ``bnh_txbuf`` comes from a layout on the
-RTL with the link-down drop counters, on the SDC before the chip port change,
-which does not touch it. The other rows were laid out with ``PNR_CORES=1`` on
-the SDC before the chip port change, on earlier RTL. Since these layouts the
-RTL of ``bnh_ingress`` (scheduler), ``bnh_burst`` (planner and exchange state
-machine), ``bnh_ack`` (parser), ``bnh_rxchk``, ``bnh_la``, ``bnh_hdr_rx`` and
-``bnh_csr`` (counters 32 to 35) has changed, and ``bnh_reorder``'s client
-ports took the new minimum delays, so those eight rows are not yet on the
-current RTL and constraints. A layout of ``bnh_csr`` on the RTL with the new
-counters and the earlier SDC passed every check with 21,193 cells, setup
-met by 333.4 ps at WC and 822 hold buffers.
+The rows of ``bnh_la``, ``bnh_hdr_rx``, ``bnh_csr``, ``bnh_burst`` and
+``bnh_rxchk`` come from layouts on the current RTL and SDC with
+``PNR_CORES=2``, four layouts at a time beside a CI run. The rows of
+``bnh_ingress``, ``bnh_irs_enc`` and the whole decoder come from layouts on the
+current SDC with ``PNR_CORES=3``, on the RTL before the scheduler change
+(design review L-10), which has since changed ``bnh_ingress``. The row of
+``bnh_txbuf`` comes from a layout on the current RTL, on the SDC before the
+chip port change, which does not touch it. The other rows were laid out with
+``PNR_CORES=1`` on the SDC before the chip port change, on earlier RTL.
+``bnh_ack`` (parser, design review L-7) and ``bnh_ingress`` have changed since
+their rows, and ``bnh_reorder``'s client ports took the new minimum delays, so
+those three rows are not yet on the current RTL and constraints.
 
 .. list-table:: Unit layouts at the sign-off build (``make pnr``)
    :header-rows: 1
@@ -267,29 +264,29 @@ met by 333.4 ps at WC and 822 hold buffers.
      - pass
    * - ``bnh_la``
      - none
-     - 5,634
-     - 193.8 / 0.0
-     - 28.8 / 0.0
-     - 993.5 / 0.0
-     - 9.9 / 0.0
+     - 5,299
+     - 168.4 / 0.0
+     - 28.7 / 0.0
+     - 990.5 / 0.0
+     - 10.3 / 0.0
      - 0
      - 0
-     - 18
+     - 20
      - pass
-     - 260
+     - 156
      - pass
    * - ``bnh_csr``
      - BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
-     - 19,531
-     - 329.2 / 0.0
-     - 27.3 / 0.0
-     - 1,066.6 / 0.0
-     - 10.6 / 0.0
+     - 21,193
+     - 333.4 / 0.0
+     - 16.6 / 0.0
+     - 1,069.7 / 0.0
+     - 7.3 / 0.0
      - 0
      - 0
-     - 725
+     - 822
      - pass
-     - 374
+     - 251
      - pass
    * - ``bnh_ingress``
      - BUF_BYTES=65536 NUM_CLASSES=4
@@ -319,16 +316,16 @@ met by 333.4 ps at WC and 822 hold buffers.
      - pass
    * - ``bnh_burst``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 55,870 + 8
-     - 90.3 / 0.0
-     - 26.1 / 0.0
-     - 649.7 / 0.0
-     - 11.6 / 0.0
+     - 56,628 + 8
+     - 52.9 / 0.0
+     - 26.4 / 0.0
+     - 654.2 / 0.0
+     - 10.5 / 0.0
      - 0
      - 0
-     - 1,064
+     - 1,506
      - pass
-     - 843
+     - 592
      - pass
    * - ``bnh_irs_enc``
      - IRS_DEPTH=8
@@ -345,16 +342,16 @@ met by 333.4 ps at WC and 822 hold buffers.
      - pass
    * - ``bnh_hdr_rx``
      - none
-     - 29,952
-     - 437.5 / 0.0
-     - 26.8 / 0.0
-     - 1,135.2 / 0.0
-     - 9.7 / 0.0
+     - 28,868
+     - 509.5 / 0.0
+     - 35.4 / 0.0
+     - 1,140.0 / 0.0
+     - 10.9 / 0.0
      - 0
      - 0
-     - 589
+     - 685
      - pass
-     - 391
+     - 278
      - pass
    * - ``bnh_rs_syndrome`` (decoder lane)
      - P=8
@@ -436,16 +433,16 @@ met by 333.4 ps at WC and 822 hold buffers.
      - pass
    * - ``bnh_rxchk``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 55,180 + 20
-     - 418.8 / 0.0
-     - 37.3 / 0.0
-     - 792.0 / 0.0
-     - 12.6 / 0.0
+     - 57,841 + 20
+     - 517.6 / 0.0
+     - 27.8 / 0.0
+     - 807.2 / 0.0
+     - 10.6 / 0.0
      - 0
      - 0
-     - 979
+     - 1,868
      - pass
-     - 871
+     - 648
      - pass
    * - ``bnh_reorder``
      - BUF_BYTES=65536 NUM_CLASSES=4

@@ -129,7 +129,7 @@ target given. The regression runs each test at the seeds of `dv/tests/regress.li
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
 | DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled, a pick within 4 cycles of a request | 18 of 18 bursts filled, shares 0.143, 0.286, 0.571 for quanta 1:2:4; the pick bound is asserted in every run, and `sched_busy_visit` (default, `small_deep`) reaches a busy visited class beside other candidates | `make test TEST=drr_min_quantum SEED=1` |
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 235 ps to spare by the layout estimate, 1.17 M cells, on the RTL before the latest receive-path and exchange changes; the sign-off build on the current RTL meets it with 171 ps (`make gl-netlist`) | `make synth` |
-| Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 17 layouts pass, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros, 1,993 hold buffers, setup met by 774.9 ps at WC); the client and baseband ports now take the clock tree's arrival as the reference of their minimum delays, which took ingress from 46,248 to 4,630 hold buffers. eight rows are not yet on the current RTL and constraints (listed) | `make pnr` |
+| Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 17 layouts pass, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros, 1,993 hold buffers, setup met by 774.9 ps at WC); the client and baseband ports now take the clock tree's arrival as the reference of their minimum delays, which took ingress from 46,248 to 4,630 hold buffers. Three rows (ingress, ACK, reorder) are not yet on the current RTL and constraints (listed) | `make pnr` |
 | Gate level, sign-off netlist | reset test and smoke test pass | reset test passes on the whole netlist of the current RTL (34,536 flop checks, every control output known), smoke test not passed (memory, listed) | `make gl` |
 | Line and branch coverage of the RTL | at least 90 % of each, every cover point of the test plan | 93.2 % of lines (2,559 of 2,745) and 94.7 % of branches (1,574 of 1,662), exclusions listed by the target; all 24 cover points of the test plan hit by the coverage runs and the regression together, merged in CI (`python3 dv/coverage/points.py merge build/cov build/regress` after `make test`); the design point of the ACK builder's bitmap read meeting a receive-side access is reported by every run and hit by none (listed) | `make coverage` |
 | Planted faults | every row killed, at most two waived | 35 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32). m22 is killed at the default build by `cq_full_other_class`, on a class other than the last | `make mutants` |
@@ -140,7 +140,7 @@ target given. The regression runs each test at the seeds of `dv/tests/regress.li
 
 Version 1.0 is not declared. Every feature of the requirements is present and the known-issues
 list holds no data corruption or hang, but the release checks are not all met: the gate-level smoke
-test has not passed, eight layout rows are not on the current RTL and constraints, `adapt_step` at
+test has not passed, three layout rows are not on the current RTL and constraints, `adapt_step` at
 the minimum build fails by a small margin, and CI does not meet its time limits.
 `doc/known_issues.rst` lists each with its reason.
 
