@@ -5,10 +5,7 @@
   longint ev_restarts[2];
   longint ev_ups[2];
 
-  // Timeouts: the counter at the last resync, the first own burst counted from the air since then,
-  // and expiries that sent nothing (a responder's TRIES-th)
-  longint ev_to_base[2];
-  int ev_to_from[2] = '{1, 1};
+  // Timeouts that sent nothing (a responder's TRIES-th)
   longint ev_to_extra[2];
   bit ev_setup_on_write[2][int];  // own bursts sent on a CTRL write, not on a timeout
 
@@ -17,7 +14,6 @@
   longint ev_downs_seen[2];
   longint ev_ups_seen[2];
   longint ev_to_seen[2];
-  bit ev_to_unknown[2];  // timeouts of the interval are not defined (LINK_EN was clear)
   int ev_mode[2] = '{-1, -1};  // TX mode of the next data burst, -1 unknown
   int ev_mode_up = 2;  // FEC bits 5:4
   bit ev_adaptive;
@@ -32,15 +28,16 @@
   endfunction
 
   // Own bursts that followed an expiry of the response timer: every one after which no burst of
-  // the peer was heard before the next, except a SETUP sent on a CTRL write
+  // the peer was heard before the next, except a SETUP sent on a CTRL write. While LINK_EN is clear
+  // the timer is stopped, and a side then sends nothing, so the count covers those intervals too.
   function longint ev_timeouts(int side);
     longint n;
     int j;
     int peer;
     peer = 1 - side;
-    n = ev_to_base[side] + ev_to_extra[side];
+    n = ev_to_extra[side];
     j = 0;
-    for (int k = (ev_to_from[side] > 1) ? ev_to_from[side] : 1; k < env.parsed_q[side].size(); k++) begin
+    for (int k = 1; k < env.parsed_q[side].size(); k++) begin
       bnh_parsed prev;
       bnh_parsed p;
       bit heard;
@@ -139,7 +136,6 @@
       expected[IRQ_MODE_CHANGE] = changes != 0;
       mask = 32'h1FF;
       mask[IRQ_CRC_FAIL] = 1'b0;  // errored bursts may fail fragments
-      if (ev_to_unknown[side]) mask[IRQ_TIMEOUT] = 1'b0;
       if ((st & mask) != (expected & mask))
         bnh_log::error({who, " IRQ_STATUS"}, $sformatf("%03h under mask %03h", expected & mask, mask),
                        $sformatf("%03h", st & mask));
@@ -147,7 +143,7 @@
       else ev_bit5_low_checked++;
       ev_ups_seen[side] = ev_ups[side];
       ev_downs_seen[side] = ev_downs[side];
-      if (!ev_to_unknown[side]) ev_to_seen[side] = to_now;
+      ev_to_seen[side] = to_now;
       audit_eq({who, " STATUS link"}, 2, status[1:0]);
       if (ev_epoch[side] >= 0) audit_eq({who, " STATUS epoch"}, ev_epoch[side], status[15:8]);
       if (ev_mode[side] >= 0) audit_eq({who, " STATUS TX mode"}, ev_mode[side], status[17:16]);
@@ -170,14 +166,7 @@
     audit_eq({who, " SETUPs sent"}, env.setups_sent[side], v[CNT_SETUP_TX]);
     audit_eq({who, " link-downs"}, ev_downs[side], v[CNT_LINK_DOWN]);
     audit_eq({who, " restarts"}, ev_restarts[side], v[CNT_RESTART]);
-    if (ev_to_unknown[side]) begin
-      bnh_log::info($sformatf("%s timeouts taken up again at %0d (model %0d)", who, v[CNT_TIMEOUT], to_now));
-      ev_to_base[side] = v[CNT_TIMEOUT];
-      ev_to_extra[side] = 0;
-      ev_to_from[side] = env.parsed_q[side].size();
-      ev_to_seen[side] = v[CNT_TIMEOUT];
-      ev_to_unknown[side] = 0;
-    end else audit_eq({who, " timeouts"}, to_now, v[CNT_TIMEOUT]);
+    audit_eq({who, " timeouts"}, to_now, v[CNT_TIMEOUT]);
     bnh_log::info($sformatf("%s: sent %0d resent %0d timeouts %0d link-downs %0d restarts %0d IRQ %03h mode %0d",
                             who, v[CNT_FRAG_SENT], v[CNT_FRAG_RESENT], v[CNT_TIMEOUT], v[CNT_LINK_DOWN],
                             v[CNT_RESTART], st, status[17:16]));
@@ -257,6 +246,8 @@
     longint t0;
     longint t_tx;
     int max_resends;
+    int a_bursts;
+    longint to_read;
     bit [31:0] st;
     link_stable = 0;
     exp_timeouts = '{-1, -1};
@@ -338,12 +329,14 @@
     ev_linked(ev_epoch_of(SIDE_A));
     ev_snap_both("dead link");
 
-    // LINK_EN cleared at A until B has timed out TRIES times, then set again
+    // LINK_EN cleared at A until B has timed out TRIES times, then set again. A's response timer is
+    // stopped while LINK_EN is clear, so A counts no timeout although it hears nothing from B's last
+    // ACK_REQ until its own SETUP, and its timeout bit stays low through the step.
     wait_burst_start(SIDE_A);
     first[SIDE_B] = env.ch.bursts[SIDE_B] + 1;
+    a_bursts = env.ch.bursts[SIDE_A];
     env.apb[SIDE_A].write(REG_CTRL, 32'(ROLE_INITIATOR << 1));
     ev_downs[SIDE_A]++;
-    ev_to_unknown[SIDE_A] = 1;
     t0 = bnh_log::cycle;
     begin
       int state;
@@ -356,6 +349,9 @@
     end
     ev_wait_quiet(3 * env.ch.turnaround_cycles + 64);
     audit_eq("B ACK_REQ bursts after A left", tries - 1, ev_ack_reqs(SIDE_B, first[SIDE_B]));
+    audit_eq("A bursts while its LINK_EN is clear", a_bursts, env.ch.bursts[SIDE_A]);
+    env.apb[SIDE_A].read_counter(CNT_TIMEOUT, to_read);
+    audit_eq("A timeouts while its LINK_EN is clear", ev_timeouts(SIDE_A), to_read);
     ev_downs[SIDE_B]++;
     ev_to_extra[SIDE_B]++;
     ev_write_setup(SIDE_A);
@@ -388,10 +384,7 @@
 
     // Adaptation: both ends taken down and brought up with FEC.ADAPTIVE
     for (int s = 0; s < 2; s++) env.apb[s].write(REG_CTRL, 32'(s == SIDE_B ? ROLE_RESPONDER << 1 : 0));
-    for (int s = 0; s < 2; s++) begin
-      ev_downs[s]++;
-      ev_to_unknown[s] = 1;
-    end
+    for (int s = 0; s < 2; s++) ev_downs[s]++;
     ev_wait_quiet(env.apb[SIDE_A].t_init);
     ev_mode_up = 3;
     ev_adaptive = 1;
