@@ -97,13 +97,9 @@ Weaknesses found in the design
   would otherwise jump straight to RS(255,223).
 - A link-down while the transmit store is still applying an accepted ACK section (64 seqs a cycle)
   counts the seqs not yet reached as link-down drops, although the section resolved them. The
-  specification states this. No test reaches the case, because ``relink_traffic`` clears
-  ``CTRL.LINK_EN`` only while the peer's burst is in its preamble. It no longer clears the first
-  side's ``LINK_EN`` during that side's own burst or while it receives; in its third kind of round
-  the second side is still cleared during its own burst.
-- ``stats_events`` reads the timeout count of an end again after
-  the step in which its ``CTRL.LINK_EN`` was clear, and does not check that step's timeout
-  interrupt.
+  specification states this. ``ldn_during_ack_apply`` reaches the case: at ``min`` seed 2 the
+  link-down ended the pass after 64 of 220 seqs, and A counted the other 156 as dropped although B
+  had delivered all their frames. At the default build (seed 1) it ended after 832 of 1,977 seqs.
 - The one-read one-write tables pack up to eight entries into each word of the 128 x 64 register
   file, which takes 568 of these macros in the 2 MiB build (``make synth``). The reorder slot map
   entries hold 224 of them, because every class has a full window of 8,192 entries although the
