@@ -84,8 +84,8 @@ bnh_ingress and bnh_burst
        link-up and after an unsent fragment of the class expired. After the take the fragment leaves
        bnh_ingress.
    * - ``bst_ing_flush``
-     - Pulse when a burst is being planned. Open fragments with data are closed short, as on the
-       idle timeout.
+     - Pulse when a burst that may carry fragments is prepared, before its first take (see
+       bnh_burst). Open fragments with data are closed short, as on the idle timeout.
    * - ``bst_ing_frag_units_m1``
      - Fragment length in 256 B units minus one that new fragments use (the peer's request under
        adaptation, else the register).
@@ -106,8 +106,8 @@ bnh_burst and bnh_txbuf
        valid/ready. An expired candidate has ``expired`` set. Its blocks are already freed and the
        planner sends a SKIP for it.
    * - ``bst_buf_burst_start``
-     - Pulse at the start of planning each burst. A descriptor taken once is not offered again in
-       the same burst.
+     - Pulse with ``bst_ing_flush``, or at the start of planning a burst without fragments. A
+       descriptor taken once is not offered again in the same burst.
    * - ``bst_buf_fetch_*``, ``buf_bst_data_*``
      - The planner asks for a fragment's payload by handle and length. bnh_txbuf follows the chain
        and returns ``ceil(len/64)`` beats in order, with ``buf_bst_data_last`` on the last. Payload
@@ -270,21 +270,28 @@ ACK_REQ after a timeout) restart the wait, and the answer carries the section bu
 burst. The header then waits for the prefetch FIFO below to hold 96 beats or the whole region, so an
 answer with fragments starts that fill time after the turnaround. A burst whose end is reported
 after the decision and before our header has gone out still restarts the turnaround, so we never
-transmit during a reception, but that answer carries the older section. The planner starts when the
-answer is decided, takes retransmissions first and then new fragments under per-class credit, the
-window and ``BURST_MAX``, at most one take every two cycles, and queues slot headers for the
-assembler. The assembler builds the header beat with two header encoders and builds the coded region
-one full beat per cycle. It holds the next slot header in a lookahead register, so the slot that
-owns the first word of a beat and the slot that starts inside it are both known. Each beat is merged
-word by word from the ACK section, the rotated header, the payload beat of each of the two slots
-(each rotated by its own offset), the payload words carried over from the previous store beat and up
-to two CRC words, with zero fill elsewhere. The payload intake in front of it trims each fragment's
-last beat, computes the CRC-32 as the beats arrive and keeps up to four beats, because a beat that
-ends one fragment and starts the next takes two store beats. The intake takes one store beat per
-cycle, so only fragments of 257 to 260 bytes can outrun it: five store beats feed 4.6 region beats,
-which bounds back-to-back slots of that length to 0.925 region beats per cycle, above the 0.9 that
-FEC off needs at 90 % baseband duty. A 128-beat prefetch FIFO is filled before the header beat goes
-out, so the encoder input never runs dry between the header and the last region beat.
+transmit during a reception, but that answer carries the older section. The planner takes its first
+fragment when the answer is decided, takes retransmissions first and then new fragments under
+per-class credit, the window and ``BURST_MAX``, at most one take every two cycles, and queues slot
+headers for the assembler. When the answer waits only for the turnaround and would be a DATA burst,
+the planner is prepared: it closes the open fragments and counts the cycles without any candidate
+(no retransmission, no queued fragment in any class, no scan pending) toward its 64-cycle wait for
+the first slot, up to 56 of them. It takes nothing and the ACK section is not read before the
+decision, so a burst heard within the turnaround still restarts the wait and is covered by the
+section sent, and the preparation starts again after it. An answer without fragments then starts
+about 16 cycles after the turnaround instead of 72. The assembler builds the header beat with two
+header encoders and builds the coded region one full beat per cycle. It holds the next slot header
+in a lookahead register, so the slot that owns the first word of a beat and the slot that starts
+inside it are both known. Each beat is merged word by word from the ACK section, the rotated header,
+the payload beat of each of the two slots (each rotated by its own offset), the payload words
+carried over from the previous store beat and up to two CRC words, with zero fill elsewhere. The
+payload intake in front of it trims each fragment's last beat, computes the CRC-32 as the beats
+arrive and keeps up to four beats, because a beat that ends one fragment and starts the next takes
+two store beats. The intake takes one store beat per cycle, so only fragments of 257 to 260 bytes
+can outrun it: five store beats feed 4.6 region beats, which bounds back-to-back slots of that
+length to 0.925 region beats per cycle, above the 0.9 that FEC off needs at 90 % baseband duty. A
+128-beat prefetch FIFO is filled before the header beat goes out, so the encoder input never runs
+dry between the header and the last region beat.
 
 A peer ACK is accepted at its section's CRC check, but bnh_txbuf scans it only once bnh_ack has
 expanded the peer bitmap, which takes up to about 420 cycles for a RANGES body with the most

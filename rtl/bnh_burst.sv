@@ -97,6 +97,7 @@ module bnh_burst
   logic                          tx_start;
   burst_type_e                   tx_type;
   logic                          tx_frags;
+  logic                          tx_prepare;
   logic                          tx_turn_ok;
   link_state_e                   link_state;
   logic        [    EPOCH_W-1:0] epoch;
@@ -130,6 +131,7 @@ module bnh_burst
       .tx_start      (tx_start),
       .tx_type       (tx_type),
       .tx_frags      (tx_frags),
+      .tx_prepare    (tx_prepare),
       .tx_turn_ok    (tx_turn_ok),
       .tx_end        (enc_bst_tx_end),
       .link_state    (link_state),
@@ -176,6 +178,7 @@ module bnh_burst
       .peer_freed       (ack_bst_peer_freed),
       .plan_start       (tx_start),
       .plan_frags       (tx_frags),
+      .plan_prepare     (tx_prepare),
       .ack_len          (ack_bst_sec_len),
       .ing_head_valid   (ing_bst_head_valid),
       .ing_head_nblk    (ing_bst_head_nblk),

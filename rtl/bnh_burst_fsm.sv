@@ -26,6 +26,7 @@ module bnh_burst_fsm
     output logic        tx_start,
     output burst_type_e tx_type,
     output logic        tx_frags,    // DATA burst that may carry fragments
+    output logic        tx_prepare,  // only the turnaround holds back a DATA answer
     output logic        tx_turn_ok,
     input  logic        tx_end,
 
@@ -93,6 +94,7 @@ module bnh_burst_fsm
   logic                          sec_fresh;
   logic                          settled;
   logic                          turn_done;
+  logic                          answer_ready;
   logic                          ev_decide;
   logic                          answer_yes;
   burst_type_e                   answer_type;
@@ -146,8 +148,9 @@ module bnh_burst_fsm
   assign turn_done = (turn_q >= cfg.turnaround);
   assign settled = (settle_q == '0) && !linkup_q && !linkdown_q && !restart_q;
   assign sec_fresh = ack_sec_valid && settled && (sec_low_q || turn_q[SEC_WAIT_BIT]);
-  assign ev_decide = answer_q && sec_fresh && turn_done && !tx_busy_q && !ack_peer_done &&
-      !restart_q && link_en && !hearing;
+  assign answer_ready = answer_q && sec_fresh && !tx_busy_q && !ack_peer_done && !restart_q &&
+      link_en && !hearing;
+  assign ev_decide = answer_ready && turn_done;
 
   always_comb begin
     answer_yes  = 1'b0;
@@ -189,6 +192,10 @@ module bnh_burst_fsm
   assign tx_start = (ev_decide && answer_yes) || ev_send;
   assign tx_type = ev_send ? send_type_q : answer_type;
   assign tx_frags = !ev_send && answer_yes && (answer_type == BURST_DATA);
+
+  // The planner may close open fragments and wait for them during the
+  // turnaround, because that takes nothing and reads no section
+  assign tx_prepare = answer_ready && answer_yes && (answer_type == BURST_DATA);
 
   // LINK STATE
   always_ff @(posedge clk or negedge rst_n) begin

@@ -24,6 +24,7 @@ module bnh_burst_plan
     input logic      [NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] peer_freed,
     input logic                                           plan_start,
     input logic                                           plan_frags,
+    input logic                                           plan_prepare,
     input logic      [               15:0]                ack_len,
 
     // Ingress
@@ -92,6 +93,7 @@ module bnh_burst_plan
   logic cool_q;  // one cycle after a take
   logic [12:0] taken_bytes_q;  // leaves room_q in the cool cycle
   logic has_slot_q;
+  logic prep_q;  // fragments closed for the answer that only waits for the turnaround
   logic [SEQ_W-1:0] next_seq_q;
   logic [NUM_CLASSES_MAX-1:0][SEQ_W-1:0] class_next_q;
   logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] reserved_q;
@@ -132,6 +134,8 @@ module bnh_burst_plan
   logic [BYTE_CNT_W-1:0] room_start;
   logic [BYTE_CNT_W-1:0] room_used;
   logic [SEQ_W-1:0] window_span;
+  logic prep_start;
+  logic prep_idle;
 
   assign can_take  = (state_q == P_TAKE) && !cool_q && !fetch_valid_q && !ack_wait_q && queue_room;
 
@@ -163,6 +167,16 @@ module bnh_burst_plan
   assign take_new = can_take && !buf_rtx_valid && buf_rtx_idle && ing_new_valid &&
       class_ok[ing_new.cls];
   assign idle_limit = has_slot_q ? IDLE_NEXT : IDLE_FIRST;
+
+  // Open fragments are closed once only the turnaround holds the answer back.
+  // Until the answer is decided the wait for the first slot counts only cycles
+  // without any candidate, and nothing is taken. The scheduler offers nothing
+  // while no class is allowed, so the queue heads are read instead. The last
+  // IDLE_NEXT cycles of the wait are left for after the decision, which covers
+  // the scheduler's answer to the first allowed cycle.
+  assign prep_start = (state_q == P_IDLE) && !prep_q && ((plan_start && plan_frags) || plan_prepare);
+  assign prep_idle = !ack_wait_q && buf_rtx_idle && !buf_rtx_valid &&
+      (ing_head_valid[NUM_CLASSES-1:0] == '0) && (idle_q < IDLE_FIRST - IDLE_NEXT);
   assign idle_out   = (state_q == P_TAKE) && !take_rtx && !take_new &&
       ((can_take && buf_rtx_valid && !rtx_fits) || (idle_q >= idle_limit));
 
@@ -210,7 +224,9 @@ module bnh_burst_plan
       idle_q     <= '0;
       cool_q     <= 1'b0;
       has_slot_q <= 1'b0;
+      prep_q     <= 1'b0;
     end else begin
+      prep_q <= (state_q == P_IDLE) && plan_prepare && !plan_start;
       cool_q <= take_rtx || take_new;
       if (cool_q) begin
         room_q <= room_q - BYTE_CNT_W'(taken_bytes_q);
@@ -220,8 +236,14 @@ module bnh_burst_plan
           if (plan_start) begin
             state_q    <= plan_frags ? P_TAKE : P_END;
             room_q     <= room_start;
-            idle_q     <= '0;
             has_slot_q <= 1'b0;
+            if (!prep_q) begin
+              idle_q <= '0;
+            end
+          end else if (prep_start) begin
+            idle_q <= '0;
+          end else if (plan_prepare && prep_idle) begin
+            idle_q <= idle_q + 1'b1;
           end
         end
         P_TAKE: begin
@@ -384,7 +406,7 @@ module bnh_burst_plan
   // OUTPUTS
   assign ing_class_ok       = class_ok;
   assign ing_new_take       = take_new;
-  assign ing_flush          = plan_start && plan_frags && (state_q == P_IDLE);
+  assign ing_flush          = prep_start;
   assign ing_frag_units_m1  = cfg.fec_adaptive ? req_frag_q : cfg.frag_units_m1;
 
   assign buf_bind_valid     = take_new;

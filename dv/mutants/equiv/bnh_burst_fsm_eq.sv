@@ -23,6 +23,7 @@ module bnh_burst_fsm_eq
     logic                          tx_start;
     burst_type_e                   tx_type;
     logic                          tx_frags;
+    logic                          tx_prepare;
     logic                          tx_turn_ok;
     link_state_e                   link_state;
     logic        [    EPOCH_W-1:0] epoch;
@@ -60,6 +61,7 @@ module bnh_burst_fsm_eq
       .tx_start      (gold.tx_start),
       .tx_type       (gold.tx_type),
       .tx_frags      (gold.tx_frags),
+      .tx_prepare    (gold.tx_prepare),
       .tx_turn_ok    (gold.tx_turn_ok),
       .tx_end        (tx_end),
       .link_state    (gold.link_state),
@@ -95,6 +97,7 @@ module bnh_burst_fsm_eq
       .tx_start      (mutant.tx_start),
       .tx_type       (mutant.tx_type),
       .tx_frags      (mutant.tx_frags),
+      .tx_prepare    (mutant.tx_prepare),
       .tx_turn_ok    (mutant.tx_turn_ok),
       .tx_end        (tx_end),
       .link_state    (mutant.link_state),
