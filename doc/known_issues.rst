@@ -9,23 +9,18 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-- ``adapt_step`` (``PARAMS=min``) fails at seed 2 by a small margin: over bursts 5 to 12 after the
-  step adaptation delivers 15.74 Gbps against 16.64 Gbps of the fixed RS(255,239) run of the same
-  step (94.6 %, where the test asks for 95 %). The mode settles on RS(255,239) from the second
-  burst after the step. The same run gave 97.2 % on earlier RTL. The cause is the rule that a block
-  decides its answer only once the turnaround has passed, so that a burst heard within the
-  turnaround is covered by the ACK section sent. The region's build then no longer overlaps the
-  turnaround, and one exchange at this build grows from 2,741 to 2,917 cycles for bursts of 289
-  beats, in the fixed and the adaptive runs alike. Adaptation itself loses nothing: over bursts 5
-  to 12 it takes 99.1 % of the fixed run's cycles with the same modes and fragments. The ratio moves
-  because the test counts whole delivered frames of up to 9,000 B in an eight-burst window, which
-  varies by about 3 points between runs of equal burst timing. A decision taken 128 cycles before
-  the turnaround ends restored the exchange period but broke that rule (``ack_read_collide`` failed
-  at both builds), and gave 94.3 %, so it was not kept. The default build (seed 1) passes.
+No test is listed as failing.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
+- The whole regression has not been run since the planner was prepared during the turnaround. On
+  that RTL these rows were run and pass: ``adapt_step`` (default seed 1, ``min`` seed 2),
+  ``ack_read_collide`` (seed 1 at ``default`` and ``min``), ``smoke`` (``min`` seed 1),
+  ``goodput`` (seeds 1 to 3), ``goodput_driver``, ``flush`` and ``ack_latency`` (default, seed 1),
+  and ``frag_fill``, ``newer_scan``, ``ack_loss``, ``setup_lost`` and ``link_tries`` (``min``, seed
+  2), with ``make lint`` at ``min`` and ``default`` and the planted faults m02 and m33 (killed).
+  The adaptation table (``make adapt``), coverage and the sign-off netlist are from the RTL before.
 - CI does not meet its time limits. A run of ``.ci/run`` pinned to six cores of the 8-core machine
   (``taskset -c 2-7``, beside a 2-core run and lowest-priority jobs) spent about 20,980 CPU seconds:
   coverage 7,542, the regression's 151 rows 10,958 by their own counts, planted faults 1,659, the
@@ -62,6 +57,15 @@ Targets and checks not yet met or not yet run
 Weaknesses found in the design
 ------------------------------
 
+- The ACK section is read only once the turnaround has passed, so that a burst heard within it is
+  covered, and the header then waits for 96 region beats, so an answer with fragments starts about
+  100 cycles after the turnaround. At the minimum build the fixed RS(255,239) run of ``adapt_step``
+  takes 22,888 cycles for bursts 5 to 12 after the step (2,861 per exchange of bursts of 289 beats),
+  against 2,741 per exchange when the region was built during the turnaround (``make test
+  TEST=adapt_step SEED=2 PARAMS=min``). The test passes there at 98.6 %, but its ratio counts whole
+  delivered frames of up to 9,000 B in an eight-burst window and moves by about 3 points between
+  runs of equal burst timing. The same seed gave 94.6 % while the answer without fragments also
+  waited 64 cycles after the turnaround for the first slot, at 2,917 cycles per exchange.
 - A burst that starts after the turnaround has passed but before our header goes out (while the
   transmit FIFO fills) still holds our answer, whose ACK section was read before that burst, so that
   burst's fragments are acknowledged only in the next exchange. In strict alternation this can

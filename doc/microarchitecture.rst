@@ -106,7 +106,7 @@ bnh_burst and bnh_txbuf
        valid/ready. An expired candidate has ``expired`` set. Its blocks are already freed and the
        planner sends a SKIP for it.
    * - ``bst_buf_burst_start``
-     - Pulse with ``bst_ing_flush``, or at the start of planning a burst without fragments. A
+     - Pulse with ``bst_ing_flush``, before the first take of a burst that may carry fragments. A
        descriptor taken once is not offered again in the same burst.
    * - ``bst_buf_fetch_*``, ``buf_bst_data_*``
      - The planner asks for a fragment's payload by handle and length. bnh_txbuf follows the chain

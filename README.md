@@ -119,29 +119,29 @@ target given. The regression runs each test at the seeds of `dv/tests/regress.li
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Client goodput, 128 Gbps raw, 1.891 us preamble, 1 us turnaround, 1 MiB bursts, 1 KiB fragments, RS(255,239), BER 1e-4, bursts 2 to 5 | at least 100 Gbps | 104.96 Gbps, lowest of seeds 1 to 3 (105.18, 104.96, 105.24) | `make test TEST=goodput SEED=1 BER=1e-4` (seeds 1 to 3) |
-| The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | 101.56 Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
-| Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | 96.8 %, 97.2 %, 98.9 %, 97.9 % (adaptive 105.67, 106.10, 107.95, 104.03 Gbps against 109.21, 109.16, 109.18 for RS(255,249) and 106.25 for RS(255,239)); every fixed mode, FEC off included, measured at every BER, one table from one run on the current RTL | `make adapt` |
-| Mode after a step from 1e-6 to 1e-3, and goodput over bursts 5 to 12 after it | settled within 4 bursts on the best fixed mode at 1e-3 (RS(255,239)), at least 95 % of its goodput | settled from the third burst, 109.10 Gbps against 101.84 Gbps for RS(255,239) through the same step (107.1 %). The minimum build settles from the second burst and reaches 94.6 % (listed, cause traced) | `make test TEST=adapt_step SEED=1` |
+| Client goodput, 128 Gbps raw, 1.891 us preamble, 1 us turnaround, 1 MiB bursts, 1 KiB fragments, RS(255,239), BER 1e-4, bursts 2 to 5 | at least 100 Gbps | 105.18 Gbps, lowest of seeds 1 to 3 (105.50, 105.18, 105.28) | `make test TEST=goodput SEED=1 BER=1e-4` (seeds 1 to 3) |
+| The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | 102.06 Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
+| Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | 96.8 %, 97.2 %, 98.9 %, 97.9 % (adaptive 105.67, 106.10, 107.95, 104.03 Gbps against 109.21, 109.16, 109.18 for RS(255,249) and 106.25 for RS(255,239)); every fixed mode, FEC off included, measured at every BER, one table from one run on the RTL before the planner was prepared during the turnaround | `make adapt` |
+| Mode after a step from 1e-6 to 1e-3, and goodput over bursts 5 to 12 after it | settled within 4 bursts on the best fixed mode at 1e-3 (RS(255,239)), at least 95 % of its goodput | settled from the third burst, 105.43 Gbps against 107.93 Gbps for RS(255,239) through the same step (97.7 %). The minimum build (seed 2) settles from the second burst and reaches 98.6 % (15.89 against 16.12 Gbps), a ratio that moves by about 3 points with frame boundaries (listed) | `make test TEST=adapt_step SEED=1` |
 | Codeword failures and corrected symbols against the binomial law, each mode at 1e-4, 1e-3 and the highest BER it is counted at | within five standard deviations | every point within (table in the test plan) | `make test TEST=cw_fail_rate` (rows of the regression list) |
 | ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | 275 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_256 SEED=1` |
 | The same with 1 KiB fragments | at most 384 cycles | 163 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_1k SEED=1` |
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
 | DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled, a pick within 4 cycles of a request | 18 of 18 bursts filled, shares 0.143, 0.286, 0.571 for quanta 1:2:4; the pick bound is asserted in every run, and `sched_busy_visit` (default, `small_deep`) reaches a busy visited class beside other candidates | `make test TEST=drr_min_quantum SEED=1` |
-| Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 235 ps to spare by the layout estimate, 1.17 M cells, on the RTL before the latest receive-path and exchange changes; the sign-off build on the current RTL meets it with 171 ps (`make gl-netlist`) | `make synth` |
+| Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 235 ps to spare by the layout estimate, 1.17 M cells, on the RTL before the latest receive-path and exchange changes; the sign-off build on the RTL before the planner was prepared during the turnaround meets it with 171 ps (`make gl-netlist`) | `make synth` |
 | Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 17 layouts pass, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros, 1,993 hold buffers, setup met by 774.9 ps at WC); the client and baseband ports now take the clock tree's arrival as the reference of their minimum delays, which took ingress from 46,248 to 4,630 hold buffers. Three rows (ingress, ACK, reorder) are not yet on the current RTL and constraints (listed) | `make pnr` |
-| Gate level, sign-off netlist | reset test and smoke test pass | reset test passes on the whole netlist of the current RTL (34,536 flop checks, every control output known), smoke test not passed (memory, listed) | `make gl` |
+| Gate level, sign-off netlist | reset test and smoke test pass | reset test passes on the whole netlist of the RTL before the planner was prepared during the turnaround (34,536 flop checks, every control output known), smoke test not passed (memory, listed) | `make gl` |
 | Line and branch coverage of the RTL | at least 90 % of each, every cover point of the test plan | 93.2 % of lines (2,559 of 2,745) and 94.7 % of branches (1,574 of 1,662), exclusions listed by the target; all 24 cover points of the test plan hit by the coverage runs and the regression together, merged in CI (`python3 dv/coverage/points.py merge build/cov build/regress` after `make test`); the design point of the ACK builder's bitmap read meeting a receive-side access is reported by every run and hit by none (listed) | `make coverage` |
 | Planted faults | every row killed, at most two waived | 35 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32). m22 is killed at the default build by `cq_full_other_class`, on a class other than the last | `make mutants` |
 | Proofs | every task decided and passing | every task passes (689 s in CI) | `make formal` |
-| Regression | no unexpected failure | 151 runs, all passing but `adapt_step` at the minimum build, which fails and is listed (the CI run described above) | `make test` |
+| Regression | no unexpected failure | 151 runs on the RTL before the planner was prepared during the turnaround, all passing but `adapt_step` at the minimum build (the CI run described above); on the current RTL only some rows were run, all passing (listed) | `make test` |
 
 ## Release
 
 Version 1.0 is not declared. Every feature of the requirements is present and the known-issues
 list holds no data corruption or hang, but the release checks are not all met: the gate-level smoke
-test has not passed, three layout rows are not on the current RTL and constraints, `adapt_step` at
-the minimum build fails by a small margin, and CI does not meet its time limits.
+test has not passed, three layout rows are not on the current RTL and constraints, the whole
+regression has not been run on the current RTL, and CI does not meet its time limits.
 `doc/known_issues.rst` lists each with its reason.
 
 ## Known issues
