@@ -220,9 +220,10 @@ synthesis, layout, timing and the equivalence check on a machine shared with
 seven other jobs, so it says little about the flow itself. All figures come
 from ``make pnr-UNIT``, one row of ``make pnr`` each.
 
-The rows of ``bnh_la``, ``bnh_hdr_rx``, ``bnh_csr``, ``bnh_burst`` and
-``bnh_rxchk`` come from layouts on the current RTL and SDC with
-``PNR_CORES=2``, four layouts at a time beside a CI run. The rows of
+The rows of ``bnh_la``, ``bnh_hdr_rx``, ``bnh_csr`` and ``bnh_rxchk`` come
+from layouts on the current RTL and SDC with ``PNR_CORES=2``, four layouts at
+a time beside a CI run. The row of ``bnh_burst`` comes from a layout on the
+current RTL and SDC with ``PNR_CORES=2``, alone beside simulation jobs. The rows of
 ``bnh_ingress``, ``bnh_irs_enc`` and the whole decoder come from layouts on the
 current SDC with ``PNR_CORES=3``, on the RTL before the scheduler change
 (design review L-10), which has since changed ``bnh_ingress``. The row of
@@ -316,16 +317,16 @@ those three rows are not yet on the current RTL and constraints.
      - pass
    * - ``bnh_burst``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 56,628 + 8
-     - 52.9 / 0.0
-     - 26.4 / 0.0
-     - 654.2 / 0.0
-     - 10.5 / 0.0
+     - 55,937 + 8
+     - 95.8 / 0.0
+     - 17.8 / 0.0
+     - 641.1 / 0.0
+     - 7.7 / 0.0
      - 0
      - 0
-     - 1,506
+     - 1,072
      - pass
-     - 592
+     - 919
      - pass
    * - ``bnh_irs_enc``
      - IRS_DEPTH=8
@@ -561,7 +562,8 @@ the full size 1,014 s and 3.1 GB.
 Gate level
 ----------
 
-On the current RTL, ``make gl-netlist`` gave 896,779 cells (125,112
+On the RTL before the planner was prepared during the turnaround (a change to
+``bnh_burst`` alone), ``make gl-netlist`` gave 896,779 cells (125,112
 registers) with the clock met by 171 ps by the synthesis estimate, and the
 reset test below passed on that netlist with 34,536 flop checks and 2,412
 port checks. The other gate-level figures below come from the netlist of the
