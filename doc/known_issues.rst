@@ -16,14 +16,14 @@ Targets and checks not yet met or not yet run
 
 - The whole regression has not been run since the planner was prepared during the turnaround. On
   that RTL these rows were run and pass: ``adapt_step`` (default seed 1, ``min`` seed 2),
-  ``ack_read_collide`` (seed 1 at ``default``, seeds 1 and 2 at ``min``), ``smoke`` (``min`` seed
-  1), ``goodput`` (seeds 1 to 3), ``goodput_driver``, ``flush`` and ``ack_latency`` (default, seed
-  1), and ``frag_fill``, ``newer_scan``, ``ack_loss``, ``setup_lost``, ``link_tries``,
-  ``cut_burst``, ``ack_burst_lost``, ``skip``, ``expiry`` and ``scan_after_ack`` (``min``, seed 2).
-  ``make lint`` is clean at ``min`` and ``default``, the planted faults m02 and m33 are killed, the
-  equivalence proof of m17 passes with the new planner output compared, and the burst unit's layout
-  passes. The adaptation table (``make adapt``), coverage and the sign-off netlist are from the RTL
-  before.
+  ``ack_read_collide`` (seed 1 at ``default``, seeds 1 and 2 at ``min``), ``smoke`` (seed 1 at
+  ``min`` and ``default``), ``goodput`` (seeds 1 to 3), ``goodput_driver``, ``flush`` and
+  ``ack_latency`` (default, seed 1), and ``frag_fill``, ``newer_scan``, ``ack_loss``,
+  ``setup_lost``, ``link_tries``, ``cut_burst``, ``ack_burst_lost``, ``skip``, ``expiry`` and
+  ``scan_after_ack`` (``min``, seed 2). ``make lint`` and ``make elab`` are clean at ``min`` and
+  ``default``, the planted faults m02 and m33 are killed, the equivalence proof of m17 passes with
+  the new planner output compared, and the burst unit's layout passes. The adaptation table (``make
+  adapt``), coverage and the sign-off netlist are from the RTL before.
 - CI does not meet its time limits. A run of ``.ci/run`` pinned to six cores of the 8-core machine
   (``taskset -c 2-7``, beside a 2-core run and lowest-priority jobs) spent about 20,980 CPU seconds:
   coverage 7,542, the regression's 151 rows 10,958 by their own counts, planted faults 1,659, the
