@@ -113,11 +113,6 @@ Weaknesses found in the design
 - A flush of a class waits for a gap in that class's input, so a class streaming without gaps closes
   fragments only at full length. Stopping the packer's input while a flush is pending closed
   fragments short while the class was backlogged (``frag_fill``), so that change was taken back.
-- Hold repair at the fast corner still costs many buffers where a unit meets the client and
-  baseband ports, whose minimum delays are kept at 20 ps from the clock port as the block's
-  boundary: ingress at four classes takes 46,248 hold buffers and the receive header front end
-  6,234 (``make pnr``). Unit-to-unit ports now take the clock tree's latency into their minimum
-  delays.
 - The reorder unit had the least timing margin in synthesis: at a 9 % faster clock it missed by
   48 ps.
 
