@@ -16,8 +16,10 @@ module bnh_ack_chk
     input logic            peer_valid,
     input logic            la_fail,
     input logic            lat_valid,
+    input logic            restart,
     input logic            bm_rd_en,
     input logic     [ 7:0] bm_rd_addr,
+    input logic            bm_rd_gnt,
     input logic            cnt_fail,
     input cnt_inc_t        cnt,
     input logic            expanding,
@@ -53,6 +55,13 @@ module bnh_ack_chk
   bitmap_read_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       bm_rd_en |-> (32'(bm_rd_addr) < 2 * WINDOW / 64));
+
+  // A bitmap read that the receive side refused is asked again, for the same word
+  bitmap_read_presented_again :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bm_rd_en && !bm_rd_gnt && !restart |=> bm_rd_en && $stable(
+      bm_rd_addr
+  ));
 
   latency_is_a_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) lat_valid |=> !lat_valid);
@@ -107,8 +116,10 @@ bind bnh_ack bnh_ack_chk #(
     .peer_valid   (ack_buf_peer_valid),
     .la_fail      (ack_la_fail),
     .lat_valid    (ack_csr_lat_valid),
+    .restart      (restart),
     .bm_rd_en     (ack_rxc_bm_rd_en),
     .bm_rd_addr   (ack_rxc_bm_rd_addr),
+    .bm_rd_gnt    (rxc_ack_bm_rd_gnt),
     .cnt_fail     (ack_csr_cnt[CNT_ACK_FAIL] != '0),
     .cnt          (ack_csr_cnt),
     .expanding    (u_parse.ex_state != 2'd0),

@@ -31,6 +31,9 @@ module bnh_rxchk_chk
     input logic     [           7:0] ram_rd_addr,
     input logic                      ram_wr_en,
     input logic     [           7:0] ram_wr_addr,
+    input logic     [          63:0] ram_wr_data,
+    input logic                      rx_rd_en,          // the receive side reads the bitmap
+    input logic     [          63:0] ack_rd_data,
     input logic                      vop_valid,
     input logic     [     PEND_AW:0] dq_count,
     input logic                      desc_valid,
@@ -134,6 +137,17 @@ module bnh_rxchk_chk
       ack_rd_addr
   ));
 
+  // The port is the builder's in every cycle without a receive-side read, and
+  // a granted read of the word written in its cycle returns that write
+  builder_read_granted_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_rd_en && !rx_rd_en |-> ack_rd_gnt);
+
+  builder_read_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_rd_en && ack_rd_gnt && ram_wr_en && (ram_wr_addr == ack_rd_addr) |=> ack_rd_data == $past(
+      ram_wr_data
+  ));
+
   // Where the builder's read meets the receive side: the port is held by a
   // duplicate check, verdict or base step, on the same word or another, or
   // the read is granted while the word it names is written
@@ -160,6 +174,10 @@ module bnh_rxchk_chk
   cover_builder_read_retried_same_word :
   cover property (@(posedge clk) disable iff (!rst_n)
       ack_rd_en && !ack_rd_gnt && !clear && (ram_rd_addr == ack_rd_addr));
+
+  cover_builder_read_retried_while_written :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ack_rd_en && !ack_rd_gnt && !clear && ram_wr_en && (ram_wr_addr == ack_rd_addr));
 
   cover_builder_read_forwarded :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -213,6 +231,9 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .ram_rd_addr     (8'(u_bitmap.u_bitmap.rd_addr)),
     .ram_wr_en       (u_bitmap.ram_wr_en),
     .ram_wr_addr     (8'(u_bitmap.ram_wr_addr)),
+    .ram_wr_data     (u_bitmap.ram_wr_data),
+    .rx_rd_en        (u_bitmap.r_valid),
+    .ack_rd_data     (rxc_ack_bm_rd_data),
     .vop_valid       (vop_valid),
     .dq_count        (u_data.dq_count),
     .desc_valid      (desc_valid),
