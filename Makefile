@@ -82,8 +82,9 @@ model:
 
 # Line and branch coverage of the RTL in Verilator over the rows of dv/coverage/tests.list (top-level
 # tests at two builds and the IRS testbench at both depths), per unit, with the test plan's cover
-# points merged with those of the last whole regression (make test first); fails on a failed build
-# or run, a missing report, a cover point not hit, or a figure below COV_MIN percent
+# points merged with those of the last whole regression and of the proofs (make test and make
+# formal first); fails on a failed build or run, a missing report, a cover point not hit, or a
+# figure below COV_MIN percent
 COV_JOBS ?= 2
 COV_MIN  ?= 90
 coverage:
@@ -99,12 +100,13 @@ synth:
 	@$(call synth)
 
 # Proofs: every task of every formal/*/*.sby, each file within FORMAL_TIMEOUT seconds;
-# a failed, undecided or timed-out task fails
+# a failed, undecided or timed-out task fails. The test plan's cover points that a cover task
+# reaches are then reported in build/formal in the form of a simulation run's, for the merge.
 FORMAL_SBY     := $(sort $(wildcard formal/*/*.sby))
 FORMAL_TIMEOUT ?= 1800
 
 formal:
-	@mkdir -p $(BUILD)/formal
+	@mkdir -p $(BUILD)/formal && rm -f $(BUILD)/formal/cover_runs.txt $(BUILD)/formal/*.cover && touch $(BUILD)/formal/started
 	@rc=0; for f in $(FORMAL_SBY); do \
 	  n=$$(basename $$f .sby); \
 	  log=$(CURDIR)/$(BUILD)/formal/$$n.log; \
@@ -116,6 +118,7 @@ formal:
 	    echo "formal: $$task $$result $${secs}s"; \
 	  done; \
 	done; \
+	python3 dv/coverage/points.py formal $(BUILD)/formal || rc=1; \
 	if [ $$rc -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; echo "formal: all proofs passed"
 
 clean:

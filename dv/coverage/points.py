@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
-# Cover points of the test plan: per-run reports from the logs, and their merge over the regression
-# and the coverage runs
+# Cover points of the test plan: per-run reports from the logs, and their merge over the regression,
+# the coverage runs and the proofs
 #
 #   points.py report LOG OUT     write the counts of one passing run (fails when a point is missing)
+#   points.py formal DIR         write the report of each proof cover task of FORMAL_POINTS from its
+#                                SymbiYosys log under DIR, and DIR/cover_runs.txt naming them; fails
+#                                on a missing, stale or unparsed log, a task that did not pass, or a
+#                                cover statement not reached
 #   points.py merge DIR ...      every point over the runs that DIR/cover_runs.txt lists; fails on a
 #                                missing list or report, or a point that no run hit
 #   --report                     only tells which points these runs hit (a missing report still fails)
@@ -46,7 +50,18 @@ MODEL_POINTS = [
 ]
 
 # Design points, printed by bound checkers, summed over instances and runs
-DESIGN_POINTS = []
+DESIGN_POINTS = [
+    "ACK builder's bitmap read meets a receive-side access",
+]
+
+# Design points that a proof's cover task reaches: the task's folder under build/formal and the
+# cover statements of its harness. The count is the number of statements reached, and only a task
+# that passed, with every statement reached, reports one.
+FORMAL_POINTS = [
+    ("ACK builder's bitmap read meets a receive-side access", "rxchk_bitmap_cover", "bnh_rxchk_bitmap_fv",
+     ["read_refused", "read_refused_while_written", "read_forwarded"]),
+]
+FORMAL_STARTED = "started"
 
 POINTS = MODEL_POINTS + [(name, "sum") for name in DESIGN_POINTS]
 HOW = dict(POINTS)
@@ -92,6 +107,64 @@ def read_report(path):
             count, name = raw.rstrip("\n").split("\t", 1)
             counts[name] = int(count)
     return counts
+
+
+def write_formal(folder):
+    """Reports of the proof cover tasks; returns 1 when any task has no trustworthy result"""
+    failed = False
+    listing = os.path.join(folder, RUNS)
+    if os.path.exists(listing):
+        os.remove(listing)
+    stamp = os.path.join(folder, FORMAL_STARTED)
+    started = os.path.getmtime(stamp) if os.path.exists(stamp) else None
+    tags = []
+    for name, task, module, statements in FORMAL_POINTS:
+        report = os.path.join(folder, task + ".cover")
+        if os.path.exists(report):
+            os.remove(report)
+        log = os.path.join(folder, task, "logfile.txt")
+        if not os.path.exists(log):
+            print(f"cover points: FAILED, {log} is missing (the task did not run)")
+            failed = True
+            continue
+        if started is None or os.path.getmtime(log) < started:
+            print(f"cover points: FAILED, {log} is older than this run of the proofs")
+            failed = True
+            continue
+        result = None
+        reached = set()
+        done = re.compile(r"\] DONE \((\w+), rc=(\d+)\)")
+        hit = re.compile(r"\] summary: +reached cover statement " + re.escape(module) + r"\.(\w+) at ")
+        with open(log, errors="replace") as handle:
+            for raw in handle:
+                match = done.search(raw)
+                if match:
+                    result = (match.group(1), int(match.group(2)))
+                match = hit.search(raw)
+                if match:
+                    reached.add(match.group(1))
+        if result is None:
+            print(f"cover points: FAILED, no result in {log}")
+            failed = True
+            continue
+        if result != ("PASS", 0):
+            print(f"cover points: FAILED, {task} ended {result[0]} (rc {result[1]})")
+            failed = True
+            continue
+        missing = [s for s in statements if s not in reached]
+        if missing:
+            print(f"cover points: FAILED, {task} did not reach {', '.join(missing)}")
+            failed = True
+            continue
+        with open(report, "w") as handle:
+            handle.write(f"{len(statements)}\t{name}\n")
+        tags.append(task)
+        print(f"cover points: {task} reached {len(statements)} cover statements of \"{name}\"")
+    if failed:
+        return 1
+    with open(listing, "w") as handle:
+        handle.write("".join(tag + "\n" for tag in tags))
+    return 0
 
 
 def merge(folders, list_name=RUNS, need_all=True):
@@ -155,6 +228,8 @@ def main():
                   f"\"{missing[0]}\"")
             return 1
         return 0
+    if len(sys.argv) == 3 and sys.argv[1] == "formal":
+        return write_formal(sys.argv[2])
     if len(sys.argv) >= 3 and sys.argv[1] == "merge":
         args = sys.argv[2:]
         need_all = "--report" not in args
@@ -166,7 +241,7 @@ def main():
             del args[at:at + 2]
         if args:
             return merge(args, list_name, need_all)
-    print("usage: points.py report LOG OUT | merge DIR ...", file=sys.stderr)
+    print("usage: points.py report LOG OUT | formal DIR | merge DIR ...", file=sys.stderr)
     return 2
 
 

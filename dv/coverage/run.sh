@@ -2,7 +2,7 @@
 # Line and branch coverage of the RTL in Verilator over the rows of dv/coverage/tests.list: dv/coverage/run.sh
 # COV_JOBS sets the runs at a time and the C++ build jobs, COV_MIN the line and branch figure the
 # target needs (percent), COV_LIST another list of rows, COV_REGRESS the regression's folder whose
-# cover points are merged with these runs' (build/regress).
+# cover points are merged with these runs' (build/regress), COV_FORMAL the proofs' (build/formal).
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -119,13 +119,15 @@ echo "$rows" | xargs -P "$jobs" -L 1 bash -c 'run_one "$1" "$2" "$3" "$4"' _ > "
 python3 dv/coverage/report.py "$out" "${COV_MIN:-90}"
 rc=$?
 
-# Cover points of these runs and of the last whole regression (build/regress, or COV_REGRESS). CI
-# sets COV_REGRESS=later and merges them in a step of its own once both have finished.
+# Cover points of these runs, of the last whole regression (build/regress, or COV_REGRESS) and of
+# the last proofs (build/formal, or COV_FORMAL). CI sets COV_REGRESS=later and merges them in a
+# step of its own once all have finished.
 regress=${COV_REGRESS:-build/regress}
+formal=${COV_FORMAL:-build/formal}
 if [ "$regress" = later ]; then
-  echo "coverage: cover points to be merged with the regression's in a later step"
+  echo "coverage: cover points to be merged with the regression's and the proofs' in a later step"
 else
-  python3 dv/coverage/points.py merge "$out" "$regress" || rc=1
+  python3 dv/coverage/points.py merge "$out" "$regress" "$formal" || rc=1
 fi
 times > "$out/times"
 echo "coverage: $(($(date +%s) - began)) s, $(tail -n 1 "$out/times" | sed 's/m/ /g; s/s//g' |
