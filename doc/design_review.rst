@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it, wit
 requirements and the plan in hand. They worked concrete cases through it and reported faults they
 could show. A second reading of the plan added cases R-1 to R-6, and the protocol models added M-1
 to M-3. Later changes to the receive path, the exchange and adaptation were reviewed the same way,
-and the new tests at the ports found the cases L-1 to L-14 along with that review. Each row gives the failing case, its severity, the change made and the test or run that
-covers it. The status of each covering test is in the known-issues list when it does not pass.
+and the new tests at the ports found the cases L-1 to L-14 along with that review. Row F-1 states
+the case of L-4 in full, with the port hold and the write of the same cycle, as a proof covers it.
+Each row gives the failing case, its severity, the change made and the test or run that covers it. The status of each covering test is in the known-issues list when it does not pass.
 
 .. list-table::
    :header-rows: 1
@@ -241,3 +242,14 @@ covers it. The status of each covering test is in the known-issues list when it 
      - The receive check's burst-end entry carries the mode, the corrected header bits and a flag
        for a header decided before the last link-up. Adaptation keeps no queue or count of its own.
      - ``make adapt``, tests ``adapt_step``, ``la_cut_burst``, ``cut_short_fec``, ``cut_burst``
+   * - F-1
+     - The ACK builder's bitmap read meets the receive side: it is refused while a duplicate check,
+       verdict or base step holds the RAM port, or it is granted in the cycle that writes its word,
+       and the RAM returns the old word. A read dropped on refusal or a stale word reports received
+       seqs missing, and they are resent.
+     - medium
+     - A refused read is asked again for the same word in the next cycle, and the write of the
+       cycle of a granted read is forwarded to the builder.
+     - proof ``rxchk_bitmap`` (``make formal``), bound assertions ``builder_read_served``,
+       ``builder_read_never_lost``, ``builder_read_granted_when_free``, ``builder_read_forwarded``
+       and ``bitmap_read_presented_again`` (no top-level test makes the reads meet)

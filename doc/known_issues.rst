@@ -70,19 +70,22 @@ Weaknesses found in the design
   wait for the next burst. If the peer's next ACK never arrives they are then resent although they
   may have been received. Each is still sent at most once per burst.
 - The ACK builder's bitmap read is retried when the receive side holds the port, and sees the write
-  of the same cycle, with bound assertions on both. The receive check's bound checker counts the
-  cycles in which the builder's read is refused because the receive side holds the port, and every
-  top-level run prints that count as the cover point "ACK builder's bitmap read meets a receive-side
-  access". No run reaches it: ``bitmap_read_meet`` (copies of bursts 0 to 95 idle cycles after the
-  original, default seed 1, ``small_deep`` seed 2), ``ack_read_collide``, ``rx_worst_mix``,
-  ``rx_region_after_cut``, ``rx_burst_shapes`` and ``skip_lost`` at ``min`` all count 0, and so did
-  a form of ``bitmap_read_meet`` with 16 KiB bursts and five times the traffic (``min``, seed 2),
-  which was not kept. The build
-  starts only once the receive check is idle and reads one bitmap word a cycle, so a meeting needs the
-  next region's first fragment within the few cycles of a scan over a wide open span (many
-  unresolved seqs between base and end), which these tests do not build. The point is therefore
-  reported but not yet among the points that ``make coverage`` requires, and the fix is still shown
-  only by its assertions and a unit testbench outside the project.
+  of the same cycle. The proof ``rxchk_bitmap`` (``make formal``, Verification, section "Formal
+  proofs") checks this on the receive bitmap at its smallest window and proves that the builder
+  asks again for a refused word, and its cover task reaches a refused read, a refused read of the
+  word being written and a granted read forwarded from that write. Its check of the word returned
+  is bounded at 9 cycles from reset, so it does not reach a word that base has passed. Bound
+  assertions in the receive check and the ACK unit state the retry and the forward in simulation,
+  where they never trigger. No top-level simulation reaches the meeting:
+  ``bitmap_read_meet`` (copies of bursts 0 to 95 idle cycles after the original, default seed 1,
+  ``small_deep`` seed 2), ``ack_read_collide``, ``rx_worst_mix``, ``rx_region_after_cut``,
+  ``rx_burst_shapes`` and ``skip_lost`` at ``min`` all count 0 for the cover point "ACK builder's
+  bitmap read meets a receive-side access", and so did a form of ``bitmap_read_meet`` with 16 KiB
+  bursts and five times the traffic (``min``, seed 2), which was not kept. The build starts only
+  once the receive check is idle and reads one bitmap word a cycle, so a meeting needs the next
+  region's first fragment within the few cycles of a scan over a wide open span (many unresolved
+  seqs between base and end), which these tests do not build. The point is required by ``make
+  coverage`` and CI, and is hit by the proof's cover task only.
 - With the reset table, RS(255,223) is left below 2.5 symbol errors per codeword, close to its
   entry at 3.0. Bursts of one IRS block at 2.3 to 2.5 errors per codeword can move between
   RS(255,239) and RS(255,223) every few bursts (modelled at up to 77 changes per 1,000 such bursts,

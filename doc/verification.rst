@@ -108,6 +108,22 @@ choice is free, the property holds for every item.
        the decoder returns the nearest codeword's message and distance within
        three bits and refuses every word at four bits.
      - all inputs
+   * - ``rxchk_bitmap`` (bmc)
+     - ``bnh_rxchk_bitmap`` at its smallest window (256 seqs, 8 words,
+       16 pending verdicts); free header checks, SKIPs and verdicts, a
+       builder that asks again for a refused word, one watched bit of the
+       ring of two windows
+     - A granted read returns the watched bit as the specification defines
+       it in the cycle of the grant, with the write of that cycle. A read is
+       granted in every cycle without a header check, queued verdict or base
+       step. base steps only past resolved seqs and by at most a window.
+     - 9 cycles
+   * - ``rxchk_bitmap`` (builder)
+     - ``bnh_ack_build`` at a window of 256 seqs and one class, with a
+       receive side that grants at random and free base, end and starts
+     - A refused bitmap read is asked again, for the same word, in the next
+       cycle, except across a restart.
+     - unbounded
 
 The header proof does not decode the Golay words itself. Checking ten word
 decoders at once, or even one word decoder with a free message and error,
@@ -132,6 +148,56 @@ visit before the one that picks, 4 cycles) are the smallest that pass: one
 less fails the proof.
 An induction proof that a planted bug leaves undecided still fails the
 target; the bounded task of the same unit gives the counterexample.
+
+Receive bitmap read port
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ACK builder's bitmap read meets the receive side in two ways that no
+top-level test reaches: it is refused while a duplicate check, verdict or
+base step holds the RAM port, and it is granted in the cycle that writes its
+word. ``formal/rxchk/rxchk_bitmap.sby`` checks both at the smallest window
+(``BUF_BYTES`` of 64 KiB, so 256 seqs in 8 words of 64 bits, and the
+fixed 16 pending verdicts).
+
+The harness keeps its own copy of the bitmap for one watched bit of the ring
+of two windows. A SKIP in the window and a good verdict set it, in the cycle
+the receive side would write it, and it is cleared when base steps so far
+that the position leaves the seqs behind base. It is kept as the builder
+must read it by the Interface specification (sections "Acknowledgment" and
+"Receive") and the Microarchitecture (sections "bnh_rxchk, bnh_reorder and
+bnh_ack" and "bnh_rxchk and bnh_ack"): the resolved flag for a seq in
+``[base, base + WINDOW)``, one for a seq behind base, because every seq
+below base is resolved, and zero for a seq past the window. The word of the
+grant cycle includes that cycle's write. The window is measured from the
+unit's own base, and the harness asserts that base only passes resolved
+seqs. Its environment gives each verdict to the oldest accepted fragment
+without one (accepted as the unit answered), never sends a SKIP for a seq
+whose fragment is still pending, and, as the builder does, presents a
+refused read again with the same word unless a link-up or link-down
+intervenes. The builder task proves that last point of ``bnh_ack_build``
+itself.
+
+The cover task reaches a refused read (``read_refused``), a refused read of
+the word that the receive side writes in that cycle
+(``read_refused_while_written``) and a granted read forwarded from the write
+of its cycle (``read_forwarded``), each within 4 cycles of reset. A cover
+statement that is not reached fails the task. These covers hit the test
+plan's cover point for the meeting (Verilator builds and coverage, section
+"Cover points").
+
+The word check is bounded at 9 cycles from reset (bitwuzla). The tenth
+cycle took the solver about four times as long as the first nine, and
+property-directed reachability had not converged after 3 minutes on the
+word check or 5 minutes on the base properties. Closing it would need
+invariants that tie the RAM words, the forward registers and the base
+search pipeline to the copy, which the harness does not state. Within 9
+cycles base moves inside its first word only, so a word that base has passed
+is not reached, and the all-ones rule is checked only for the words behind
+base at reset. The grant and base properties are checked to the same depth,
+and the builder task is unbounded. With the shared machine heavily loaded,
+``make formal`` took 69 s wall for the bmc task, 154 s for the builder task
+and 3 s for the cover task, which SymbiYosys ran side by side in 157 s,
+about 212 CPU seconds together.
 
 What the proofs leave out
 -------------------------
@@ -161,6 +227,12 @@ What the proofs leave out
   duplicates. Its induction rests on invariants stated as assertions in the
   wrapper (the lookup runs ahead of delivery by the queued jobs, which hold
   the next numbers in order).
+- ``rxchk_bitmap`` checks the word returned only within 9 cycles of reset,
+  so not after base has left its first word. It states no bound on how long
+  the receive side may keep the port when checks and verdicts keep coming,
+  only that a read is granted in the first cycle the port is free. Its
+  verdicts take the order of the unit's own answers, so it does not check
+  the duplicate check itself.
 - ``hdr`` rests on the word contract, which holds by the exhaustive
   simulation ``golay_word`` and by no proof. The simulation takes about 40 s
   of processor time in Verilator. The header task also assumes that the
@@ -196,6 +268,12 @@ bound outside ``SYNTHESIS``.
      - ``bnh_reorder_lookup_chk`` (``formal/reorder/``): ``ap_job_in_order``,
        ``ap_job_queue_bound``
      - yes, bound through the simulation file list ``rtl/bnh_sim.f``
+   * - ``rxchk_bitmap``
+     - ``bnh_rxchk_chk``: ``builder_read_served``, ``builder_read_never_lost``,
+       ``builder_read_granted_when_free``, ``builder_read_forwarded``;
+       ``bnh_ack_chk``: ``bitmap_read_presented_again``
+     - yes, but no top-level test makes the reads meet, so the retry and
+       forward assertions never trigger there
    * - ``hdr``
      - ``bnh_hdr_code_chk`` (``formal/hdr/``): ``correct_a``, ``detect_a``;
        ``bnh_hdr_dec_chk``: ``good_is_near_a``, ``latency_a``
@@ -206,6 +284,11 @@ bound outside ``SYNTHESIS``.
        within three bits of the received block in every word with the count
        of corrected bits, and ``hdr_corrupt`` checks that headers with four
        flips in a word are refused and counted.
+
+The word check of ``rxchk_bitmap`` needs the harness's copy of the bitmap,
+so it is proof-only. In simulation ``builder_read_forwarded`` checks the
+forwarded word and ``builder_read_granted_when_free`` the grant, and the
+assertion on base, ``span_within_window``, bounds end against base only.
 
 The deficit bound and the scheduler's liveness rest on the assumption on
 class_ok above, which the full design does not meet, so they are proof-only.
@@ -279,6 +362,12 @@ bugs and never part of the product.
      - a snooped write takes the read's slot instead of its own
      - prove: watched entry delivered from its own slot
 
+   * - ``bnh_rxchk_bitmap``
+     - same-cycle write not forwarded to the builder (``ack_byp_q <= 1'b0``)
+     - bmc: watched bit of a granted read, at step 3
+   * - ``bnh_ack_build``
+     - scan steps on a refused read (``rd_issue = rd_want``)
+     - builder: refused read asked again
    * - ``bnh_hdr_dec``
      - Golay words taken from the block in reverse order
      - header: fields returned

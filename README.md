@@ -49,7 +49,7 @@ make formal                    # SymbiYosys proofs
 make adapt                     # adaptive goodput against every fixed mode at four BERs, outside CI
 make model                     # protocol models (rumur), outside CI
 make mutants                   # every planted fault against its own test
-make coverage                  # Verilator line and branch coverage, and the cover points with those of the last make test
+make coverage                  # Verilator line and branch coverage, and the cover points with those of the last make test and make formal
 make synth                     # full-size chip synthesis and timing, outside CI
 make pnr                       # unit layouts at the sign-off build, both corners, equivalence, outside CI
 make gl                        # sign-off netlist (gl-netlist), reset test and smoke test (gl-sim), outside CI
@@ -65,9 +65,9 @@ CI runs `.ci/run`. The proofs start beside `make lint` and `make elab`; once lin
 priority, longest run first, so that its many short runs fill the cores that coverage (one long
 chain of model builds and runs) and the planted faults leave idle. A regression row that a
 planted-fault baseline has already run with the same test, seed, error rate and build, and passed,
-takes that run's log. A last step merges the cover points of the coverage runs and of the regression
-and fails when a point of the test plan was not hit or a report is missing. Each step prints its wall
-and CPU seconds, and each simulation takes one thread on one CPU (`tools/`). The Verilator runs of the
+takes that run's log. A last step merges the cover points of the coverage runs, of the regression and
+of the proofs' cover tasks, and fails when a point of the test plan was not hit or a report is
+missing. Each step prints its wall and CPU seconds, and each simulation takes one thread on one CPU (`tools/`). The Verilator runs of the
 top-level testbench (smoke, ber, reset_clk, ack_loss and expiry at `min` and `small_deep`) are the
 rows of `make coverage`, which builds them with coverage and fails a run on a design assertion as
 the regression does. The same runs without coverage are
@@ -131,9 +131,9 @@ target given. The regression runs each test at the seeds of `dv/tests/regress.li
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 235 ps to spare by the layout estimate, 1.17 M cells, on the RTL before the latest receive-path and exchange changes; the sign-off build on the current RTL meets it with 171 ps (`make gl-netlist`) | `make synth` |
 | Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 17 layouts pass, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros, 1,993 hold buffers, setup met by 774.9 ps at WC); the client and baseband ports now take the clock tree's arrival as the reference of their minimum delays, which took ingress from 46,248 to 4,630 hold buffers. Three rows (ingress, ACK, reorder) are not yet on the current RTL and constraints (listed) | `make pnr` |
 | Gate level, sign-off netlist | reset test and smoke test pass | reset test passes on the whole netlist of the current RTL (34,536 flop checks, every control output known), smoke test not passed (memory, listed) | `make gl` |
-| Line and branch coverage of the RTL | at least 90 % of each, every cover point of the test plan | 93.2 % of lines (2,559 of 2,745) and 94.7 % of branches (1,574 of 1,662), exclusions listed by the target; all 24 cover points of the test plan hit by the coverage runs and the regression together, merged in CI (`python3 dv/coverage/points.py merge build/cov build/regress` after `make test`); the design point of the ACK builder's bitmap read meeting a receive-side access is reported by every run and hit by none (listed) | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % of each, every cover point of the test plan | 93.2 % of lines (2,559 of 2,745) and 94.7 % of branches (1,574 of 1,662), exclusions listed by the target; all 24 cover points of the test plan hit by the coverage runs and the regression together, merged in CI (`python3 dv/coverage/points.py merge build/cov build/regress build/formal` after `make test` and `make formal`); the design point of the ACK builder's bitmap read meeting a receive-side access, now required as well, is reported by every run and hit by none (listed), and is hit by the cover task of the proof `rxchk_bitmap` | `make coverage` |
 | Planted faults | every row killed, at most two waived | 35 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32). m22 is killed at the default build by `cq_full_other_class`, on a class other than the last | `make mutants` |
-| Proofs | every task decided and passing | every task passes (689 s in CI) | `make formal` |
+| Proofs | every task decided and passing | every task passes (689 s in CI); the receive bitmap proof `rxchk_bitmap`, added since, passes alone in 157 s wall on the loaded machine, its word check bounded at 9 cycles | `make formal` |
 | Regression | no unexpected failure | 151 runs, all passing but `adapt_step` at the minimum build, which fails and is listed (the CI run described above) | `make test` |
 
 ## Release
