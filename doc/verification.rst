@@ -180,10 +180,14 @@ itself.
 The cover task reaches a refused read (``read_refused``), a refused read of
 the word that the receive side writes in that cycle
 (``read_refused_while_written``) and a granted read forwarded from the write
-of its cycle (``read_forwarded``), each within 4 cycles of reset. A cover
-statement that is not reached fails the task. These covers hit the test
-plan's cover point for the meeting (Verilator builds and coverage, section
-"Cover points").
+of its cycle (``read_forwarded``), each within 4 cycles of reset. These
+three hit the test plan's cover point for the meeting (Verilator builds and
+coverage, section "Cover points"). Two more show that the word check sees
+the rules for seqs outside the window: a granted read of a word behind base
+that is not live and returns ones (``read_behind_base``), and a granted read
+of a bit that base has stepped past inside its word
+(``read_after_base_step``). A cover statement that is not reached fails
+the task.
 
 The word check is bounded at 9 cycles from reset (bitwuzla). The tenth
 cycle took the solver about four times as long as the first nine, and

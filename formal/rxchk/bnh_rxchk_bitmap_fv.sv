@@ -330,6 +330,9 @@ module bnh_rxchk_bitmap_fv
       read_refused : cover (refused);
       read_refused_while_written : cover (refused && rx_wr_en && (rx_wr_word == rd_word));
       read_forwarded : cover (granted_q && u_dut.ack_byp_q);
+      read_behind_base : cover (check_q && expect_q && !u_dut.ack_live_q && !u_dut.ack_byp_q);
+      read_after_base_step :
+      cover (check_q && expect_q && (base[5:0] != '0) && (watch_pos[5:0] < base[5:0]));
     end
   end
 `endif
