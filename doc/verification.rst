@@ -192,16 +192,16 @@ the task.
 The word check is bounded at 9 cycles from reset (bitwuzla). The tenth
 cycle took the solver about four times as long as the first nine, and
 property-directed reachability had not converged after 3 minutes on the
-word check or 5 minutes on the base properties. Closing it would need
+word check or 10 minutes on the grant and base properties. Closing it would need
 invariants that tie the RAM words, the forward registers and the base
 search pipeline to the copy, which the harness does not state. Within 9
 cycles base moves inside its first word only, so a word that base has passed
 is not reached, and the all-ones rule is checked only for the words behind
 base at reset. The grant and base properties are checked to the same depth,
-and the builder task is unbounded. With the shared machine heavily loaded,
-``make formal`` took 69 s wall for the bmc task, 154 s for the builder task
-and 3 s for the cover task, which SymbiYosys ran side by side in 157 s,
-about 212 CPU seconds together.
+and the builder task is unbounded. In a whole ``make formal`` on the
+shared machine under heavy load, the bmc task took 65 s wall, the builder
+task 97 s and the cover task 4 s, run side by side in 98 s and 142 process
+seconds together, and the whole target 479 s wall.
 
 What the proofs leave out
 -------------------------

@@ -133,7 +133,7 @@ target given. The regression runs each test at the seeds of `dv/tests/regress.li
 | Gate level, sign-off netlist | reset test and smoke test pass | reset test passes on the whole netlist of the current RTL (34,536 flop checks, every control output known), smoke test not passed (memory, listed) | `make gl` |
 | Line and branch coverage of the RTL | at least 90 % of each, every cover point of the test plan | 93.2 % of lines (2,559 of 2,745) and 94.7 % of branches (1,574 of 1,662), exclusions listed by the target; all 24 cover points of the test plan hit by the coverage runs and the regression together, merged in CI (`python3 dv/coverage/points.py merge build/cov build/regress build/formal` after `make test` and `make formal`); the design point of the ACK builder's bitmap read meeting a receive-side access, now required as well, is reported by every run and hit by none (listed), and is hit by the cover task of the proof `rxchk_bitmap` | `make coverage` |
 | Planted faults | every row killed, at most two waived | 35 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32). m22 is killed at the default build by `cq_full_other_class`, on a class other than the last | `make mutants` |
-| Proofs | every task decided and passing | every task passes (689 s in CI); the receive bitmap proof `rxchk_bitmap`, added since, passes alone in 157 s wall on the loaded machine, its word check bounded at 9 cycles | `make formal` |
+| Proofs | every task decided and passing | every task passes (689 s in CI); with the receive bitmap proof `rxchk_bitmap` added since, the whole target passes in 479 s wall on the loaded 8-core machine, 98 s of it in the three tasks of `rxchk_bitmap` side by side (142 process seconds), whose word check is bounded at 9 cycles | `make formal` |
 | Regression | no unexpected failure | 151 runs, all passing but `adapt_step` at the minimum build, which fails and is listed (the CI run described above) | `make test` |
 
 ## Release
