@@ -32,7 +32,8 @@ module bnh_rxchk_chk
     input logic                      ram_wr_en,
     input logic     [           7:0] ram_wr_addr,
     input logic     [          63:0] ram_wr_data,
-    input logic                      rx_rd_en,          // the receive side reads the bitmap
+    input logic                      hop_valid,         // duplicate check of a header
+    input logic                      base_req,          // base step waiting for the port
     input logic     [          63:0] ack_rd_data,
     input logic                      vop_valid,
     input logic     [     PEND_AW:0] dq_count,
@@ -137,10 +138,12 @@ module bnh_rxchk_chk
       ack_rd_addr
   ));
 
-  // The port is the builder's in every cycle without a receive-side read, and
-  // a granted read of the word written in its cycle returns that write
+  // The port is the builder's in every cycle without a header check, queued
+  // verdict or base step, and a granted read of the word written in its cycle
+  // returns that write
   builder_read_granted_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_rd_en && !rx_rd_en |-> ack_rd_gnt);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_rd_en && !hop_valid && (vq_count == '0) && !base_req |-> ack_rd_gnt);
 
   builder_read_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -232,7 +235,8 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .ram_wr_en       (u_bitmap.ram_wr_en),
     .ram_wr_addr     (8'(u_bitmap.ram_wr_addr)),
     .ram_wr_data     (u_bitmap.ram_wr_data),
-    .rx_rd_en        (u_bitmap.r_valid),
+    .hop_valid       (u_bitmap.hop_valid),
+    .base_req        (u_bitmap.base_req),
     .ack_rd_data     (rxc_ack_bm_rd_data),
     .vop_valid       (vop_valid),
     .dq_count        (u_data.dq_count),
