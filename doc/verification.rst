@@ -120,7 +120,8 @@ choice is free, the property holds for every item.
      - 9 cycles
    * - ``rxchk_bitmap`` (builder)
      - ``bnh_ack_build`` at a window of 256 seqs and one class, with a
-       receive side that grants at random and free base, end and starts
+       receive side that grants at random, free starts and restarts, and
+       free base and end at most a window apart
      - A refused bitmap read is asked again, for the same word, in the next
        cycle, except across a restart.
      - unbounded
@@ -371,7 +372,7 @@ bugs and never part of the product.
      - bmc: watched bit of a granted read, at step 3
    * - ``bnh_ack_build``
      - scan steps on a refused read (``rd_issue = rd_want``)
-     - builder: refused read asked again
+     - the builder harness run bounded: refused read asked again, at step 3
    * - ``bnh_hdr_dec``
      - Golay words taken from the block in reverse order
      - header: fields returned
