@@ -20,11 +20,15 @@ module bnh_ack_chk
     input logic     [ 7:0] bm_rd_addr,
     input logic            cnt_fail,
     input cnt_inc_t        cnt,
-    input logic            expanding,
-    input logic            capture_start
+    input logic            sec_accept,
+    input logic            expand_start,
+    input logic            expand_finish,
+    input logic            all_applied,
+    input logic            sec_lost
 );
 
   localparam int unsigned SEC_MAX = ACK_HEAD_BYTES + WINDOW / 8 + CRC32_BYTES;
+  localparam int unsigned EXPAND_MAX = WINDOW / 64 + 1 + ACK_SEC_BEATS_MAX + 3;
   function automatic cnt_inc_t own_lanes();
     cnt_inc_t lanes;
     lanes               = '0;
@@ -85,9 +89,45 @@ module bnh_ack_chk
   own_counter_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) (cnt & ~OWN_LANES) == '0);
 
-  // The next section arrives only after the last one was expanded
-  expansion_not_cut :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_start |-> !expanding);
+  // SECTION APPLICATION
+  // Every section judged whole is applied once, in order: an ALL section at
+  // once, any other by one expansion that runs to its last word. One runs and
+  // one waits, each in its own bank of the section store.
+  logic [1:0] open_count;  // judged whole and not yet applied
+  logic       applied;
+
+  assign applied = all_applied || expand_finish;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_count <= '0;
+    end else begin
+      open_count <= open_count + 2'(sec_accept) - 2'(applied) - 2'(sec_lost);
+    end
+  end
+
+  section_applied_after_judged :
+  assert property (@(posedge clk) disable iff (!rst_n) applied |-> ((open_count != '0) || sec_accept));
+
+  sections_open_at_most_two :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count <= 2'd2);
+
+  expansion_runs_to_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expand_start |=> (!expand_start && !all_applied) [* 0: $] ##1 expand_finish);
+
+  expansion_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) expand_start |-> ##[1:EXPAND_MAX] expand_finish);
+
+  section_applied_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (open_count != '0) |-> ##[0:EXPAND_MAX + 1] applied);
+
+  // A section is dropped only if the second region after it starts before its
+  // expansion ends, so the region between them with its two gaps must last
+  // longer than one expansion
+  section_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) !sec_lost);
 
 endmodule
 
@@ -111,7 +151,10 @@ bind bnh_ack bnh_ack_chk #(
     .bm_rd_addr   (ack_rxc_bm_rd_addr),
     .cnt_fail     (ack_csr_cnt[CNT_ACK_FAIL] != '0),
     .cnt          (ack_csr_cnt),
-    .expanding    (u_parse.ex_state != 2'd0),
-    .capture_start(u_parse.cap_start)
+    .sec_accept   (u_parse.u_expand.sec_valid),
+    .expand_start (u_parse.u_expand.ex_start),
+    .expand_finish(u_parse.u_expand.ex_finish),
+    .all_applied  (u_parse.u_expand.all_go),
+    .sec_lost     (u_parse.u_expand.sec_lost)
 );
 `endif

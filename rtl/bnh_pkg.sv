@@ -210,6 +210,15 @@ package bnh_pkg;
     logic [SEQ_W-1:0] end_seq;
   } peer_ack_t;
 
+  // Peer ACK section judged whole, waiting for its expansion
+  typedef struct packed {
+    logic [15:0]      body;     // body bytes
+    ack_form_e        form;
+    logic [SEQ_W-1:0] end_seq;
+    logic [SEQ_W-1:0] base;
+    logic             bank;     // section store bank
+  } peer_sec_t;
+
   // RECEIVE SIDE TRANSACTIONS
 
   // Fragment accepted for the reorder store, after the duplicate check
