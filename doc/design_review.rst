@@ -241,3 +241,15 @@ covers it. The status of each covering test is in the known-issues list when it 
      - The receive check's burst-end entry carries the mode, the corrected header bits and a flag
        for a header decided before the last link-up. Adaptation keeps no queue or count of its own.
      - ``make adapt``, tests ``adapt_step``, ``la_cut_burst``, ``cut_short_fec``, ``cut_burst``
+   * - L-15
+     - A peer DATA burst with FEC off cut off by the next header right after its ACK section: the
+       next region's first beat arrived in the cycle of the section's check, which dropped an ALL
+       result and reset a BITMAP or RANGES expansion. The result was still counted, so the planner
+       waited up to 1,023 cycles for a scan, freed fragments stayed held and missing ones were not
+       queued until a later section arrived.
+     - low
+     - The section store has a bank per region, and one judged section waits while the previous
+       one expands. The check no longer reads the capture's length register.
+     - bound assertions ``section_applied_after_judged``, ``expansion_runs_to_end``,
+       ``section_applied_in_time`` and ``section_not_lost`` in the ACK unit's checker. No top-level
+       test yet places the next region on the check cycle.

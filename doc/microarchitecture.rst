@@ -428,6 +428,21 @@ body has at most 255 ranges in 17 beats, so the peer ACK is handed on at most 14
 section's CRC check (129 + 17 and 3 cycles to start). A RANGES body whose ranges are empty, out of
 order or past end is not applied.
 
+A burst cut off by the next header can end right after its section, so the next region's first
+beat may arrive in the cycle of the section's check. The section store therefore has two banks,
+and each region captures into the other bank. A section judged whole is applied in the order of
+the checks. An ALL section is handed on at once, and any other section starts its expansion in
+the cycle after the check, or waits in a one-entry slot while the previous expansion finishes. The
+next region's capture resets neither. The check takes the section length from its own pipeline
+stage, so a new region's first beat does not change it.
+
+Two sections can be held, one expanding and one waiting. The second region after a section must
+therefore not start before that section's expansion ends, which holds when the region between
+them, with the gaps on either side, lasts longer than one expansion (149 cycles). A
+region that starts in the bank of a section not yet applied drops that section rather than expand
+overwritten beats. The ACK unit's bound checker reports such a drop, and it checks that every
+section judged whole is applied exactly once and that each expansion runs to its last word.
+
 bnh_reorder
 ~~~~~~~~~~~
 

@@ -59,6 +59,7 @@ TESTS = {
     "bnh_txbuf_walk.sv": "ack_loss",
     "bnh_txbuf_rtx.sv": "ack_loss",
     "bnh_burst_fsm.sv": "ack_loss",
+    "bnh_ack_expand.sv": "ack_loss",
     "bnh_ack_parse.sv": "ack_loss",
     "bnh_ack_build.sv": "ack_loss",
     "bnh_ack_ranges.sv": "ack_loss",
