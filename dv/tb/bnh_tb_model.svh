@@ -1160,9 +1160,11 @@ class bnh_beat_hook;
   int hdr_spoil_left;  // headers still to spoil that change mode (sender) or request (receiver)
   bit spoil_mode_change;
   bit spoil_req_change;
+  int ack_spoil_left;  // DATA bursts still to get the last byte of their ACK section spoilt (FEC off)
 
   // What was done
   int payload_spoils;
+  int ack_spoils;
   int skip_spoils;
   int span_seq[$];  // fragment over the destroyed block
   int span_prev[$];  // the fragment before it, -1 none
@@ -1241,6 +1243,11 @@ class bnh_beat_hook;
     pos = 0;
     slot_start = int'(h.ack_len);
     spoil_off = -1;
+    if (ack_spoil_left > 0 && mode == 0 && slot_start > 0) begin
+      spoil_off = slot_start - 1;
+      ack_spoil_left--;
+      ack_spoils++;
+    end
     flip_from = -1;
     prev_seq = -1;
     want_next = 0;

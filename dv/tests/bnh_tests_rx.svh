@@ -492,6 +492,232 @@
                             checked, env.apb[SIDE_B].cnt[RX_CNT_DUP_DROP]));
   endtask
 
+  // Each header at B's receive port with the beats on either side, for the cut cases
+  typedef struct {
+    longint cycle;
+    bit [511:0] data;
+    longint prev_cycle;  // last beat before the header
+    bit [511:0] prev_data;
+    longint next_cycle;  // first beat after the header, -1 not yet
+  } cas_hdr_t;
+
+  cas_hdr_t cas_hdrs[$];
+
+  task cas_watch();
+    longint last_cycle;
+    bit [511:0] last_data;
+    last_cycle = -1;
+    forever begin
+      @(posedge env.bb[SIDE_B].clk);
+      if (!env.bb[SIDE_B].rx_valid) continue;
+      if (cas_hdrs.size() != 0 && cas_hdrs[$].next_cycle < 0 && !env.bb[SIDE_B].rx_first)
+        cas_hdrs[$].next_cycle = bnh_log::cycle;
+      if (env.bb[SIDE_B].rx_first) begin
+        cas_hdr_t h;
+        h.cycle = bnh_log::cycle;
+        h.data = env.bb[SIDE_B].rx_data;
+        h.prev_cycle = last_cycle;
+        h.prev_data = last_data;
+        h.next_cycle = -1;
+        cas_hdrs.push_back(h);
+        if (cas_hdrs.size() > 64) void'(cas_hdrs.pop_front());
+      end
+      last_cycle = bnh_log::cycle;
+      last_data = env.bb[SIDE_B].rx_data;
+    end
+  endtask
+
+  // Burst as B would have heard it whole
+  function bnh_parsed cas_whole(bnh_burst_rec r);
+    bnh_burst_rec w;
+    w = new();
+    w.side = r.side;
+    w.index = r.index;
+    w.t_start = r.t_start;
+    w.t_end = r.t_end;
+    w.beats = r.beats;
+    w.killed_block = -1;
+    w.mode = r.mode;
+    return env.parser.parse(w);
+  endfunction
+
+  // A DATA burst of A, P, reaches B as its header alone, so its ACK section is new to B. P's header
+  // and section beats then reach B again just ahead of A's next DATA burst Q, whose header follows
+  // the last section beat at once. Q's own section fails its CRC, so P's section is the only one B
+  // can use: B's next burst must resend every seq that P shows missing. Sections of each form are
+  // reached in turn, FEC off. At the ports Q's first region beat comes one or two cycles after its
+  // header. It still reaches the parser after the check of P's section and after a short
+  // expansion, since the parser without the fix applies these sections too.
+  task t_cut_after_section();
+    string form_name[3] = '{"ALL", "BITMAP", "RANGES"};
+    int reached[3];
+    int tried[3];
+    int resends_checked;
+    int stuck = -1;
+    int span_goal;
+    burst_max = 16 * 1024;
+    frag = 256;
+    lifetime_us = 60000;
+    exp_timeouts = '{-1, -1};
+    bring_up(0);
+    corner_checks();
+    span_goal = env.buf_bytes / 256 - 64;
+    if (span_goal > 448) span_goal = 448;
+    tx_limit_both(backlog_blocks());
+    egress_ready(100);
+    rx_start_watchers();
+    rxq_gap_lo = 16;
+    rxq_gap_hi = 40;
+    rxq_traffic();
+    wait_data_bursts(SIDE_A, 2, 1000000);
+    wait_data_bursts(SIDE_B, 2, 1000000);
+    fork
+      cas_watch();
+    join_none
+    // A's beats reach B in runs of 32 consecutive cycles, so the replayed section, Q's header and
+    // Q's first region beat arrive back to back
+    env.ch.rx_run[SIDE_A] = 32;
+
+    for (int attempt = 0; attempt < 36 && !env.stop_requested; attempt++) begin
+      int want;
+      int sec_beats;
+      int missing[$];
+      int resent;
+      int form;
+      bit [103:0] f;
+      burst_hdr_t h;
+      bnh_burst_rec rp;
+      bnh_burst_rec rq;
+      bnh_parsed pp;
+      bnh_parsed pb;
+      cas_hdr_t qh;
+      bit sure_later[int];
+      bit found;
+      bit hit;
+      longint parsed_b;
+      string tag;
+
+      want = (reached[0] == 0 && attempt < 6) ? 0 : (reached[1] == 0 && attempt < 18) ? 1 : 2;
+      tag = $sformatf("case %0d, %s wanted", attempt, form_name[want]);
+
+      // Holes A never fills keep its base back, so that each later section spans many words and
+      // its expansion outlasts the few cycles before Q's region starts. Thirty-two holes make a BITMAP
+      // section, and the first alone a RANGES section.
+      if (want == 2 && hooks[SIDE_B].spoil_always.size() > 1) begin
+        hooks[SIDE_B].spoil_always.delete();
+        hooks[SIDE_B].spoil_always[stuck] = 1;
+        wait_data_bursts(SIDE_B, int'(env.bursts_with_frags[SIDE_B]) + 2, 1000000);
+      end
+      if (want != 0 && stuck < 0) begin
+        stuck = env.arq[SIDE_B].next_seq;
+        for (int i = 0; i < 64; i += 2) hooks[SIDE_B].spoil_always[(stuck + i) & 'hFFFF] = 1;
+        for (int i = 0; i < 60 && !env.stop_requested; i++) begin
+          bnh_parsed q;
+          wait_parsed(SIDE_A, env.bursts_parsed[SIDE_A], 400000, q);
+          if (q != null && q.ack_ok && seq_diff(q.ack_end, q.ack_base) >= span_goal) break;
+        end
+        bnh_log::info($sformatf("seq %0d of B held back, A's sections now span %0d seqs", stuck,
+                                seq_diff(env.last_parsed[SIDE_A].ack_end, env.last_parsed[SIDE_A].ack_base)));
+      end
+
+      wait_burst_start(SIDE_A);
+      wait_burst_start(SIDE_B);
+      env.ch.target_btype[SIDE_A] = int'(BURST_DATA);
+      env.ch.trunc_beats[SIDE_A] = 1;
+      env.ch.trunc_with_last[SIDE_A] = 1;
+
+      // P, cut to its header
+      wait_burst_start(SIDE_A);
+      rp = env.ch.cur[SIDE_A];
+      while (rp.beats.size() == 0 && !env.stop_requested) cycles(1);
+      if (rp.rx_beats != 1 || !bnh_codec::hdr_decode_clean(rp.beats[0][255:0], f)) begin
+        env.ch.trunc_beats[SIDE_A] = 0;
+        env.ch.target_btype[SIDE_A] = -1;
+        bnh_log::info($sformatf("%s: A's burst %0d not cut to its header, tried again", tag, rp.index));
+        continue;
+      end
+      h = burst_hdr_t'(f);
+      sec_beats = (int'(h.ack_len) + 63) / 64;
+      env.ch.prefix_rec[SIDE_A] = rp;
+      env.ch.prefix_beats[SIDE_A] = 1 + sec_beats;
+      env.ch.prefix_gap[SIDE_A] = 0;
+      hooks[SIDE_A].ack_spoil_left = 1;
+
+      // Q, with P's header and section just ahead of it
+      while (env.ch.prefix_rec[SIDE_A] != null && !env.stop_requested) cycles(1);
+      rq = env.ch.cur[SIDE_A];
+      env.ch.target_btype[SIDE_A] = -1;
+      pp = cas_whole(rp);
+      if (!pp.ack_ok) begin
+        bnh_log::error(tag, "P's ACK section well formed", "not parsed");
+        continue;
+      end
+      form = pp.ack_form;
+      tried[form]++;
+      // The section arrived whole, so B's sender owes what it shows missing. The fragments A got
+      // after building it stay to be checked against a later section.
+      sure_later = env.arq[SIDE_B].sure;
+      env.arq[SIDE_B].sure.delete();
+      env.arq[SIDE_B].on_ack(pp, 1'b1);
+      env.arq[SIDE_B].sure = sure_later;
+      for (int x = pp.ack_base; seq_before(x & 'hFFFF, env.arq[SIDE_B].next_seq); x++)
+        if (!pp.is_resolved(x & 'hFFFF) && env.arq[SIDE_B].sent.exists(x & 'hFFFF)) missing.push_back(x & 'hFFFF);
+
+      while (env.ch.last_done[SIDE_A] != rq && !env.stop_requested) cycles(1);
+      parsed_b = env.bursts_parsed[SIDE_B];
+      wait_parsed(SIDE_B, parsed_b, 200000, pb);
+
+      // Reach: Q's header right after P's last section beat, and Q's first region beat within two
+      // cycles of it, the closest A's transmitter allows
+      found = 0;
+      foreach (cas_hdrs[i])
+        if (cas_hdrs[i].prev_data == rp.beats[sec_beats] && cas_hdrs[i].cycle >= rq.t_start) begin
+          qh = cas_hdrs[i];
+          found = 1;
+        end
+      hit = found && qh.prev_cycle == qh.cycle - 1 && qh.next_cycle >= 0 && qh.next_cycle <= qh.cycle + 2;
+      if (hit) reached[form]++;
+
+      resent = 0;
+      if (pb != null)
+        foreach (pb.frags[i])
+          foreach (missing[j]) if (int'(pb.frags[i].h.seq) == missing[j]) resent++;
+      bnh_log::info($sformatf("%s: P burst %0d %s section of %0d beats, base %0d end %0d; Q burst %0d header %s%0d cycles after its last beat, first region beat %0d after; B's burst %0d resends %0d of the %0d seqs P shows missing",
+                              tag, rp.index, form_name[form], sec_beats, pp.ack_base, pp.ack_end, rq.index,
+                              found ? "" : "not seen, ", found ? qh.cycle - qh.prev_cycle : -1,
+                              found ? qh.next_cycle - qh.cycle : -1, pb == null ? -1 : pb.rec.index, resent,
+                              missing.size()));
+      if (pb == null || pb.rec.t_start < rq.t_start) begin
+        bnh_log::error(tag, "B's burst after Q parsed", "none");
+        continue;
+      end
+      if (missing.size() != 0) begin
+        resends_checked += missing.size();
+        // A burst too full for the rest carries them over, which the model's room check covers
+        expect_true(resent == missing.size() || (resent != 0 && pb.used + 32 + 288 > burst_max), {tag, " resends"},
+                    $sformatf("all %0d seqs P shows missing resent in B's next burst, or as many as fit",
+                              missing.size()), $sformatf("%0d, %0d bytes used", resent, pb.used));
+      end
+      if (reached[0] != 0 && reached[1] != 0 && reached[2] != 0) break;
+    end
+
+    for (int k = 0; k < 3; k++)
+      expect_true(reached[k] != 0, $sformatf("%s case reached", form_name[k]),
+                  "Q's header right after P's last section beat, its first region beat within 2 cycles",
+                  $sformatf("%0d of %0d tries", reached[k], tried[k]));
+    expect_true(hooks[SIDE_A].ack_spoils != 0, "Q sections spoilt", "at least one", "none");
+    expect_true(resends_checked != 0, "resends checked", "seqs shown missing by P", "none");
+    env.ch.rx_run[SIDE_A] = 0;
+    hooks[SIDE_B].spoil_always.delete();
+    stop_all();
+    for (int s = 0; s < 2; s++) tail_frames(s, 40);
+    wait_quiet(3000000, "cut_after_section");
+    drain();
+    check_counters();
+    bnh_log::info($sformatf("cut after section: reached ALL %0d, BITMAP %0d, RANGES %0d; %0d missing seqs checked resent",
+                            reached[0], reached[1], reached[2], resends_checked));
+  endtask
+
   // ACK ready within 384 cycles after bursts without a usable region
   task t_rx_burst_shapes();
     string names[6] = '{"header without region", "region lost to a cut-off", "cut-off mid-region",
@@ -751,6 +977,7 @@
     case (name)
       "rx_worst_mix": t_rx_worst_mix();
       "rx_region_after_cut": t_rx_region_after_cut();
+      "cut_after_section": t_cut_after_section();
       "rx_burst_shapes": t_rx_burst_shapes();
       "rx_window_unaligned": t_rx_window_unaligned();
       "tx_rate_160": t_tx_rate_160();
