@@ -60,6 +60,7 @@ module bnh_ack
     input  logic                                             buf_ack_pbm_rd_en,
     input  logic        [                6:0]                buf_ack_pbm_rd_addr,
     output logic        [               63:0]                ack_buf_pbm_rd_data,
+    input  logic                                             buf_ack_scan_busy,
 
     // Adaptation, registers and counters
     output logic            ack_la_fail,
@@ -127,7 +128,8 @@ module bnh_ack
       .peer       (ack_buf_peer),
       .pbm_rd_en  (buf_ack_pbm_rd_en),
       .pbm_rd_addr(buf_ack_pbm_rd_addr),
-      .pbm_rd_data(ack_buf_pbm_rd_data)
+      .pbm_rd_data(ack_buf_pbm_rd_data),
+      .scan_busy  (buf_ack_scan_busy)
   );
 
   assign ack_la_fail = ack_bst_peer_done && !ack_bst_peer_ok;

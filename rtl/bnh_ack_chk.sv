@@ -92,7 +92,9 @@ module bnh_ack_chk
   // SECTION APPLICATION
   // Every section judged whole is applied once, in order: an ALL section at
   // once, any other by one expansion that runs to its last word. One runs and
-  // one waits, each in its own bank of the section store.
+  // one waits, each in its own bank of the section store. A section may also
+  // wait for the transmit store's scan of the last one, so it is applied within
+  // the 1,024 cycles that the planner waits for a scan.
   logic [1:0] open_count;  // judged whole and not yet applied
   logic       applied;
 
@@ -120,8 +122,7 @@ module bnh_ack_chk
   assert property (@(posedge clk) disable iff (!rst_n) expand_start |-> ##[1:EXPAND_MAX] expand_finish);
 
   section_applied_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (open_count != '0) |-> ##[0:EXPAND_MAX + 1] applied);
+  assert property (@(posedge clk) disable iff (!rst_n) (open_count != '0) |-> ##[0:1023] applied);
 
   // A section is dropped only if the second region after it starts before its
   // expansion ends, so the region between them with its two gaps must last

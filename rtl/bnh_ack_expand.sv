@@ -28,7 +28,8 @@ module bnh_ack_expand
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ 6:0] pbm_rd_addr,  // upper bits zero in smaller builds
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [63:0] pbm_rd_data
+    output logic [63:0] pbm_rd_data,
+    input  logic        scan_busy     // the transmit store still reads the last peer ACK
 );
 
   localparam int unsigned WORDS = WINDOW / 64;
@@ -76,7 +77,9 @@ module bnh_ack_expand
   // One judged section waits here while the previous one expands. Each keeps its
   // own bank of the section store, so a capture into the bank of a section not
   // yet applied means three sections overlapped, and the older one is dropped
-  // rather than expanded from overwritten beats.
+  // rather than expanded from overwritten beats. A section also waits while the
+  // transmit store scans the last peer ACK, because its expansion would overwrite
+  // words the scan has not yet read.
   peer_sec_t               pend;
   logic                    pend_valid;
   logic                    pend_drop;
@@ -87,23 +90,25 @@ module bnh_ack_expand
   logic                    next_lost;
   logic                    all_go;
   logic                    sec_direct;
+  logic                    hold;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                    sec_lost;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sec_direct = (ex_state == EX_IDLE) && !pend_valid;
+  assign hold = scan_busy || peer_valid;
   assign next = pend_valid ? pend : sec;
   assign next_span = next.end_seq - next.base;
   assign next_all = next.form == ACK_ALL;
   assign next_lost = recapture && !next_all && (next.bank == recapture_bank);
-  assign next_go = (ex_state == EX_IDLE) && (pend_valid || sec_valid);
+  assign next_go = (ex_state == EX_IDLE) && !hold && (pend_valid || sec_valid);
+  assign sec_direct = next_go && !pend_valid;
   assign all_go = next_go && next_all;
   assign ex_start = next_go && !next_all && !next_lost;
   assign ex_abandon = recapture && (ex_state != EX_IDLE) && !ex_finish && (ex_bank == recapture_bank);
-  assign pend_drop  = recapture && pend_valid && (ex_state != EX_IDLE) && (pend.form != ACK_ALL) &&
-                      (pend.bank == recapture_bank);
-  assign sec_lost   = ex_abandon || pend_drop || (next_go && next_lost) ||
-                      (sec_valid && pend_valid && (ex_state != EX_IDLE));
+  assign pend_drop = recapture && pend_valid && !next_go && (pend.form != ACK_ALL) &&
+      (pend.bank == recapture_bank);
+  assign sec_lost = ex_abandon || pend_drop || (next_go && next_lost) ||
+      (sec_valid && pend_valid && !next_go);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -37,7 +37,8 @@ module bnh_ack_parse
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ 6:0] pbm_rd_addr,  // upper bits zero in smaller builds
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [63:0] pbm_rd_data
+    output logic [63:0] pbm_rd_data,
+    input  logic        scan_busy
 );
 
   localparam int unsigned SEC_AW = 5;
@@ -353,7 +354,8 @@ module bnh_ack_parse
       .peer          (peer),
       .pbm_rd_en     (pbm_rd_en),
       .pbm_rd_addr   (pbm_rd_addr),
-      .pbm_rd_data   (pbm_rd_data)
+      .pbm_rd_data   (pbm_rd_data),
+      .scan_busy     (scan_busy)
   );
 
 endmodule

@@ -240,6 +240,7 @@ module bnh_top
   logic buf_ack_pbm_rd_en;
   logic [6:0] buf_ack_pbm_rd_addr;
   logic [63:0] ack_buf_pbm_rd_data;
+  logic buf_ack_scan_busy;
   logic ack_la_fail;
 
   // UNITS
@@ -366,6 +367,7 @@ module bnh_top
       .buf_ack_pbm_rd_en  (buf_ack_pbm_rd_en),
       .buf_ack_pbm_rd_addr(buf_ack_pbm_rd_addr),
       .ack_buf_pbm_rd_data(ack_buf_pbm_rd_data),
+      .buf_ack_scan_busy  (buf_ack_scan_busy),
       .buf_csr_cnt        (buf_csr_cnt)
   );
 
@@ -633,6 +635,7 @@ module bnh_top
       .buf_ack_pbm_rd_en  (buf_ack_pbm_rd_en),
       .buf_ack_pbm_rd_addr(buf_ack_pbm_rd_addr),
       .ack_buf_pbm_rd_data(ack_buf_pbm_rd_data),
+      .buf_ack_scan_busy  (buf_ack_scan_busy),
       .ack_la_fail        (ack_la_fail),
       .ack_csr_lat_valid  (ack_csr_lat_valid),
       .ack_csr_lat        (ack_csr_lat),

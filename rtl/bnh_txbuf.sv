@@ -61,6 +61,7 @@ module bnh_txbuf
     output logic             buf_ack_pbm_rd_en,
     output logic      [ 6:0] buf_ack_pbm_rd_addr,
     input  logic      [63:0] ack_buf_pbm_rd_data,
+    output logic             buf_ack_scan_busy,
 
     output cnt_inc_t buf_csr_cnt
 );
@@ -533,6 +534,7 @@ module bnh_txbuf
   // No candidate can come before the next burst: a scan may still add some,
   // while a link-down drop leaves none
   assign buf_bst_rtx_idle   = (rtx_walk_idle && !scan_busy) || drain || linkdown_busy;
+  assign buf_ack_scan_busy  = scan_busy;
   assign buf_bst_scan_start = scan_start;
   assign buf_bst_drain      = drain;
 
