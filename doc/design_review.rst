@@ -249,7 +249,8 @@ covers it. The status of each covering test is in the known-issues list when it 
        queued until a later section arrived.
      - low
      - The section store has a bank per region, and one judged section waits while the previous
-       one expands. The check no longer reads the capture's length register.
+       one expands or the transmit store still scans it. The check no longer reads the capture's
+       length register.
      - bound assertions ``section_applied_after_judged``, ``expansion_runs_to_end``,
        ``section_applied_in_time`` and ``section_not_lost`` in the ACK unit's checker, test
        ``cut_after_section`` (the closest case the ports allow, which does not reach the check

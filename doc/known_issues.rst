@@ -65,16 +65,11 @@ Weaknesses found in the design
 - The ACK parser holds two peer sections, one expanding and one waiting, each in its own bank of
   the section store. A region that starts in the bank of a section not yet applied drops that
   section, which the bound assertion ``section_not_lost`` reports. This needs the region after a
-  section, with the gaps on either side, to last less than one expansion (up to 149 cycles). The
-  interface rules do not exclude it for bursts cut off by the next header, although no test
-  reaches it.
-- A waiting section starts its expansion as soon as the previous one ends, while the transmit
-  store may still scan the previous section. The scan then reads words that the newer section has
-  already written. Seqs below the newer base in its first word read as missing, so they can be
-  queued for a resend that the receiver drops as a duplicate. Before the waiting slot this could
-  already happen when a cut-off burst's next section was judged during the scan. No test reaches it.
-- A peer section whose burst is cut off right after it is now applied when the next region's first
-  beat meets its check. No top-level test reaches that cycle. In ``cut_after_section`` the next
+  section, with the gaps on either side, to last less than one expansion (up to 149 cycles) and
+  the transmit store's scan of the section before. The interface rules do not exclude it for
+  bursts cut off by the next header, although no test reaches it.
+- No top-level test reaches a peer section whose burst is cut off right after it with the next
+  region's first beat in the cycle of the section's check. In ``cut_after_section`` the next
   header follows the last section beat at once, but the next region's first beat reaches the
   parser too late to meet the check or a short expansion, and the test passes without the fix as
   well. The fix is shown by its assertions and by a unit testbench outside the project. With the

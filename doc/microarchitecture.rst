@@ -432,13 +432,16 @@ A burst cut off by the next header can end right after its section, so the next 
 beat may arrive in the cycle of the section's check. The section store therefore has two banks,
 and each region captures into the other bank. A section judged whole is applied in the order of
 the checks. An ALL section is handed on at once, and any other section starts its expansion in
-the cycle after the check, or waits in a one-entry slot while the previous expansion finishes. The
-next region's capture resets neither. The check takes the section length from its own pipeline
+the cycle after the check. A section waits in a one-entry slot while the previous expansion runs,
+and while bnh_txbuf still scans the last peer ACK (``buf_ack_scan_busy``), because an expansion
+would overwrite peer bitmap words that the scan has not yet read. The next region's capture resets
+neither. The check takes the section length from its own pipeline
 stage, so a new region's first beat does not change it.
 
 Two sections can be held, one expanding and one waiting. The second region after a section must
 therefore not start before that section's expansion ends, which holds when the region between
-them, with the gaps on either side, lasts longer than one expansion (149 cycles). A
+them, with the gaps on either side, lasts longer than one expansion (149 cycles) and the scan
+before it. A
 region that starts in the bank of a section not yet applied drops that section rather than expand
 overwritten beats. The ACK unit's bound checker reports such a drop, and it checks that every
 section judged whole is applied exactly once and that each expansion runs to its last word.
