@@ -202,9 +202,10 @@ bnh_rxchk, bnh_reorder and bnh_ack
      - The built section: length in bytes, read by beat, and a pulse when the planner has copied it.
    * - ``ack_bst_peer_*``
      - The peer's section just parsed: done pulse, CRC result, freed counts and capacities.
-   * - ``ack_buf_peer_*``, ``buf_ack_pbm_*``
+   * - ``ack_buf_peer_*``, ``buf_ack_pbm_*``, ``buf_ack_scan_busy``
      - The peer's ACK, accepted and expanded. The peer bitmap word layout matches the receive
-       bitmap. Bits of seqs in ``[base, end)`` are valid.
+       bitmap. Bits of seqs in ``[base, end)`` are valid. The next expansion waits while the scan
+       of the last ACK is busy.
 
 Units
 -----
