@@ -253,3 +253,17 @@ Each row gives the failing case, its severity, the change made and the test or r
      - proof ``rxchk_bitmap`` (``make formal``), bound assertions ``builder_read_served``,
        ``builder_read_never_lost``, ``builder_read_granted_when_free``, ``builder_read_forwarded``
        and ``bitmap_read_presented_again`` (no top-level test makes the reads meet)
+   * - L-15
+     - A peer DATA burst with FEC off cut off by the next header right after its ACK section: the
+       next region's first beat arrived in the cycle of the section's check, which dropped an ALL
+       result and reset a BITMAP or RANGES expansion. The result was still counted, so the planner
+       waited up to 1,023 cycles for a scan, freed fragments stayed held and missing ones were not
+       queued until a later section arrived.
+     - low
+     - The section store has a bank per region, and one judged section waits while the previous
+       one expands or the transmit store still scans it. The check no longer reads the capture's
+       length register.
+     - bound assertions ``section_applied_after_judged``, ``expansion_runs_to_end``,
+       ``section_applied_in_time`` and ``section_not_lost`` in the ACK unit's checker, test
+       ``cut_after_section`` (the closest case the ports allow, which does not reach the check
+       cycle)

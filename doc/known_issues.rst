@@ -69,6 +69,18 @@ Weaknesses found in the design
   delivered frames of up to 9,000 B in an eight-burst window and moves by about 3 points between
   runs of equal burst timing. The same seed gave 94.6 % while the answer without fragments also
   waited 64 cycles after the turnaround for the first slot, at 2,917 cycles per exchange.
+- The ACK parser holds two peer sections, one expanding and one waiting, each in its own bank of
+  the section store. A region that starts in the bank of a section not yet applied drops that
+  section, which the bound assertion ``section_not_lost`` reports. This needs the region after a
+  section, with the gaps on either side, to last less than one expansion (up to 149 cycles) and
+  the transmit store's scan of the section before. The interface rules do not exclude it for
+  bursts cut off by the next header, although no test reaches it.
+- No top-level test reaches a peer section whose burst is cut off right after it with the next
+  region's first beat in the cycle of the section's check. In ``cut_after_section`` the next
+  header follows the last section beat at once, but the next region's first beat reaches the
+  parser too late to meet the check or a short expansion, and the test passes without the fix as
+  well. The fix is therefore shown only by the bound assertions of the ACK unit, which hold in every
+  run but are not exercised at that cycle.
 - A burst that starts after the turnaround has passed but before our header goes out (while the
   transmit FIFO fills) still holds our answer, whose ACK section was read before that burst, so that
   burst's fragments are acknowledged only in the next exchange. In strict alternation this can
