@@ -497,6 +497,12 @@ with an allowed head. A class passed over without an allowed head keeps no defic
 rounds, classes that always have allowed fragments share the new-fragment bytes in proportion to
 their quanta.
 
+A chosen fragment waits for the planner until it is sent, and it can wait across the end of a
+burst. At link-up it is put back at the head of its queue, because the peer's capacities change
+there. The choice is then made again against the new capacities, and the fragment's lifetime runs
+as for any other head. A class 1 to 3 is given back the payload length it was charged for the
+fragment and keeps its visit, so link-ups do not change the shares.
+
 The quantum is at least 256 bytes, one block. A write of a smaller value to ``DRR_QUANTUM[c]``
 stores 256, which is what a read then returns. With fragments of at most 256 bytes every visit
 therefore sends at least one fragment, and a new fragment is chosen at least every 4 cycles while

@@ -221,8 +221,10 @@ lists in one RAM indexed by handle, and a fragment whose held beat is not yet wr
 ineligible together with everything behind it. The scheduler picks among allowed class heads, class
 0 first and deficit round robin among the rest. When a visit ends, the pointer moves in one cycle to
 the next DRR class with an allowed head, so the register's 256-byte minimum quantum gives a pick
-within two cycles of the planner allowing a class. Lifetime is checked at
-the head of each queue, and only eligible fragments can expire. A class holding ``TX_LIMIT`` blocks
+within two cycles of the planner allowing a class. The pick is held until the planner takes it,
+and a link-up withdraws it with a refund of the deficit it was charged. Lifetime is checked at
+the head of each queue, and only eligible fragments can expire. The head on offer is exempt until
+it is taken or withdrawn. A class holding ``TX_LIMIT`` blocks
 is backpressured on its own port.
 
 bnh_txbuf

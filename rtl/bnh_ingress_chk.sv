@@ -45,6 +45,7 @@ module bnh_ingress_chk
     input logic       [NUM_CLASSES_MAX-1:0]       sched_head_busy,
     input logic       [NUM_CLASSES_MAX-1:0]       bst_ing_class_ok,
     input logic                                   bst_ing_new_take,
+    input logic                                   bst_ing_linkup,
     // Class 0 has strict priority and no quantum
     /* verilator lint_off UNUSEDSIGNAL */
     input logic       [NUM_CLASSES_MAX-1:0][15:0] cfg_drr_quantum,
@@ -203,10 +204,17 @@ module bnh_ingress_chk
   assert property (ing_buf_free_pop |-> buf_ing_free_valid);
 
   // PLANNER HANDSHAKE
+  // An offer is held until it is taken, except at a link-up, which withdraws it
+  // because the peer's capacities are reloaded there
   ap_new_hold :
-  assert property (ing_bst_new_valid && !bst_ing_new_take |=> ing_bst_new_valid && $stable(
+  assert property (ing_bst_new_valid && !bst_ing_new_take && !bst_ing_linkup |=>
+      ing_bst_new_valid && $stable(
       ing_bst_new
   ));
+  ap_new_withdrawn :
+  assert property (ing_bst_new_valid && bst_ing_linkup |=> !ing_bst_new_valid);
+  ap_take_not_linkup :
+  assert property (bst_ing_linkup |-> !bst_ing_new_take);
   ap_new_nblk :
   assert property (ing_bst_new_valid |-> (ing_bst_new.nblk == len_blocks(ing_bst_new.len_m1)));
   ap_take_head :
@@ -394,6 +402,7 @@ bind bnh_ingress bnh_ingress_chk #(
     .sched_head_busy    (head_busy),
     .bst_ing_class_ok   (bst_ing_class_ok),
     .bst_ing_new_take   (bst_ing_new_take),
+    .bst_ing_linkup     (bst_ing_linkup),
     .cfg_drr_quantum    (cfg.drr_quantum),
     .blk_gnt            (blk_gnt),
     .app_valid          (app_valid),

@@ -36,6 +36,8 @@ module bnh_ingress_sched
   logic                                       added_q;  // quantum added on this visit
   logic      [NUM_CLASSES_MAX-1:0][DEF_W-1:0] def_q;
   logic                                       waited_q;  // busy head waited for in this request
+  logic      [          DEF_W-1:0]            refund;
+  logic                                       withdraw;
 
   logic      [NUM_CLASSES_MAX-1:0]            cand;
   logic      [        CLASS_W-1:0]            ptr_after;
@@ -52,7 +54,7 @@ module bnh_ingress_sched
   logic                                       pick;
   logic      [        CLASS_W-1:0]            pick_cls;
 
-  // The break flag is read at the take, so a pick held across link-up still carries it
+  // Break flag of the offered class, steady while it is offered
   always_comb begin
     new_frag     = new_q;
     new_frag.brk = brk_q[new_q.cls];
@@ -61,6 +63,13 @@ module bnh_ingress_sched
   assign new_valid = new_valid_q;
   assign take_pop  = new_valid_q && new_take;
   assign take_cls  = new_q.cls;
+
+  // The peer's capacities are reloaded at link-up, so an offer still held there
+  // is withdrawn and picked again against them. The planner takes nothing in
+  // that cycle. The DRR class charged for the offer gets the payload back and
+  // keeps its visit.
+  assign withdraw  = new_valid_q && linkup;
+  assign refund    = def_q[new_q.cls] + DEF_W'(new_q.len_m1) + DEF_W'(1);
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
@@ -139,7 +148,7 @@ module bnh_ingress_sched
         new_q.nblk      <= head[pick_cls].nblk;
         new_q.ffo_valid <= head[pick_cls].ffo_valid;
         new_q.ffo       <= head[pick_cls].ffo;
-      end else if (take_pop) begin
+      end else if (take_pop || withdraw) begin
         new_valid_q <= 1'b0;
       end
 
@@ -150,7 +159,9 @@ module bnh_ingress_sched
       end
 
       // DRR visit: serve while the deficit covers the head, then move on
-      if (serve) begin
+      if (withdraw && (new_q.cls != '0)) begin
+        def_q[new_q.cls] <= refund;
+      end else if (serve) begin
         def_q[ptr_q] <= rest[ptr_q][DEF_W-1:0];
         added_q      <= 1'b1;
       end else if (visit_end) begin

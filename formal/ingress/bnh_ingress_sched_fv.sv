@@ -67,6 +67,9 @@ module bnh_ingress_sched_fv
   logic       [NC-1:0][15:0] quantum_p;
   logic       [NC-1:0][ 2:0] busy_age;
   logic       [   2:0]       offer_age;
+  logic                      linkup_p;
+  logic                      take_p;
+  new_frag_t                 new_frag_p;
 
   always_comb begin
     for (int c = 0; c < NC; c++) begin
@@ -81,6 +84,20 @@ module bnh_ingress_sched_fv
     allowed_p   <= allowed;
     head_p      <= head;
     quantum_p   <= drr_quantum;
+    linkup_p    <= linkup;
+    take_p      <= take_pop;
+    new_frag_p  <= new_frag;
+  end
+
+  // Deficit a DRR pick was charged from, and the pointer and quantum flag of its visit
+  logic [16:0] charged_def_q;
+  logic [CLASS_W-1:0] charged_ptr_q;
+
+  always_ff @(posedge clk) begin
+    if (u_sched.pick) begin
+      charged_def_q <= u_sched.eff[u_sched.pick_cls];
+      charged_ptr_q <= u_sched.pick_cls;
+    end
   end
 
   // Cycles since each class's last pop, and since the offer was made
@@ -167,6 +184,9 @@ module bnh_ingress_sched_fv
 `endif
     end
     assume (!new_valid || new_take || (offer_age < 3'(TAKE_MAX)));
+    // The planner takes nothing at a link-up, and the queue drops no head of the offered class
+    assume (!(linkup && new_take));
+    assume (!(drop_event && new_valid && (drop_cls == new_frag.cls)));
     if (watch_q && !watch_pick) begin
       assume (allowed[watch_cls_q]);
       assume (!allowed[0] && !head_busy[0]);
@@ -187,6 +207,20 @@ module bnh_ingress_sched_fv
         assert (allowed_p[new_frag.cls]);
         assert ((new_frag.cls == '0) || !allowed_p[0]);
         assert (new_frag.len_m1 == head_p[new_frag.cls].len_m1);
+      end
+
+      // An offer is held unchanged until it is taken or a link-up withdraws it
+      if (new_valid_p && !take_p && !linkup_p) begin
+        assert (new_valid && (new_frag == new_frag_p));
+      end
+      if (new_valid_p && linkup_p) begin
+        assert (!new_valid);
+      end
+
+      // A withdrawn DRR offer gives its class back the deficit it was charged from
+      if (new_valid_p && linkup_p && (new_frag_p.cls != '0)) begin
+        assert (u_sched.def_q[new_frag_p.cls] == charged_def_q);
+        assert ((u_sched.ptr_q == new_frag_p.cls) && (charged_ptr_q == new_frag_p.cls) && u_sched.added_q);
       end
 
 `ifdef LIVE
