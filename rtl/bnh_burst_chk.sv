@@ -235,10 +235,12 @@ module bnh_burst_chk
       (bst_csr_tx_mode != tx_mode_q) |-> bst_csr_mode_change);
 
   // CREDIT AND WINDOW
+  // The new capacities are loaded by the link-up cycle, and the closing epoch's
+  // counters are cleared only after it
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_credit
     ap_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        bst_all_linked && (settle_q == '0) |->
+        bst_all_linked && !bst_all_linkup && (settle_q == '0) |->
         ({1'b0, credit_reserved[c] - credit_freed[c]} <= (CREDIT_W + 1)'(credit_cap[c])));
   end
 
