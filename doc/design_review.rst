@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it, wit
 requirements and the plan in hand. They worked concrete cases through it and reported faults they
 could show. A second reading of the plan added cases R-1 to R-6, and the protocol models added M-1
 to M-3. Later changes to the receive path, the exchange and adaptation were reviewed the same way,
-and the new tests at the ports found the cases L-1 to L-14 along with that review. Each row gives the failing case, its severity, the change made and the test or run that
+and the new tests at the ports found the cases L-1 to L-15 along with that review. Each row gives the failing case, its severity, the change made and the test or run that
 covers it. The status of each covering test is in the known-issues list when it does not pass.
 
 .. list-table::
@@ -241,3 +241,15 @@ covers it. The status of each covering test is in the known-issues list when it 
      - The receive check's burst-end entry carries the mode, the corrected header bits and a flag
        for a header decided before the last link-up. Adaptation keeps no queue or count of its own.
      - ``make adapt``, tests ``adapt_step``, ``la_cut_burst``, ``cut_short_fec``, ``cut_burst``
+   * - L-15
+     - The scheduler held its pick until the planner took it, and a pick left at a burst end stayed
+       across a link-down. When the peer came up again with that class's ``RX_CAP`` at 0, the pick
+       was never taken and, being held, never expired. No head of another class was offered, so
+       class 0 lost its priority and every port was backpressured at its ``TX_LIMIT``.
+     - high
+     - A link-up withdraws the pick. The scheduler picks again against the new capacities, the
+       head can expire again, and a DRR class gets back the deficit charged for the pick and keeps
+       its visit. The burst checker's credit bound skips the link-up cycle, in which the new
+       capacities meet the closing epoch's counters.
+     - test ``held_pick_linkup``, bound assertions ``ap_new_withdrawn``, ``ap_take_not_linkup`` and
+       ``ap_credit``, the scheduler's formal task

@@ -3,4 +3,5 @@
 +incdir+dv/tests
 dv/tb/bnh_tb_if.sv
 dv/tb/bnh_tb_pkg.sv
+dv/tb/tb_sched_probe.sv
 dv/tb/tb_top.sv

@@ -115,6 +115,14 @@ package bnh_tb_pkg;
     return (ns * 384 + 999) / 1000;
   endfunction
 
+  // NEW-FRAGMENT OFFERS
+  // Kept by tb_sched_probe, which is bound to the scheduler of each RTL instance
+  class bnh_offers;
+    static int cls[2] = '{-1, -1};  // class of an offer waiting for its take, else -1
+    static longint waited[2];  // cycles that offer has waited
+    static int at_linkup[2][4];  // offers standing at a link-up, by class
+  endclass
+
   `include "bnh_tb_codec.svh"
   `include "bnh_tb_apb.svh"
   `include "bnh_tb_axis.svh"
