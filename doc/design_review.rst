@@ -8,6 +8,8 @@ to M-3. Later changes to the receive path, the exchange and adaptation were revi
 and the new tests at the ports found the cases L-1 to L-14 along with that review. Row F-1 states
 the case of L-4 in full, with the port hold and the write of the same cycle, as a proof covers it.
 Each row gives the failing case, its severity, the change made and the test or run that covers it. The status of each covering test is in the known-issues list when it does not pass.
+and the new tests at the ports found the cases L-1 to L-15 along with that review. Each row gives the failing case, its severity, the change made and the test or run that
+covers it. The status of each covering test is in the known-issues list when it does not pass.
 
 .. list-table::
    :header-rows: 1
@@ -267,3 +269,15 @@ Each row gives the failing case, its severity, the change made and the test or r
        ``section_applied_in_time`` and ``section_not_lost`` in the ACK unit's checker, test
        ``cut_after_section`` (the closest case the ports allow, which does not reach the check
        cycle)
+   * - L-16
+     - The scheduler held its pick until the planner took it, and a pick left at a burst end stayed
+       across a link-down. When the peer came up again with that class's ``RX_CAP`` at 0, the pick
+       was never taken and, being held, never expired. No head of another class was offered, so
+       class 0 lost its priority and every port was backpressured at its ``TX_LIMIT``.
+     - high
+     - A link-up withdraws the pick. The scheduler picks again against the new capacities, the
+       head can expire again, and a DRR class gets back the deficit charged for the pick and keeps
+       its visit. The burst checker's credit bound skips the link-up cycle, in which the new
+       capacities meet the closing epoch's counters.
+     - test ``held_pick_linkup``, bound assertions ``ap_new_withdrawn``, ``ap_take_not_linkup`` and
+       ``ap_credit``, the scheduler's formal task
