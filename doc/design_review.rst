@@ -4,12 +4,11 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it, with only the
 requirements and the plan in hand. They worked concrete cases through it and reported faults they
 could show. A second reading of the plan added cases R-1 to R-6, and the protocol models added M-1
-to M-3. Later changes to the receive path, the exchange and adaptation were reviewed the same way,
-and the new tests at the ports found the cases L-1 to L-14 along with that review. Row F-1 states
-the case of L-4 in full, with the port hold and the write of the same cycle, as a proof covers it.
-Each row gives the failing case, its severity, the change made and the test or run that covers it. The status of each covering test is in the known-issues list when it does not pass.
-and the new tests at the ports found the cases L-1 to L-15 along with that review. Each row gives the failing case, its severity, the change made and the test or run that
-covers it. The status of each covering test is in the known-issues list when it does not pass.
+to M-3. Later changes to the receive path, the exchange, adaptation and the scheduler were reviewed
+the same way, and the new tests at the ports found the cases L-1 to L-16 along with that review.
+Row F-1 states the case of L-4 in full, with the port hold and the write of the same cycle, as a
+proof covers it. Each row gives the failing case, its severity, the change made and the test or run
+that covers it. The status of each covering test is in the known-issues list when it does not pass.
 
 .. list-table::
    :header-rows: 1
