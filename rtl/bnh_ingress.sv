@@ -309,12 +309,25 @@ module bnh_ingress
   end
 
   // SCHEDULER
+  // The quanta are registered here, so that the pick's add chain starts at a
+  // flop and not at the port, whose budget leaves the chain too little of the
+  // cycle. A quantum written over the register port takes effect a cycle later.
+  logic [NUM_CLASSES_MAX-1:0][15:0] quantum_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quantum_q <= {NUM_CLASSES_MAX{16'(FRAG_BYTES_MAX)}};
+    end else begin
+      quantum_q <= cfg.drr_quantum;
+    end
+  end
+
   bnh_ingress_sched #(
       .NUM_CLASSES(NUM_CLASSES)
   ) u_sched (
       .clk         (clk),
       .rst_n       (rst_n),
-      .drr_quantum (cfg.drr_quantum),
+      .drr_quantum (quantum_q),
       .head_valid  (head_valid),
       .head        (head),
       .head_expired(head_expired),
