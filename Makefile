@@ -186,25 +186,21 @@ pnr-%:
 
 # GATE LEVEL
 # The synthesized netlist of the sign-off build under the RTL's name: the reset
-# test from an unknown start, then the smoke test of the top-level testbench
-# with the netlist as instance A and the RTL, renamed bnh_top_rtl, as instance
-# B. Two netlists do not fit in the machine's memory. gl-netlist writes the
-# netlist and gl-sim runs both tests on it.
+# test from an unknown start in the simulator, then the smoke test of the
+# top-level testbench in Verilator, with the netlist as instance A and the RTL,
+# renamed bnh_top_rtl, as instance B. The simulator's smoke run outgrew the
+# machine's memory. Verilator takes the netlist as plain assigns written from
+# the cells' Liberty functions, which are first compared with the kit's cell
+# models. gl-netlist writes the netlist and gl-sim runs the tests on it.
 PARAMS_signoff := BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
 GL_DIR  := $(BUILD)/gl
 GL_SEED ?= 1
 # Extra plusargs of the smoke test, such as +TRACE to follow its bursts
 GL_PLUSARGS ?=
-
-# Design assertion failures are those whose scope lies in instance A or B, as
-# in the RTL regression. A line whose scope cannot be read counts.
-GL_ASSERT_SCOPE := '\
-  match($$0, /Assertion failed in [^ :]+/) { \
-    scope = substr($$0, RSTART + 20, RLENGTH - 20); \
-    if (scope !~ /^(TOP\.)?tb_top\.u_[ab]\./) next \
-  } \
-  { count++ } \
-  END { print count + 0 }'
+# Jobs of the smoke test's C++ compile
+GL_VERILATOR_JOBS ?= 3
+GL_MACROS := fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+GL_LIBERTY = $(foreach k,AO INVBUF OA SIMPLE SEQ,$(firstword $(wildcard $(ASAP7_NLDM)/asap7sc7p5t_$(k)_RVT_TT_nldm_*.lib*)))
 
 gl:
 	@$(MAKE) --no-print-directory gl-netlist
@@ -221,9 +217,11 @@ gl-sim:
 	@rc=0; $(call gl_reset_test,$(GL_DIR),$(GL_DIR)/gl_reset.log) || rc=1; \
 	grep -E '^(PASS|FAIL) gl_reset|ERROR' $(GL_DIR)/gl_reset.log | head -40; \
 	grep -q '^PASS gl_reset' $(GL_DIR)/gl_reset.log || rc=1; \
-	log=$(GL_DIR)/smoke-$(GL_SEED).log; \
-	$(call gl_smoke_test,$(GL_SEED),$(PARAMS_signoff),+TEST=smoke +SEED=$(GL_SEED) +CRC_VECTORS=$(CURDIR)/dv/tests/cases/crc32_vectors.txt $(GL_PLUSARGS),$$log) || rc=1; \
-	asserts=$$(grep -E 'Assertion failed|ProcAssertFail' $$log | awk $(GL_ASSERT_SCOPE)); \
-	grep -E '^(PASS|FAIL) |^ERROR|Assertion failed' $$log | head -20; \
-	{ grep -q '^PASS ' $$log && [ "$$asserts" -eq 0 ]; } || { echo "gl: smoke test failed, $$asserts design assertion failures, see $$log"; rc=1; }; \
+	python3 dv/gl/check_cells.py $(foreach l,$(GL_LIBERTY),--liberty $(l)) $(foreach m,$(GL_MACROS),--keep $(m)) \
+	  --models $(GL_DIR)/cells.f --dir $(GL_DIR)/cells $(GL_DIR)/bnh_top_gates.v > $(GL_DIR)/cells.log 2>&1; \
+	cells=$$?; cat $(GL_DIR)/cells.log; \
+	if [ $$cells -eq 0 ]; then \
+	  GL_VERILATOR_JOBS=$(GL_VERILATOR_JOBS) GL_LIBERTY="$(GL_LIBERTY)" GL_MACROS="$(GL_MACROS)" \
+	    dv/gl/smoke_verilator.sh $(GL_SEED) "$(PARAMS_signoff)" "$(GL_PLUSARGS)" || rc=1; \
+	else echo "gl: cell check failed, smoke test not run"; rc=1; fi; \
 	[ $$rc -eq 0 ] || echo "gl: FAILED"; exit $$rc
