@@ -142,13 +142,3 @@ endef
 define gl_reset_test
 tools/simulate --gates -f dv/gl/bnh_gl.f +incdir+$(1) dv/gl/tb_gl_reset.sv --top tb_gl_reset --seed 1 > $(2) 2>&1
 endef
-
-# Smoke test of the top-level testbench with the netlist as instance A and the
-# RTL as instance B (dv/gl/gl_select.sv). The netlist starts unknown, the RTL
-# from a random two-state start, as in the RTL regression.
-# $(1): seed, $(2): parameter assignments, $(3): plusargs, $(4): log
-GL_SIM_THREADS ?= 2
-define gl_smoke_test
-$(POPPY) sim -f dv/gl/bnh_gl_ab.f -f dv/tb.f $(call gparams,$(2)) -nospecify --threads $(GL_SIM_THREADS) --build-threads $(GL_SIM_THREADS) \
-  --top tb_top --top gl_select --seed $(1) --two-state=random:$(1) --two-state-module bnh_top_rtl $(3) > $(4) 2>&1
-endef
