@@ -123,10 +123,10 @@ from 126 ps, and the misses were these:
      - 58
      - -24.0
      - 0
-     - none
+     - not applicable
    * - Registers
      - 0
-     - none
+     - not applicable
      - 252
      - -21.4
 
@@ -250,7 +250,7 @@ those three rows are not yet on the current RTL and constraints.
      - Time (s)
      - Result
    * - ``bnh_rst_sync``
-     - none
+     - not applicable
      - 158
      - 1,644.8 / 0.0
      - 28.6 / 0.0
@@ -263,7 +263,7 @@ those three rows are not yet on the current RTL and constraints.
      - 56
      - pass
    * - ``bnh_la``
-     - none
+     - not applicable
      - 5,299
      - 168.4 / 0.0
      - 28.7 / 0.0
@@ -341,7 +341,7 @@ those three rows are not yet on the current RTL and constraints.
      - 1,215
      - pass
    * - ``bnh_hdr_rx``
-     - none
+     - not applicable
      - 28,868
      - 509.5 / 0.0
      - 35.4 / 0.0
@@ -367,7 +367,7 @@ those three rows are not yet on the current RTL and constraints.
      - 215
      - pass
    * - ``bnh_rs_bm`` (decoder lane)
-     - none
+     - not applicable
      - 15,560
      - 932.0 / 0.0
      - 31.4 / 0.0
@@ -569,30 +569,97 @@ RTL before the latest changes of the receive path, the exchange and the
 transmit store.
 
 ``make gl`` synthesizes the whole top at the sign-off build (``make
-gl-netlist``) and runs its netlist with the kit's cell models in place of the
-RTL (``make gl-sim``). The wrapper ``dv/gl/bnh_top_gl.sv`` keeps the RTL's
-name and parameters. Its parameter ``GATES`` picks the netlist or the RTL,
-renamed ``bnh_top_rtl`` at build time, and the second top
-``dv/gl/gl_select.sv`` sets it to the RTL for instance B of the top-level
-testbench. A second netlist does not fit in the machine's memory.
+gl-netlist``) and runs two tests on its netlist (``make gl-sim``). The wrapper
+``dv/gl/bnh_top_gl.sv`` keeps the RTL's name and parameters. Its parameter
+``GATES`` picks the netlist or the RTL, renamed ``bnh_top_rtl`` at build time.
+A second netlist does not fit in the machine's memory.
 
 - Reset from an unknown start (``tb_gl_reset``, file list
-  ``dv/gl/bnh_gl.f``): the testbench holds both resets for 16 cycles with
-  every input idle and known, then runs 200 cycles. It checks every control
-  output each cycle, every data output while its valid is asserted, and each
-  of the 17,247 flops with an asynchronous reset or set, once in reset and
-  once after. It passes on the whole sign-off netlist with 34,494 flop checks
-  and 2,412 port checks.
-- Smoke test (file list ``dv/gl/bnh_gl_ab.f``): the netlist as instance A
-  starts unknown, with four states, and the RTL as instance B starts from a
-  random two-state state, as in the RTL regression. It has not finished.
-  It was started three times, with at most 8 GB to spare on the shared
-  machine, the first two beside the layouts. After elaboration it holds 5.0 GB, and within half a
-  minute of the test's start (cycle 0, the line ``test smoke``) it passed
-  8.4 GB, where the third run was stopped by a watch on its memory. The first
-  two were stopped by hand at 4.7 and 7.4 GB. None reached a burst
-  (``GL_PLUSARGS=+TRACE`` prints each one), so the gate-level smoke test stays
-  unproven and needs a machine with more memory to itself. The RTL smoke
-  test at the same build passed in 80,595 cycles when it was last run
-  (``SIM=sim PARAMS=signoff TEST=smoke SEED=1 dv/scripts/run_test.sh``). It
-  was not run again here.
+  ``dv/gl/bnh_gl.f``), in the simulator with the kit's cell models: the
+  testbench holds both resets for 16 cycles with every input idle and known,
+  then runs 200 cycles. It checks every control output each cycle, every data
+  output while its valid is asserted, and each flop with an asynchronous reset
+  or set, once in reset and once after. On the netlist used for the smoke
+  test below it passed with 35,346 flop checks and 2,412 port checks.
+- Smoke test of the top-level testbench (``dv/gl/smoke_verilator.sh``, file
+  list ``dv/gl/bnh_gl_ab.f``), in Verilator: the netlist is instance A and the
+  RTL instance B, both from a random two-state start, with every scoreboard
+  check and the bound checkers of B. A design assertion failure counts as in
+  the RTL regression, by a scope inside ``tb_top.u_a`` or ``tb_top.u_b``, and
+  a failure line without a readable scope counts too.
+
+The simulator's smoke run held 12.7 GB and had not reached link-up (about
+cycle 2,757) after 24 minutes, so the smoke test moved to Verilator. Verilator
+does not take the ``defparam`` of a second top, so the script gives instance
+B ``GATES=0`` in a copy of ``tb_top`` made at build time.
+
+We do not give Verilator the kit's cell models. With them its front end had
+passed 12.5 GB after 106 s, still elaborating, and was stopped. Yosys, asked
+to read the netlist with the cells' Liberty functions and flatten it, was
+killed for lack of memory at 9.7 GB during the flatten. Instead
+``dv/gl/flatten_cells.py`` rewrites the netlist one cell at a time as an
+assign from the cell's Liberty function (RVT, typical corner), and each flop
+as a register with its clock and its live asynchronous pin. The three RAM
+macros stay instances of their models. Every flop of the netlist with both a
+set and a reset pin has one of them tied off, and the script refuses one
+without. The sign-off netlist gave 896,826 instances of 85 cells, with
+125,561 flops and 98 macros.
+
+Before the smoke test, ``dv/gl/check_cells.py`` puts one instance of each of
+the 83 standard cells of the netlist through both the kit's model and the
+rewritten form, in Verilator, for 20,000 random steps with the clock toggled
+each step. The flop with set and reset is checked twice, with each tied off.
+All 85 outputs matched. With both of its pins driven, the same check showed
+574 mismatches, where the set is released while the reset is held, which is
+why the rewrite refuses that case.
+
+The figures below are of the sign-off netlist of the current RTL. The reset
+test was not run again with the Verilator recipe, and its figure is from the
+log of the same netlist (``build/gl/gl_reset.log``). The Verilator build was
+timed with ``/usr/bin/time -v``, its front end and its C++ compile apart, on
+a shared machine with a load of about 24 on 8 cores. The front end made 794
+MB of C++ in 842 files. Their compile ran as three jobs at ``-O1`` and a
+fourth that took the 370 one-time files at ``-O0``. The report of the three
+jobs was overwritten by a later start of the script, so only the fourth
+job's figures are known. The first smoke run in Verilator had not finished
+when this was written, and its figures go to the last lines of
+``build/gl/smoke-verilator-1.log``.
+
+.. list-table:: Gate-level tests of the sign-off netlist
+   :header-rows: 1
+
+   * - Test
+     - Tool
+     - Cycles
+     - Peak memory
+     - CPU time
+     - Result
+     - Make target
+   * - Reset
+     - the simulator
+     - 216
+     - not measured
+     - not measured
+     - passed, 35,346 flop and 2,412 port checks
+     - ``make gl-sim``
+   * - Smoke, earlier recipe
+     - the simulator
+     - about 2,757, no link-up
+     - 12.7 GB
+     - 26 minutes, not finished
+     - stopped
+     - ``make gl-sim`` before this change
+   * - Smoke, build
+     - Verilator 5.052
+     - not applicable
+     - front end 10,722 MB, the ``-O0`` files 2,510 MB
+     - front end 1,304 s, the ``-O0`` files 1,351 s
+     - built
+     - ``make gl-sim``
+   * - Smoke, run
+     - Verilator 5.052
+     - not finished
+     - not finished
+     - not finished
+     - not known
+     - ``make gl-sim``

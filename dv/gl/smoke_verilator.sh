@@ -44,8 +44,11 @@ cat $GL_DIR/flatten.log >> "$LOG"
 # FILE LISTS
 # Verilator takes no defparam across tops, so instance B gets GATES=0 in a copy of tb_top.
 perl -0pe 's/(\.NUM_CLASSES\(NUM_CLASSES\))(\s*\)\s*u_b\s*\()/$1,\n      .GATES      (0)$2/' \
-  dv/tb/tb_top.sv > $GL_DIR/tb_top_gl.sv
-[ "$(grep -c '\.GATES' $GL_DIR/tb_top_gl.sv)" -eq 1 ] || fail "instance B of tb_top not found"
+  dv/tb/tb_top.sv > $GL_DIR/tb_top_gl.sv.tmp
+[ "$(grep -c '\.GATES' $GL_DIR/tb_top_gl.sv.tmp)" -eq 1 ] || fail "instance B of tb_top not found"
+# Replaced only when it changes, so that an unchanged testbench keeps the model
+cmp -s $GL_DIR/tb_top_gl.sv.tmp $GL_DIR/tb_top_gl.sv || mv $GL_DIR/tb_top_gl.sv.tmp $GL_DIR/tb_top_gl.sv
+rm -f $GL_DIR/tb_top_gl.sv.tmp
 grep -q "^$FLAT\$" dv/gl/bnh_gl_ab.f || fail "$FLAT not in dv/gl/bnh_gl_ab.f"
 sed "s#^dv/tb/tb_top\.sv\$#$GL_DIR/tb_top_gl.sv#" dv/tb.f > $GL_DIR/verilator_tb.f
 grep -q "^$GL_DIR/tb_top_gl.sv\$" $GL_DIR/verilator_tb.f || fail "tb_top not in dv/tb.f"
