@@ -200,14 +200,17 @@ take these hold buffers (``make pnr-UNIT``):
    * - ``bnh_reorder``
      - client outputs, ``m_axis_tready``
      - 2,530
-     - not laid out again
+     - 4,271
 
 Before repair, ingress had 4,339 hold misses after the clock tree, against
 which the flow put 2,474 buffers there and 2,156 more after global routing. We
 did not sort these misses by where they start. ``bnh_csr`` gives the same
 cell and hold buffer counts as before.
-``bnh_reorder`` has client ports too, but was not laid out again after the
-change, so its figure is from the earlier SDC.
+The ingress figure is from its layout before the DRR quanta were registered
+ahead of the scheduler. Its layout on the current RTL takes 4,796. The
+reorder unit takes more hold buffers after the change, 4,271 against 2,530,
+on RTL that has changed in between, and we have not sorted its misses by
+where they start.
 
 Results
 -------
@@ -220,19 +223,16 @@ synthesis, layout, timing and the equivalence check on a machine shared with
 seven other jobs, so it says little about the flow itself. All figures come
 from ``make pnr-UNIT``, one row of ``make pnr`` each.
 
-The rows of ``bnh_la``, ``bnh_hdr_rx``, ``bnh_csr`` and ``bnh_rxchk`` come
-from layouts on the current RTL and SDC with ``PNR_CORES=2``, four layouts at
-a time beside a CI run. The row of ``bnh_burst`` comes from a layout on the
-current RTL and SDC with ``PNR_CORES=2``, alone beside simulation jobs. The rows of
-``bnh_ingress``, ``bnh_irs_enc`` and the whole decoder come from layouts on the
-current SDC with ``PNR_CORES=3``, on the RTL before the scheduler change
-(design review L-10), which has since changed ``bnh_ingress``. The row of
-``bnh_txbuf`` comes from a layout on the current RTL, on the SDC before the
-chip port change, which does not touch it. The other rows were laid out with
-``PNR_CORES=1`` on the SDC before the chip port change, on earlier RTL.
-``bnh_ack`` (parser, design review L-7) and ``bnh_ingress`` have changed since
-their rows, and ``bnh_reorder``'s client ports took the new minimum delays, so
-those three rows are not yet on the current RTL and constraints.
+The rows of ``bnh_ingress``, ``bnh_txbuf``, ``bnh_reorder``, ``bnh_ack`` and
+``bnh_burst`` come from layouts on the current RTL and SDC with ``PNR_CORES`` of
+2 or 3, beside simulation jobs. The rows of ``bnh_la``, ``bnh_hdr_rx``,
+``bnh_csr`` and ``bnh_rxchk`` come from layouts on the current SDC, on RTL that
+has not changed since, four at a time beside a CI run. The rows of
+``bnh_irs_enc`` and the whole decoder come from layouts on the current SDC with
+``PNR_CORES=3``, and the other rows from layouts with ``PNR_CORES=1`` on the SDC
+before the chip port change. None of the RTL of these units has changed since
+their layouts, and the chip port change touches only the encoder among them,
+whose row is on the current SDC.
 
 .. list-table:: Unit layouts at the sign-off build (``make pnr``)
    :header-rows: 1
@@ -291,29 +291,29 @@ those three rows are not yet on the current RTL and constraints.
      - pass
    * - ``bnh_ingress``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 115,534 + 2
-     - 86.8 / 0.0
-     - 10.7 / 0.0
-     - 625.6 / 0.0
-     - 7.3 / 0.0
+     - 117,690 + 2
+     - 147.8 / 0.0
+     - 24.7 / 0.0
+     - 627.4 / 0.0
+     - 10.1 / 0.0
      - 0
      - 0
-     - 4,630
+     - 4,796
      - pass
-     - 623
+     - 778
      - pass
    * - ``bnh_txbuf``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 44,390 + 13
-     - 444.9 / 0.0
-     - 36.6 / 0.0
-     - 758.7 / 0.0
-     - 11.7 / 0.0
+     - 45,661 + 13
+     - 370.8 / 0.0
+     - 27.0 / 0.0
+     - 735.6 / 0.0
+     - 9.7 / 0.0
      - 0
      - 0
-     - 2,258
+     - 2,962
      - pass
-     - 1,007
+     - 211
      - pass
    * - ``bnh_burst``
      - BUF_BYTES=65536 NUM_CLASSES=4
@@ -447,29 +447,29 @@ those three rows are not yet on the current RTL and constraints.
      - pass
    * - ``bnh_reorder``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 178,869 + 15
-     - 250.3 / 0.0
-     - 39.3 / 0.0
-     - 1,007.4 / 0.0
-     - 6.9 / 0.0
+     - 182,491 + 15
+     - 348.1 / 0.0
+     - 17.0 / 0.0
+     - 1,045.3 / 0.0
+     - 2.0 / 0.0
      - 0
      - 0
-     - 2,530
+     - 4,271
      - pass
-     - 2,187
+     - 1,203
      - pass
    * - ``bnh_ack``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - 89,968 + 24
-     - 319.1 / 0.0
-     - 24.1 / 0.0
-     - 1,068.8 / 0.0
-     - 9.4 / 0.0
+     - 91,167 + 24
+     - 158.1 / 0.0
+     - 12.7 / 0.0
+     - 962.0 / 0.0
+     - 4.1 / 0.0
      - 0
      - 0
-     - 1,574
+     - 2,286
      - pass
-     - 1,237
+     - 519
      - pass
 
 Parameters are ``BUF_BYTES``, ``IRS_DEPTH`` and ``NUM_CLASSES`` where the unit
