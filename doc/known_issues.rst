@@ -46,14 +46,9 @@ Targets and checks not yet met or not yet run
   job. Its peak has not been measured on a machine with nothing else running, and the Verilator
   form of the recipe has not been written. Both tests used the netlist of earlier RTL. The recipe
   now counts design assertion failures by scope, as the regression runner does.
-- ``make pnr`` lays out every unit whole, the decoder ``bnh_irs_dec`` flat at ``IRS_DEPTH=8``. The
-  top ``bnh_top`` holds only the packing and OR logic between the units and is not laid out on its
-  own. Three rows are not on the current RTL and constraints: ``bnh_ingress`` (laid out with the new
-  port constraints before the scheduler change), ``bnh_ack`` (laid out before its parser change) and
-  ``bnh_reorder`` (laid out before its client ports took the clock tree reference). Their layouts
-  on the current RTL were started and stopped unfinished. Synthesis with the layout constraints met
-  the clock for the changed scheduler alone with 139 ps to spare; ``bnh_ack`` was not synthesized
-  after its change.
+- ``make pnr`` lays out every unit whole, the decoder ``bnh_irs_dec`` flat at ``IRS_DEPTH=8``, and
+  every row passes. The top ``bnh_top`` holds only the packing and OR logic between the units and is
+  not laid out on its own.
 - Mutant m32 is waived by reading the RTL (it changes only the latency count before the first burst is
   heard, when no ACK section is built), not by a proof.
 
