@@ -527,8 +527,7 @@ Synthesis figures
 -----------------
 
 Synthesis gives its own estimate of the layout, with the clock tree and the
-wires. Both builds met the clock on the RTL before the latest changes of the
-receive path, the exchange and the transmit store, and were not run again:
+wires. Both builds meet the clock on the current RTL:
 
 .. list-table:: Synthesis estimates
    :header-rows: 1
@@ -540,24 +539,17 @@ receive path, the exchange and the transmit store, and were not run again:
      - Latest path
    * - Sign-off (65536, 8, 4)
      - ``make gl-netlist``
-     - 895,266 (124,677)
-     - 226 ps
-     - ``u_ack.u_parse.u_section.g_macros.rd_row_q`` to
-       ``u_ack.u_parse.rq_data[0]``
+     - 897,711 (125,704)
+     - 174 ps
+     - ``u_ack.u_build.body_len`` to the ACK builder's CRC state
+       ``u_ack.u_build.u_crc32.state_q``
    * - Full size (2097152, 16, 4)
      - ``make synth``
-     - 1,174,489 (137,439)
-     - 235 ps
-     - the same
+     - 1,178,744 (138,401)
+     - 270 ps
+     - ``u_csr.cfg_q`` to ``u_la.decay_err``
 
-An earlier synthesis of a netlist of the receive units estimated a miss of
-133 ps, on a path that was not recorded then. Neither build above misses, so
-that path is gone. At 95 % of the period, where synthesis builds its paths,
-the latest path keeps 95.7 ps at the sign-off build and 104.8 ps at full size
-(``estimate.txt`` of each run). The next ones at the sign-off build are the
-decoder's root count load from ``cnt_fin2_q`` (98.9 ps) and the ACK builder's
-CRC (101.0 ps). On one thread the sign-off build took 800 s and 1.9 GB, and
-the full size 1,014 s and 3.1 GB.
+The full-size run took 313 s wall at eight threads beside other jobs.
 
 Gate level
 ----------
