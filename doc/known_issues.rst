@@ -105,11 +105,11 @@ Weaknesses found in the design
   RS(255,239) and RS(255,223) every few bursts (modelled at up to 77 changes per 1,000 such bursts,
   each raising the mode-change interrupt). Bursts of 1 MiB stay stable.
 - At BER 1e-6 and 1e-5 adaptation with the reset table does not settle on FEC off. At 1e-6 it
-  reaches off on the eleventh burst, returns to RS(255,249) after five bursts and comes back four
+  reaches off on the eleventh burst, returns to RS(255,249) after two bursts and comes back four
   bursts later, and at 1e-5 it tries off for one burst in every five (``make adapt``,
   default build, seed 1, modes printed by the target). A 4 KiB fragment of the OFF row carries about
   33,000 bits, so at 1e-5 about 28 % of them fail, far above the 3.1 % of ``LA_FAIL_LIMIT``, and at
-  1e-6 about 3.3 %, at the limit. Adaptation reaches 96.8 % and 97.1 % of the best fixed mode there.
+  1e-6 about 3.3 %, at the limit. Adaptation reaches 98.3 % and 97.3 % of the best fixed mode there.
 - With FEC off, adaptation moves up at most one row per burst, because one corrected header bit
   would otherwise jump straight to RS(255,223).
 - A link-down while the transmit store is still applying an accepted ACK section (64 seqs a cycle)
