@@ -123,8 +123,9 @@ choice is free, the property holds for every item.
        receive side that grants at random, free starts and restarts, and
        free base and end at most a window apart
      - A refused bitmap read is asked again, for the same word, in the next
-       cycle, except across a restart.
-     - unbounded
+       cycle, except across a restart. Its cover task (``builder_cover``)
+       reaches a refused read granted on its retry at cycle 3.
+     - 24 cycles
 
 The header proof does not decode the Golay words itself. Checking ten word
 decoders at once, or even one word decoder with a free message and error,
@@ -175,8 +176,8 @@ seqs. Its environment gives each verdict to the oldest accepted fragment
 without one (accepted as the unit answered), never sends a SKIP for a seq
 whose fragment is still pending, and, as the builder does, presents a
 refused read again with the same word unless a link-up or link-down
-intervenes. The builder task proves that last point of ``bnh_ack_build``
-itself.
+intervenes. The builder task checks that last point of ``bnh_ack_build``
+itself, to 24 cycles from reset.
 
 The cover task reaches a refused read (``read_refused``), a refused read of
 the word that the receive side writes in that cycle
@@ -198,11 +199,12 @@ invariants that tie the RAM words, the forward registers and the base
 search pipeline to the copy, which the harness does not state. Within 9
 cycles base moves inside its first word only, so a word that base has passed
 is not reached, and the all-ones rule is checked only for the words behind
-base at reset. The grant and base properties are checked to the same depth,
-and the builder task is unbounded. In a whole ``make formal`` on the
-shared machine under heavy load, the bmc task took 65 s wall, the builder
-task 97 s and the cover task 4 s, run side by side in 98 s and 142 process
-seconds together, and the whole target 479 s wall.
+base at reset. The grant and base properties are checked to the same depth.
+The builder task is bounded at 24 cycles, 21 cycles past the first retry
+that its cover task reaches. Property-directed reachability closed it unbounded in 58 s
+on one core, but in a 2-core CI run it had not finished after 28 minutes and
+the task timed out, so the bounded form (30 s, bitwuzla) is what the target
+runs.
 
 What the proofs leave out
 -------------------------
