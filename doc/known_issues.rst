@@ -38,14 +38,6 @@ Targets and checks not yet met or not yet run
   ``hdr_own_section``). The simulator's runs now stay on one CPU each, the steps share the cores,
   and the regression fills them at a lower priority, but no cut yet brings the total near the 2-core
   budget.
-- ``make gl``: the reset test from an unknown start passes on the whole sign-off netlist (896,779
-  cells, 34,536 flop checks and 2,412 port checks, every control output known after reset), but the
-  smoke test with the netlist as instance A and the RTL as instance B has not passed. The simulator
-  held 5.0 GB after elaboration and passed 8.4 GB within 30 s of cycle 0, and the run was stopped
-  before the first burst, three times, to stay within the memory that the shared machine gives one
-  job. Its peak has not been measured on a machine with nothing else running, and the Verilator
-  form of the recipe has not been written. Both tests used the netlist of earlier RTL. The recipe
-  now counts design assertion failures by scope, as the regression runner does.
 - ``make pnr`` lays out every unit whole, the decoder ``bnh_irs_dec`` flat at ``IRS_DEPTH=8``, and
   every row passes. The top ``bnh_top`` holds only the packing and OR logic between the units and is
   not laid out on its own.

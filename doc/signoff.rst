@@ -3,7 +3,7 @@ Sign-off
 
 We sign off the build with 64 KiB buffers, interleave depth 8 and four classes
 (``BUF_BYTES=65536``, ``IRS_DEPTH=8``, ``NUM_CLASSES=4``) on ASAP7 at 384 MHz
-(2,604 ps). The whole chip at this build is 895,266 cells after synthesis
+(2,604 ps). The whole chip at this build is 897,711 cells after synthesis
 (``make gl-netlist``), far beyond what one layout takes here, so ``make pnr`` lays out each unit on its own
 from one config (``syn/pnr/config.mk``) and one SDC (``syn/pnr/constraints.sdc``).
 
@@ -554,106 +554,92 @@ The full-size run took 313 s wall at eight threads beside other jobs.
 Gate level
 ----------
 
-On the RTL before the planner was prepared during the turnaround (a change to
-``bnh_burst`` alone), ``make gl-netlist`` gave 896,779 cells (125,112
-registers) with the clock met by 171 ps by the synthesis estimate, and the
-reset test below passed on that netlist with 34,536 flop checks and 2,412
-port checks. The other gate-level figures below come from the netlist of the
-RTL before the latest changes of the receive path, the exchange and the
-transmit store.
-
 ``make gl`` synthesizes the whole top at the sign-off build (``make
-gl-netlist``) and runs two tests on its netlist (``make gl-sim``). The wrapper
-``dv/gl/bnh_top_gl.sv`` keeps the RTL's name and parameters. Its parameter
-``GATES`` picks the netlist or the RTL, renamed ``bnh_top_rtl`` at build time.
-A second netlist does not fit in the machine's memory.
+gl-netlist``) and runs two tests on its netlist (``make gl-sim``). On the
+current RTL the netlist has 897,711 cells (125,704 registers), and both tests
+pass. The wrapper ``dv/gl/bnh_top_gl.sv`` keeps the RTL's name and
+parameters. Its parameter ``GATES`` picks the netlist or the RTL, renamed
+``bnh_top_rtl`` at build time.
 
 - Reset from an unknown start (``tb_gl_reset``, file list
-  ``dv/gl/bnh_gl.f``), in the simulator with the kit's cell models: the
+  ``dv/gl/bnh_gl.f``), in the simulator with the kit's cell models. The
   testbench holds both resets for 16 cycles with every input idle and known,
   then runs 200 cycles. It checks every control output each cycle, every data
   output while its valid is asserted, and each flop with an asynchronous reset
-  or set, once in reset and once after. On the netlist used for the smoke
-  test below it passed with 35,346 flop checks and 2,412 port checks.
+  or set, once in reset and once after.
 - Smoke test of the top-level testbench (``dv/gl/smoke_verilator.sh``, file
-  list ``dv/gl/bnh_gl_ab.f``), in Verilator: the netlist is instance A and the
+  list ``dv/gl/bnh_gl_ab.f``), in Verilator. The netlist is instance A and the
   RTL instance B, both from a random two-state start, with every scoreboard
   check and the bound checkers of B. A design assertion failure counts as in
   the RTL regression, by a scope inside ``tb_top.u_a`` or ``tb_top.u_b``, and
   a failure line without a readable scope counts too.
 
-The simulator's smoke run held 12.7 GB and had not reached link-up (about
-cycle 2,757) after 24 minutes, so the smoke test moved to Verilator. Verilator
-does not take the ``defparam`` of a second top, so the script gives instance
-B ``GATES=0`` in a copy of ``tb_top`` made at build time.
+The smoke test runs in Verilator because the simulator could not run it in
+useful time. Its run held 12.7 GB at the peak and had not reached link-up
+(cycle 2,757 of about 81,000) after 24 minutes of wall time and 26 CPU
+minutes on two threads. Verilator does not take the ``defparam`` of a second
+top, so the script gives instance B ``GATES=0`` in a copy of ``tb_top`` made
+at build time.
 
 We do not give Verilator the kit's cell models. With them its front end had
 passed 12.5 GB after 106 s, still elaborating, and was stopped. Yosys, asked
-to read the netlist with the cells' Liberty functions and flatten it, was
-killed for lack of memory at 9.7 GB during the flatten. Instead
+to read the netlist with the cells' Liberty functions and flatten it, ran out
+of memory at 9.7 GB during the flatten on the shared machine. Instead
 ``dv/gl/flatten_cells.py`` rewrites the netlist one cell at a time as an
 assign from the cell's Liberty function (RVT, typical corner), and each flop
 as a register with its clock and its live asynchronous pin. The three RAM
 macros stay instances of their models. Every flop of the netlist with both a
 set and a reset pin has one of them tied off, and the script refuses one
-without. The sign-off netlist gave 896,826 instances of 85 cells, with
-125,561 flops and 98 macros.
+without.
 
-Before the smoke test, ``dv/gl/check_cells.py`` puts one instance of each of
-the 83 standard cells of the netlist through both the kit's model and the
-rewritten form, in Verilator, for 20,000 random steps with the clock toggled
-each step. The flop with set and reset is checked twice, with each tied off.
-All 85 outputs matched. With both of its pins driven, the same check showed
-574 mismatches, where the set is released while the reset is held, which is
-why the rewrite refuses that case.
+Before the smoke test, ``dv/gl/check_cells.py`` puts one instance of each
+standard cell of the netlist through both the kit's model and the rewritten
+form, in Verilator, for 20,000 random steps with the clock toggled each step.
+The flop with set and reset is checked twice, with each pin tied off. All 87
+outputs match. With both of its pins driven, the same check showed 574
+mismatches, where the set is released while the reset is held, which is why
+the rewrite refuses that case.
 
-The figures below are of the sign-off netlist of the current RTL. The reset
-test was not run again with the Verilator recipe, and its figure is from the
-log of the same netlist (``build/gl/gl_reset.log``). The Verilator build was
-timed with ``/usr/bin/time -v``, its front end and its C++ compile apart, on
-a shared machine with a load of about 24 on 8 cores. The front end made 794
-MB of C++ in 842 files. Their compile ran as three jobs at ``-O1`` and a
-fourth that took the 370 one-time files at ``-O0``. The report of the three
-jobs was overwritten by a later start of the script, so only the fourth
-job's figures are known. The first smoke run in Verilator had not finished
-when this was written, and its figures go to the last lines of
-``build/gl/smoke-verilator-1.log``.
+The figures below come from one ``make gl`` on the current RTL, timed with
+``/usr/bin/time -v``, on the 8-core machine beside layouts and a CI run,
+with the C++ compile at four jobs.
 
-.. list-table:: Gate-level tests of the sign-off netlist
+.. list-table:: Gate-level tests of the sign-off netlist (``make gl``)
    :header-rows: 1
 
-   * - Test
+   * - Step
      - Tool
      - Cycles
      - Peak memory
      - CPU time
      - Result
-     - Make target
-   * - Reset
+   * - Reset test
      - the simulator
      - 216
      - not measured
      - not measured
-     - passed, 35,346 flop and 2,412 port checks
-     - ``make gl-sim``
-   * - Smoke, earlier recipe
-     - the simulator
-     - about 2,757, no link-up
-     - 12.7 GB
-     - 26 minutes, not finished
-     - stopped
-     - ``make gl-sim`` before this change
-   * - Smoke, build
+     - pass, 35,630 flop and 2,412 port checks
+   * - Cell check
      - Verilator 5.052
-     - not applicable
-     - front end 10,722 MB, the ``-O0`` files 2,510 MB
-     - front end 1,304 s, the ``-O0`` files 1,351 s
+     - 20,000
+     - not measured
+     - not measured
+     - pass, 87 outputs
+   * - Smoke test, front end
+     - Verilator 5.052
+     - none
+     - 10,678 MB
+     - 1,403 s
+     - 777 MB of C++ in 848 files
+   * - Smoke test, C++ compile
+     - Verilator 5.052 and GCC 12
+     - none
+     - 2,645 MB
+     - 6,986 s
      - built
-     - ``make gl-sim``
-   * - Smoke, run
+   * - Smoke test, run
      - Verilator 5.052
-     - not finished
-     - not finished
-     - not finished
-     - not known
-     - ``make gl-sim``
+     - 81,032
+     - 89 MB
+     - 694 s (11.6 minutes wall)
+     - pass, 100 frames each way on four classes, no design assertion failure
