@@ -121,3 +121,8 @@ Weaknesses found in the design
 - The reorder unit had the least timing margin in synthesis: at a 9 % faster clock it missed by
   48 ps.
 
+- A reading of adaptation suggests that an ACK-section failure reported after its burst has closed
+  (a burst cut off right after its section) counts toward the next burst's failed fraction. No test
+  has shown it.
+- Many registers of the ACK parser and of adaptation carry no pipeline-stage suffix, and a few
+  widths in the parser, the planner and adaptation are literals rather than named widths.
