@@ -92,8 +92,8 @@ registers with 64-bit counters and interrupts, and reset of either clock domain 
 
 ## Measured results
 
-Every figure was measured on the current RTL in the simulator or the named tool, with the make
-target given. The regression runs each test at the seeds of `dv/tests/regress.list`.
+Every figure was measured in the simulator or the named tool, with the make target given, on the
+current RTL unless its row says otherwise. The regression runs each test at the seeds of `dv/tests/regress.list`.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
