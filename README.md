@@ -73,10 +73,10 @@ after 47 minutes, before its coverage runs and most of its regression rows (list
 | `make elab` | 12, 11 | 37, 11 |
 | `make formal` (beside lint and elab) | 439, 549 | 1,101, 514 |
 | `make mutants` | 753, 1,478 | baselines run, stopped |
-| `make coverage` | running when this table was written | four models built (1,676 s and 1,960 s for the top-level ones), stopped |
-| `make test` (159 rows) | running when this table was written | one row done, stopped |
-| cover points merged | not reached when this table was written | not reached |
-| whole run | over 34 minutes, not finished when this table was written | stopped after 47 minutes |
+| `make coverage` | 2,428, 7,048 | four models built (1,676 s and 1,960 s for the top-level ones), stopped |
+| `make test` (159 rows) | 2,525, 10,633 | one row done, stopped |
+| cover points merged | 1, 0 | not reached |
+| whole run | 2,657 s (44 minutes), passed | stopped after 47 minutes |
 
 ## Features that work
 
@@ -109,19 +109,19 @@ current RTL unless its row says otherwise. The regression runs each test at the 
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 270 ps to spare by the layout estimate, 1,178,744 cells; the sign-off build meets it with 174 ps (`make gl-netlist`) | `make synth` |
 | Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 17 layouts pass every check, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros); the tightest at WC are burst (+95.8 ps) and ingress (+147.8 ps) | `make pnr` |
 | Gate level, sign-off netlist | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
-| Line and branch coverage of the RTL | at least 90 % of each, every cover point of the test plan | 93.2 % of lines (2,559 of 2,745) and 94.7 % of branches (1,574 of 1,662) in the last whole run, on the RTL before the scheduler, parser and planner changes of this release; exclusions listed by the target; 24 of the 25 cover points hit by the regression alone, the 25th (the ACK builder's bitmap read meeting a receive-side access) by the cover task of the proof `rxchk_bitmap` | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % of each, every cover point of the test plan | 93.0 % of lines (2,570 of 2,763) and 94.7 % of branches (1,583 of 1,672), exclusions listed by the target; all 25 cover points hit, merged in CI over the coverage runs, the regression and the proofs (the ACK builder's bitmap read meeting a receive-side access by the cover task of the proof `rxchk_bitmap` alone) | `make coverage` |
 | Planted faults | every row killed, at most two waived | 35 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32) | `make mutants` |
 | Proofs | every task decided and passing | every task passes; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
-| Regression | no unexpected failure | 159 rows, no unexpected failure and no listed failing test, in a whole `make test` on the current RTL but for the DRR quanta register ahead of the scheduler, which came during that run | `make test` |
+| Regression | no unexpected failure | 159 rows, no unexpected failure and no listed failing test (8-core CI run above) | `make test` |
 
 ## Release
 
-Version 1.0 is not declared yet. Every feature of the requirements is present, every target of the
-requirements is met at the default build, every row of `make pnr` and both tests of `make gl` pass
-on the current RTL, the regression has no failing test, and the known-issues list holds no data
-corruption or hang. A whole CI run on the final tree had not finished when this was written, and
-CI is not shown to finish within 100 minutes on two cores. `doc/known_issues.rst` lists each
-remaining item with its reason.
+Version 1.0 is declared (tag `v1.0`). It holds every feature of the requirements. At the default
+build every target of the requirements is met, the regression has no failing test, every row of
+`make pnr` and both tests of `make gl` pass on the current RTL, and the known-issues list holds no
+data corruption or hang. That list still holds the CI time on two cores, which is not shown within
+100 minutes, the top's own glue logic, which is not laid out on its own, one planted fault waived by
+reading, and the weaknesses found, each with its figures.
 
 ## Known issues
 
