@@ -1145,6 +1145,131 @@ class bnh_arq_dir;
   endfunction
 endclass
 
+// FIGURES OF ONE BURST FOR ADAPTATION
+class bnh_la_figures;
+  int mode;  // mode the burst was received in
+  longint symbols;  // corrected symbols
+  longint codewords;
+  longint failed_codewords;
+  int hdr_bits;  // bits corrected in the header copy used, FEC off
+  longint fragments;  // fragments checked, FEC off
+  longint failed_fragments;
+  bit ack_failed;  // the burst's ACK section failed its CRC
+
+  function bnh_la_figures copy();
+    bnh_la_figures f;
+    f = new();
+    f.mode = mode;
+    f.symbols = symbols;
+    f.codewords = codewords;
+    f.failed_codewords = failed_codewords;
+    f.hdr_bits = hdr_bits;
+    f.fragments = fragments;
+    f.failed_fragments = failed_fragments;
+    f.ack_failed = ack_failed;
+    return f;
+  endfunction
+endclass
+
+// ADAPTATION OF ONE RECEIVE DIRECTION
+// The receiver's row, written from the rules of link adaptation, one burst at a time. Thresholds
+// and limits are register values (8.8 and 0.16), so every comparison is made on integers.
+class bnh_la_ref;
+  // Registers
+  int enter_above[4] = '{0, 64, 256, 768};
+  int leave_below[4] = '{0, 12, 128, 640};
+  int hold_bursts[4] = '{4, 4, 4, 4};
+  int fail_limit = 'h0800;
+  int shift = 2;
+
+  // State
+  int row;
+  longint sum_errors;
+  longint sum_codewords;
+  int below_run;
+
+  // Last burst
+  longint fail_num;
+  longint fail_den;
+  longint errors;
+  longint codewords;
+  int asked;
+
+  function void reset(int initial_row);
+    row = initial_row;
+    sum_errors = 0;
+    sum_codewords = 0;
+    below_run = 0;
+  endfunction
+
+  function bnh_la_ref copy();
+    bnh_la_ref r;
+    r = new();
+    r.enter_above = enter_above;
+    r.leave_below = leave_below;
+    r.hold_bursts = hold_bursts;
+    r.fail_limit = fail_limit;
+    r.shift = shift;
+    r.row = row;
+    r.sum_errors = sum_errors;
+    r.sum_codewords = sum_codewords;
+    r.below_run = below_run;
+    return r;
+  endfunction
+
+  function string fraction_text();
+    return $sformatf("%0d/%0d", fail_num, fail_den);
+  endfunction
+
+  // Row after one burst
+  function int evaluate(bnh_la_figures f);
+    int by_metric;
+    int by_fail;
+
+    // Figures
+    if (f.mode != 0) begin
+      errors = f.symbols + longint'(bnh_codec::mode_t_int(f.mode) + 1) * f.failed_codewords;
+      codewords = f.codewords;
+      fail_num = f.failed_codewords + f.ack_failed;
+      fail_den = f.codewords + 1;
+    end else begin
+      errors = 17 * longint'(f.hdr_bits);
+      codewords = 2;
+      fail_num = f.failed_fragments + f.ack_failed;
+      fail_den = f.fragments + 1;
+    end
+
+    // Row asked for
+    by_metric = 0;
+    for (int m = 3; m > 0; m--)
+      if (errors * 256 > longint'(enter_above[m]) * codewords) begin
+        by_metric = m;
+        break;
+      end
+    if (f.mode == 0 && by_metric > row + 1) by_metric = row + 1;
+    by_fail = 0;
+    if (fail_num * 65536 > longint'(fail_limit) * fail_den) by_fail = (row < 3) ? row + 1 : 3;
+    asked = (by_fail > by_metric) ? by_fail : by_metric;
+
+    // Smoothed sums
+    sum_errors = sum_errors - (sum_errors >>> shift) + errors;
+    sum_codewords = sum_codewords - (sum_codewords >>> shift) + codewords;
+
+    // Up at once, down one row after a run of bursts below
+    if (asked > row) begin
+      row = asked;
+      below_run = 0;
+    end else if (asked < row && sum_errors * 256 < longint'(leave_below[row]) * sum_codewords) begin
+      below_run++;
+      if (below_run >= hold_bursts[row]) begin
+        row--;
+        below_run = 0;
+      end
+    end else below_run = 0;
+    return row;
+  endfunction
+endclass
+
 // DIRECTED SPOILS ON ONE SIDE'S TRANSMIT PATH
 // The hook follows the region of each DATA burst as it goes on air, from the beats as sent, and
 // spoils chosen slots or picks the IRS block to destroy before that block is sent.

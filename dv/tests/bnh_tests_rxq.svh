@@ -495,6 +495,318 @@
     rxq_summary();
   endtask
 
+  // A burst cut off right after its ACK section, then the burst that cut it off, as seen by B's
+  // adaptation
+  longint lcf_last_end = -1;  // cycle of the last bb_rx_last at B
+
+  task lcf_watch();
+    forever begin
+      @(posedge env.bb[SIDE_B].clk);
+      if (env.bb[SIDE_B].rx_valid && env.bb[SIDE_B].rx_last) lcf_last_end = bnh_log::cycle;
+    end
+  endtask
+
+  // Figures of a burst received with FEC off, from the errors the channel put in
+  function bnh_la_figures lcf_figures(bnh_parsed p);
+    bnh_la_figures f;
+    f = new();
+    f.mode = p.mode;
+    f.fragments = p.frags.size();
+    foreach (p.frags[i]) begin
+      bit hit;
+      hit = 0;
+      foreach (p.rec.err_pos[n])
+        if (p.rec.err_pos[n] - 64 >= p.frags[i].off && p.rec.err_pos[n] - 64 < p.frags[i].slot_end) hit = 1;
+      if (hit) f.failed_fragments++;
+    end
+    foreach (p.rec.err_pos[n]) begin
+      if (p.rec.err_pos[n] < 64) f.hdr_bits = -1;
+      else if (p.rec.err_pos[n] - 64 < int'(p.hdr.ack_len)) f.ack_failed = 1;
+    end
+    return f;
+  endfunction
+
+  // Rows after the cut burst and after the next one, starting from row0
+  function void lcf_rows(int row0, bnh_la_figures cut, bnh_la_figures next, output int after_cut,
+                         output int after_next, output string fractions);
+    bnh_la_ref la;
+    string first;
+    la = new();
+    la.fail_limit = 'h0400;
+    la.hold_bursts = '{255, 255, 255, 255};
+    la.reset(row0);
+    after_cut = la.evaluate(cut);
+    first = la.fraction_text();
+    after_next = la.evaluate(next);
+    fractions = $sformatf("%s and %s", first, la.fraction_text());
+  endfunction
+
+  // Back to FEC off: rows above it leave after one burst below, then hold again
+  task lcf_back_to_off(string tag);
+    bit [31:0] status;
+    env.apb[SIDE_B].read(REG_STATUS, status);
+    if (status[21:20] == 0) return;
+    for (int m = 1; m < 4; m++) env.apb[SIDE_B].write(REG_LA_ROW_B + 12'(8 * m), 32'h0001);
+    for (int i = 0; i < 20 && status[21:20] != 0 && !env.stop_requested; i++) begin
+      wait_burst_start(SIDE_B);
+      env.apb[SIDE_B].read(REG_STATUS, status);
+    end
+    for (int m = 1; m < 4; m++) env.apb[SIDE_B].write(REG_LA_ROW_B + 12'(8 * m), 32'h00FF);
+    expect_true(status[21:20] == 0, {tag, " back to FEC off"}, "B requests mode 0",
+                $sformatf("%0d", status[21:20]));
+    for (int i = 0; i < 2; i++) wait_burst_start(SIDE_A);
+  endtask
+
+  // One try: A's DATA burst P reaches B as its header alone, then P's header and 64-byte section
+  // reach B again, the section's CRC spoilt or not, just ahead of A's next DATA burst Q, whose
+  // header follows the last section beat at once. Returns 0 when the shape was not reached.
+  task lcf_case(bit spoil, string tag, output bit reached);
+    bnh_burst_rec rp;
+    bnh_burst_rec rq;
+    bnh_burst_rec w;
+    bnh_parsed pp;
+    bnh_parsed pq;
+    bnh_parsed pb;
+    bnh_la_figures fig_cut;
+    bnh_la_figures fig_next;
+    cas_hdr_t qh;
+    bit found;
+    bit [31:0] status;
+    bit [31:0] mid_status;
+    longint mid_issue;
+    int mid_reads;
+    int sec_beats;
+    int last_byte;
+    int row0;
+    int exp_cut;
+    int exp_next;
+    string fractions;
+    string alt_text;
+    longint parsed_a;
+    longint parsed_b;
+    longint t0;
+    longint c0[6];
+    longint c1[6];
+    int ids[6] = '{RXQ_CNT_BURST_RX, RXQ_CNT_TRUNC, RXQ_CNT_ACK_FAIL, RX_CNT_CRC_FAIL, RXQ_CNT_CW_FAILED,
+                   CNT_IDX_FHDR_FAIL};
+    reached = 0;
+    lcf_back_to_off(tag);
+
+    // P, cut to its header
+    wait_burst_start(SIDE_A);
+    wait_burst_start(SIDE_B);
+    env.ch.target_btype[SIDE_A] = int'(BURST_DATA);
+    env.ch.trunc_beats[SIDE_A] = 1;
+    env.ch.trunc_with_last[SIDE_A] = 1;
+    wait_burst_start(SIDE_A);
+    rp = env.ch.cur[SIDE_A];
+    while (env.ch.last_done[SIDE_A] != rp && !env.stop_requested) cycles(1);
+    pp = cas_whole(rp);
+    if (rp.rx_beats != 1 || !pp.ok || !pp.ack_ok || pp.mode != 0 || !pp.has_frags() || int'(pp.hdr.ack_len) != 64) begin
+      env.ch.trunc_beats[SIDE_A] = 0;
+      env.ch.target_btype[SIDE_A] = -1;
+      bnh_log::info($sformatf("%s: A's burst %0d not a FEC off DATA burst with a 64-byte section cut to its header",
+                              tag, rp.index));
+      return;
+    end
+
+    // P's header and section as B hears them again
+    sec_beats = 1;
+    w = new();
+    w.side = SIDE_A;
+    w.index = rp.index;
+    w.t_start = rp.t_start;
+    w.killed_block = -1;
+    w.mode = rp.mode;
+    for (int i = 0; i <= sec_beats; i++) w.beats.push_back(rp.beats[i]);
+    last_byte = int'(pp.hdr.ack_len) - 1;
+    if (spoil) w.beats[1+last_byte/64][8*(last_byte%64)+:8] ^= 8'hFF;
+    env.ch.prefix_rec[SIDE_A] = w;
+    env.ch.prefix_beats[SIDE_A] = 1 + sec_beats;
+    env.ch.prefix_gap[SIDE_A] = 0;
+
+    // B's row and counters during its answer to P, before Q
+    wait_burst_start(SIDE_B);
+    env.apb[SIDE_B].read(REG_STATUS, status);
+    row0 = int'(status[21:20]);
+    for (int i = 0; i < 6; i++) rxq_counter(SIDE_B, ids[i], c0[i]);
+    expect_true(env.ch.prefix_rec[SIDE_A] != null, {tag, " counters"}, "read before Q", "too late");
+
+    // Q
+    while (env.ch.prefix_rec[SIDE_A] != null && !env.stop_requested) cycles(1);
+    rq = env.ch.cur[SIDE_A];
+    env.ch.target_btype[SIDE_A] = -1;
+    parsed_a = env.bursts_parsed[SIDE_A];
+    parsed_b = env.bursts_parsed[SIDE_B];
+
+    // Q's header at B, after the replayed section
+    found = 0;
+    t0 = bnh_log::cycle;
+    while (!found && bnh_log::cycle - t0 < 20000 && !env.stop_requested) begin
+      cycles(1);
+      foreach (cas_hdrs[i])
+        if (cas_hdrs[i].cycle >= rq.t_start && cas_hdrs[i].prev_data == w.beats[sec_beats]) begin
+          qh = cas_hdrs[i];
+          found = 1;
+        end
+    end
+    if (!found) begin
+      bnh_log::error({tag, " Q's header"}, "at B after the replayed section", "not seen");
+      return;
+    end
+
+    // STATUS while Q arrives: the last read that returned before Q's end
+    mid_reads = 0;
+    mid_issue = -1;
+    while (!env.stop_requested && bnh_log::cycle - qh.cycle < 100000) begin
+      longint issue;
+      issue = bnh_log::cycle;
+      env.apb[SIDE_B].read(REG_STATUS, status);
+      if (lcf_last_end > qh.cycle) break;
+      mid_status = status;
+      mid_issue = issue;
+      mid_reads++;
+    end
+
+    wait_parsed(SIDE_A, parsed_a, 100000, pq);
+    wait_parsed(SIDE_B, parsed_b, 400000, pb);
+    env.apb[SIDE_B].read(REG_STATUS, status);
+    for (int i = 0; i < 6; i++) rxq_counter(SIDE_B, ids[i], c1[i]);
+    if (pq == null || pq.rec != rq || pb == null || pb.rec.t_start < rq.t_start) begin
+      bnh_log::error({tag, " bursts"}, "Q and B's answer parsed", "missing");
+      return;
+    end
+
+    // Figures of both bursts: the cut burst has no fragment and, with FEC off, no codeword
+    fig_cut = new();
+    fig_cut.mode = pp.mode;
+    fig_cut.ack_failed = spoil;
+    fig_next = lcf_figures(pq);
+    if (qh.prev_cycle != qh.cycle - 1 || fig_next.failed_fragments != 0 || fig_next.ack_failed ||
+        fig_next.hdr_bits != 0 || pq.mode != 0) begin
+      bnh_log::info($sformatf("%s: not reached (Q's header %0d cycles after the section, Q in mode %0d with %0d of %0d fragments failed, its section %s)",
+                              tag, qh.cycle - qh.prev_cycle, pq.mode, fig_next.failed_fragments,
+                              fig_next.fragments, fig_next.ack_failed ? "failed" : "good"));
+      return;
+    end
+    reached = 1;
+
+    // The rows the specification gives, and with a failed section those of the other readings
+    lcf_rows(row0, fig_cut, fig_next, exp_cut, exp_next, fractions);
+    alt_text = "";
+    if (spoil)
+      for (int k = 0; k < 3; k++) begin
+        string names[3] = '{"in Q", "in both bursts", "in neither"};
+        string alt_fractions;
+        bnh_la_figures alt_cut;
+        bnh_la_figures alt_next;
+        int alt_rows[2];
+        alt_cut = fig_cut.copy();
+        alt_next = fig_next.copy();
+        alt_cut.ack_failed = (k == 1);
+        alt_next.ack_failed = (k != 2);
+        lcf_rows(row0, alt_cut, alt_next, alt_rows[0], alt_rows[1], alt_fractions);
+        alt_text = {alt_text, $sformatf("; counted %s: fractions %s, rows %0d then %0d", names[k], alt_fractions,
+                                        alt_rows[0], alt_rows[1])};
+        expect_true(alt_rows[0] != exp_cut || alt_rows[1] != exp_next, {tag, " readings told apart"},
+                    $sformatf("counting the failure %s gives other rows than %0d then %0d", names[k], exp_cut,
+                              exp_next), $sformatf("%0d then %0d", alt_rows[0], alt_rows[1]));
+      end
+    bnh_log::info($sformatf("%s: P burst %0d, header and %0d-byte section replayed, its CRC %s; Q burst %0d header %0d cycles after the last section beat, %0d fragments, none failed; failed fractions %s, limit 1024/65536; rows from %0d: %0d after P, %0d after Q%s",
+                            tag, rp.index, pp.hdr.ack_len, spoil ? "spoilt" : "good", rq.index,
+                            qh.cycle - qh.prev_cycle, fig_next.fragments, fractions, row0, exp_cut, exp_next, alt_text));
+    bnh_log::info($sformatf("%s: B's STATUS during Q %08h (%0d reads, the last issued %0d cycles after Q's header); B's answer burst %0d asks for %0d, STATUS %08h; B counters: heard %0d, cut off %0d, ACK sections failed %0d, fragments failed %0d, codewords failed %0d, fragment headers failed %0d",
+                            tag, mid_status, mid_reads, mid_issue - qh.cycle, pb.rec.index, pb.hdr.req_mode, status,
+                            c1[0] - c0[0], c1[1] - c0[1], c1[2] - c0[2], c1[3] - c0[3], c1[4] - c0[4],
+                            c1[5] - c0[5]));
+
+    // Checks
+    expect_true(row0 == 0, {tag, " start"}, "B at FEC off before P", $sformatf("%0d", row0));
+    expect_true(mid_reads > 0 && mid_issue - qh.cycle >= 64, {tag, " STATUS during Q"},
+                "a read issued at least 64 cycles after Q's header, returned before Q's end",
+                $sformatf("%0d reads, the last issued %0d cycles after", mid_reads, mid_issue - qh.cycle));
+    expect_true(mid_reads > 0 && int'(mid_status[21:20]) == exp_cut, {tag, " row after the cut burst"},
+                $sformatf("STATUS bits 21:20 %0d while Q arrives", exp_cut), $sformatf("%0d", mid_status[21:20]));
+    expect_true(int'(pb.hdr.req_mode) == exp_next, {tag, " row after Q"}, $sformatf("B requests mode %0d", exp_next),
+                $sformatf("%0d", pb.hdr.req_mode));
+    expect_true(int'(status[21:20]) == exp_next, {tag, " STATUS after Q"},
+                $sformatf("B's mode requested %0d", exp_next), $sformatf("%0d", status[21:20]));
+    audit_eq({tag, " B bursts heard"}, 2, c1[0] - c0[0]);
+    audit_eq({tag, " B bursts cut off"}, 1, c1[1] - c0[1]);
+    audit_eq({tag, " B ACK sections failed"}, spoil, c1[2] - c0[2]);
+    audit_eq({tag, " B fragments failed"}, 0, c1[3] - c0[3]);
+    audit_eq({tag, " B codewords failed"}, 0, c1[4] - c0[4]);
+    audit_eq({tag, " B fragment headers failed"}, 0, c1[5] - c0[5]);
+  endtask
+
+  // A burst cut off right after its ACK section, FEC off. With the section good the cut burst's
+  // failed fraction is 0/1 and B stays at FEC off. With the section's CRC failed it is 1/1, which
+  // moves B to RS(255,249) before Q ends, and Q's own 0/(F + 1) keeps it there. Were the failure
+  // counted in Q, Q would read 1/(F + 1), above LA_FAIL_LIMIT (1/64) for Q's 16 KiB of 256 B
+  // fragments.
+  task t_la_cut_after_section();
+    string names[2] = '{"good section", "failed section"};
+    int stuck;
+    bnh_parsed q;
+    burst_max = 16 * 1024;
+    frag = 256;
+    lifetime_us = 60000;
+    reset_all();
+    configure_both(FEC_ADAPTIVE);
+    // Adaptive from FEC off with 256 B fragments in every row, and no row moving down. A never
+    // moves B off FEC off, whatever B's failed fragments.
+    for (int s = 0; s < 2; s++) begin
+      env.apb[s].write(REG_FEC, 32'h09);
+      env.apb[s].write(REG_LA_FAIL_LIMIT, s == SIDE_B ? 32'h0400 : 32'hFFFF);
+      for (int m = 0; m < 4; m++) env.apb[s].write(REG_LA_ROW_B + 12'(8 * m), 32'h00FF);
+    end
+    link_up_both();
+    corner_checks();
+    egress_ready(100);
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    traffic(SIDE_B, 1000000, 64, 9000, 0, 0);
+    fork
+      cas_watch();
+      lcf_watch();
+    join_none
+    wait_data_bursts(SIDE_A, 2, 1000000);
+    wait_data_bursts(SIDE_B, 2, 1000000);
+
+    // Five single holes in B's stream that A never fills. Once A's sections span more than 160
+    // seqs they are RANGES of five runs, 64 bytes, so that the section ends on a beat boundary and
+    // no part of a fragment header reaches B before the cut.
+    stuck = (env.arq[SIDE_B].next_seq + 64) & 'hFFFF;
+    for (int i = 0; i < 10; i += 2) hooks[SIDE_B].spoil_always[(stuck + i) & 'hFFFF] = 1;
+    for (int i = 0; i < 60 && !env.stop_requested; i++) begin
+      wait_parsed(SIDE_A, env.bursts_parsed[SIDE_A], 400000, q);
+      if (q != null && q.ack_ok && q.has_frags() && int'(q.hdr.ack_len) == 64) break;
+    end
+    if (q == null || !q.ack_ok || int'(q.hdr.ack_len) != 64) begin
+      bnh_log::error("A's sections", "64 bytes", $sformatf("%0d", q == null ? -1 : int'(q.hdr.ack_len)));
+      return;
+    end
+    bnh_log::info($sformatf("seqs %0d to %0d of B held back, A's sections now span %0d seqs in %0d bytes", stuck,
+                            (stuck + 8) & 'hFFFF, seq_diff(q.ack_end, q.ack_base), q.hdr.ack_len));
+    env.ch.rx_run[SIDE_A] = 32;
+
+    for (int k = 0; k < 2 && !env.stop_requested; k++) begin
+      bit reached;
+      reached = 0;
+      for (int attempt = 0; attempt < 4 && !reached && !env.stop_requested; attempt++)
+        lcf_case(k == 1, $sformatf("%s, try %0d", names[k], attempt), reached);
+      expect_true(reached, {names[k], " reached"}, "Q's header on the cycle after the section, Q clean",
+                  "not in 4 tries");
+    end
+
+    env.ch.rx_run[SIDE_A] = 0;
+    hooks[SIDE_B].spoil_always.delete();
+    stop_all();
+    for (int s = 0; s < 2; s++) tail_frames(s, 40);
+    wait_quiet(3000000, "la_cut_after_section");
+    drain();
+    check_counters();
+  endtask
+
   // Tests of this group, dispatched by name
   task run_rxq(output bit found);
     found = 1;
@@ -502,6 +814,7 @@
       "ack_read_collide": t_ack_read_collide();
       "cut_short_fec": t_cut_short_fec();
       "la_cut_burst": t_la_cut_burst();
+      "la_cut_after_section": t_la_cut_after_section();
       default: found = 0;
     endcase
   endtask
