@@ -170,7 +170,7 @@ bind bnh_hdr_rx bnh_hdr_rx_chk u_hdr_rx_chk (
     .hrx_dec_trunc    (hrx_dec_trunc),
     .hrx_hdr_valid    (hrx_hdr_valid),
     .hrx_hdr_ok       (hrx_hdr_ok),
-    .hrx_hdr_spare    (hrx_hdr.spare),
+    .hrx_hdr_spare    ({hrx_hdr.spare, hrx_hdr.harq, hrx_hdr.ir_count, hrx_hdr.req_len}),
     .hrx_rx_active    (hrx_rx_active),
     .hrx_rx_end       (hrx_rx_end),
     .hrx_rx_end_region(hrx_rx_end_region),

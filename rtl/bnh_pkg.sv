@@ -7,6 +7,7 @@ package bnh_pkg;
   // BEATS AND STORE BLOCKS
   localparam int unsigned BEAT_BYTES = 64;
   localparam int unsigned BEAT_W = BEAT_BYTES * 8;
+  localparam int unsigned BEAT_W_LOG = $clog2(BEAT_BYTES);  // byte offset bits within a beat
   localparam int unsigned BLOCK_BYTES = 256;
   localparam int unsigned BEATS_PER_BLOCK = BLOCK_BYTES / BEAT_BYTES;
 
@@ -84,6 +85,27 @@ package bnh_pkg;
     endcase
   endfunction
 
+  // HARQ SIZES
+  // Kept codewords per burst are BUF_BYTES / 4 KiB and held fragments twice that; the widths
+  // below fit the 2 MiB build
+  localparam int unsigned HARQ_KEEP_BYTES = 4096;  // store bytes per kept codeword
+  localparam int unsigned HARQ_KEEP_MAX = BUF_BYTES_MAX / HARQ_KEEP_BYTES;
+  localparam int unsigned HARQ_HELD_MAX = 2 * HARQ_KEEP_MAX;
+  localparam int unsigned KEEP_IDX_W = $clog2(HARQ_KEEP_MAX);
+  localparam int unsigned KEEP_CNT_W = KEEP_IDX_W + 1;
+  localparam int unsigned HELD_IDX_W = $clog2(HARQ_HELD_MAX);
+  localparam int unsigned IR_CNT_W = 12;  // IR entries named by a burst header
+  localparam int unsigned IR_VALUES = 16;  // redundancy values per codeword
+  localparam int unsigned HARQ_SYN_MAX = 48;  // syndromes after combining at t = 16
+  localparam int unsigned SUSPECT_T = 3;  // corrections that make an RS(255,249) word suspect
+  localparam int unsigned IRS_BLK_W = 12;  // IRS block index within a burst
+  localparam int unsigned LANE_IDX_W = 4;  // lane of an IRS block, depth 16
+  localparam int unsigned IRS_DEPTH_MAX = 16;
+  localparam int unsigned REQ_HEAD_BYTES = 8;  // burst_num, block entries, range entries, zero
+  localparam int unsigned REQ_ENTRY_BYTES = 4;  // one kept block or one held range
+  localparam int unsigned IR_ENTRY_BYTES = 2 * CODE_BLOCK_BYTES;
+  localparam int unsigned IR_HALF_VALUES = IR_VALUES / 2;
+
   // BURST HEADER
   typedef enum logic [1:0] {
     BURST_DATA      = 2'd0,
@@ -94,7 +116,10 @@ package bnh_pkg;
 
   // Field order from least significant bit upward; spare bits are sent as zero
   typedef struct packed {
-    logic [53:0]             spare;
+    logic [24:0]             spare;
+    logic                    harq;       // SETUP and SETUP_ACK: HARQ offered
+    logic [IR_CNT_W-1:0]     ir_count;   // IR entries after the request section
+    logic [15:0]             req_len;    // request section bytes, multiple of four
     logic [15:0]             ack_len;    // ACK section bytes, multiple of four
     logic [FRAG_UNITS_W-1:0] req_frag;   // fragment length the peer must use, 256 B units minus one
     fec_mode_e               req_mode;   // mode the peer must use next
@@ -141,6 +166,39 @@ package bnh_pkg;
     logic                   err;    // frame marked bad or over the maximum length
     logic [FRAME_LEN_W-1:0] len;    // frame bytes
   } delim_t;
+
+  // REQUEST AND IR SECTIONS
+  // Request section head, little-endian, followed by block entries, range entries and a CRC-32
+  typedef struct packed {
+    logic [15:0]            zero;
+    logic [15:0]            ranges;     // held seq ranges
+    logic [15:0]            blocks;     // kept block entries
+    logic [BURST_NUM_W-1:0] burst_num;  // burst whose codewords were kept
+  } req_head_t;
+
+  // Kept block entry: lanes of one IRS block whose codewords are asked for
+  typedef struct packed {
+    logic [IRS_DEPTH_MAX-1:0] lanes;
+    logic [3:0]               zero;
+    logic [IRS_BLK_W-1:0]     block;
+  } req_block_t;
+
+  // Held range entry: count seqs from first
+  typedef struct packed {
+    logic [15:0]      count;
+    logic [SEQ_W-1:0] first;
+  } req_range_t;
+
+  // Fields of one IR code block; an entry is two of them, half 0 then half 1
+  typedef struct packed {
+    logic [4:0]                     spare;
+    logic [IR_HALF_VALUES-1:0][7:0] values;     // value 8 * half + i in element i
+    fec_mode_e                      mode;       // mode of the burst the values belong to
+    logic [LANE_IDX_W-1:0]              lane;
+    logic [IRS_BLK_W-1:0]           block;
+    logic [BURST_NUM_W-1:0]         burst_num;  // burst whose codeword is answered
+    logic                           half;
+  } ir_field_t;
 
   // LINK STATE
   typedef enum logic [1:0] {
@@ -258,6 +316,54 @@ package bnh_pkg;
     logic [11:0] hdr_bits_corrected;
     logic [11:0] hdr_blocks;
   } burst_stat_t;
+
+  // HARQ TRANSACTIONS
+
+  // Redundancy values of one outgoing codeword, from the encoder to the redundancy store
+  typedef struct packed {
+    logic                      first;   // first codeword of a burst: switch banks
+    fec_mode_e                 mode;
+    logic [IRS_BLK_W-1:0]      block;
+    logic [LANE_IDX_W-1:0]         lane;
+    logic [IR_VALUES-1:0][7:0] values;  // c(alpha^(2t+j)) in element j
+  } ir_values_t;
+
+  // Failed or suspect codeword offered by the decoder to the kept store
+  typedef struct packed {
+    logic [HARQ_SYN_MAX-1:0][7:0] syn;      // S_0 to S_(2t+15) of the word as received, rest zero
+    logic [SUSPECT_T-1:0][7:0]    fix_pos;  // suspect: slots corrected at first reception
+    logic [SUSPECT_T-1:0][7:0]    fix_val;  // suspect: error values applied there
+    logic                         suspect;
+    fec_mode_e                    mode;
+    logic [IRS_BLK_W-1:0]         block;
+    logic [LANE_IDX_W-1:0]            lane;
+  } keep_cw_t;
+
+  // Fragment held by the receive check, for the held queue
+  typedef struct packed {
+    logic [CLASS_W-1:0]    cls;
+    logic [SEQ_W-1:0]      seq;
+    logic [SEQ_W-1:0]      class_seq;
+    logic [BYTE_CNT_W-1:0] offset;     // region offset of the first payload byte
+    logic [LEN_W-1:0]      len_m1;
+    logic [31:0]           trailer;    // CRC-32 field as received
+    logic [31:0]           crc;        // CRC-32 of the payload as received
+  } hold_rec_t;
+
+  // Patch of one beat of a held payload in the reorder store
+  typedef struct packed {
+    logic [CLASS_W-1:0]          cls;
+    logic [SEQ_W-1:0]            class_seq;
+    logic [LEN_W-BEAT_W_LOG-1:0] beat;       // beat of the payload
+  } patch_addr_t;
+
+  // Late verdict on a held fragment
+  typedef struct packed {
+    logic [CLASS_W-1:0] cls;
+    logic [SEQ_W-1:0]   seq;
+    logic [SEQ_W-1:0]   class_seq;
+    logic               deliver;    // recovered; otherwise released
+  } harq_verdict_t;
 
   // REGISTERS
   typedef struct packed {
