@@ -281,7 +281,16 @@ first copy that is good.
    * - 49:34
      - ack_len
      - bytes of the ACK section, a multiple of four
-   * - 103:50
+   * - 65:50
+     - req_len
+     - bytes of the request section, a multiple of four (see Incremental-redundancy HARQ)
+   * - 77:66
+     - ir_count
+     - IR entries after the request section
+   * - 78
+     - harq
+     - SETUP and SETUP_ACK: HARQ offered; zero in other types
+   * - 103:79
      - spare
      - zero
 
@@ -289,7 +298,8 @@ Coded region
 ~~~~~~~~~~~~
 
 The coded region is a byte stream. It holds, in order, the ACK section (``ack_len`` bytes), fragment
-slots, one END header, and zero fill to the end of the last IRS block.
+slots, one END header, and zero fill to the end of the last IRS block. With HARQ active a request
+section and an IR section follow the ACK section (see Incremental-redundancy HARQ).
 
 A fragment slot is the 32-byte fragment header, the payload, zero padding to a multiple of four
 bytes, the CRC-32 of the payload (zlib's CRC-32, little-endian), and zero fill up to 288 bytes when
@@ -614,6 +624,243 @@ symbol errors per codeword (BER 1.45e-3). A row left below 1.0 held RS(255,223) 
 2.0 errors per codeword. The gap up to the 3.0 at which RS(255,223) is entered keeps the row from
 moving on every burst.
 
+Incremental-redundancy HARQ
+---------------------------
+
+With HARQ the receiver keeps a codeword that its decoder could not correct, holds the fragments over
+it in the reorder store, and asks the sender for 16 redundancy values of that codeword. It adds them
+to what it kept and decodes again with eight more symbols of correction, patches the held payloads,
+checks each held fragment against its own CRC-32 and delivers it. Only the fragments whose replay
+fails are sent again. The method extends the interleaved Reed-Solomon coding of the reference
+(section 3.15) with the incremental redundancy of type-II hybrid ARQ.
+
+A kept codeword is stored as its syndromes. The received word is ``r = c + e``, and
+``r(alpha^i) = e(alpha^i)`` at the mode's generator roots ``i = 0`` to ``2t - 1``. For the next 16
+powers the sender knows ``v_i = c(alpha^i)``, because it sent c, so ``S_i = r(alpha^i) + v_i`` for
+``i = 0`` to ``2t + 15`` are ``2t + 16`` consecutive syndromes of e. The data symbols are already in the
+held fragments, because the decoder passes a failed codeword's bytes as received.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Syndromes at first reception
+     - Redundancy values
+     - Syndromes after combining
+     - Symbol errors corrected after combining
+   * - RS(255,249)
+     - 6
+     - ``c(alpha^6)`` to ``c(alpha^21)``
+     - 22
+     - 11
+   * - RS(255,239)
+     - 16
+     - ``c(alpha^16)`` to ``c(alpha^31)``
+     - 32
+     - 16
+   * - RS(255,223)
+     - 32
+     - ``c(alpha^32)`` to ``c(alpha^47)``
+     - 48
+     - 24
+
+Here c is the lane codeword as sent, slots 1 to 255, slot s being the coefficient of ``x^(255 - s)``.
+With FEC off there are no codewords and HARQ does nothing.
+
+Activation
+~~~~~~~~~~
+
+``FEC.HARQ`` offers HARQ at link-up. The initiator sends its bit in the ``harq`` field of SETUP. The
+responder answers SETUP_ACK with ``harq`` set when its own bit and the SETUP's are both set. HARQ is
+active on the link from link-up to link-down when both ends saw ``harq`` set in the burst that brought
+them up, which ``STATUS.HARQ`` shows. A write of ``FEC.HARQ`` while linked takes effect at the next
+link-up. With HARQ inactive the block behaves exactly as without this feature: ``req_len`` and
+``ir_count`` are sent as zero, and a DATA or ACK_REQ header that carries either field non-zero fails
+like a header with a spare bit set. The ``harq`` field is ignored in DATA and ACK_REQ headers and must
+be zero there.
+
+Region with HARQ
+~~~~~~~~~~~~~~~~
+
+The coded region holds, in order: the ACK section (``ack_len`` bytes), the request section
+(``req_len`` bytes), the IR section (``64 * ir_count`` bytes), fragment slots, END and fill. Each
+section starts where the one before it ends. ``BURST_MAX`` counts all of them.
+
+Request section
+~~~~~~~~~~~~~~~
+
+A receiver builds one request section for the last burst it heard, and sends it in its next burst
+right after the ACK section. It is empty (``req_len = 0``) when HARQ is inactive or nothing is held.
+All fields are little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 1
+     - burst_num of the burst whose codewords were kept (N)
+   * - 2 to 3
+     - B, the number of block entries
+   * - 4 to 5
+     - R, the number of range entries
+   * - 6 to 7
+     - zero
+   * - 8 to 8 + 4B - 1
+     - block entries in increasing block order: bits 11:0 the IRS block index within the region of
+       N (the region's first block is 0), bits 15:12 zero, bits 31:16 the lane mask (bit L for lane L)
+   * - next 4R bytes
+     - range entries: bits 15:0 the first held seq, bits 31:16 the number of seqs, at least one
+   * - last four
+     - CRC-32 (zlib) of every byte before it
+
+``req_len = 12 + 4 * (B + R)``. The block entries name the kept codewords of N that lie under at least
+one fragment held in N (see Hold). The range entries name every seq held at the time the section is
+built, whatever burst it was held in, in ascending order from the receive base, as maximal runs. A
+section that fails its CRC is ignored whole.
+
+IR section
+~~~~~~~~~~
+
+The IR section is ``ir_count`` entries of 64 bytes, one per codeword served. An entry is two 32-byte
+header code blocks (the code of the section "Header code", each with its own CRC-16). The first
+block has ``half = 0`` and carries values 0 to 7, the second ``half = 1`` and values 8 to 15. Value j
+is ``c(alpha^(2t + j))`` of the codeword named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - half
+     - 0 in the entry's first block, 1 in its second
+   * - 16:1
+     - burst_num
+     - the burst N whose codeword is served
+   * - 28:17
+     - block
+     - IRS block index within the region of N
+   * - 32:29
+     - lane
+     - lane of the codeword
+   * - 34:33
+     - mode
+     - FEC mode of N
+   * - 98:35
+     - values
+     - eight values, value ``8 * half + i`` in bits ``42 + 8i : 35 + 8i``
+   * - 103:99
+     - spare
+     - zero
+
+An entry is accepted when both blocks decode good with their spare bits zero, the first has
+``half = 0`` and the second ``half = 1``, both name the same burst_num, block, lane and mode, the
+burst_num is that of the kept codewords waiting for IR, and the codeword named is kept and has had
+no entry yet. Any other entry is rejected and counted, and the codeword it names gets nothing from
+it. The header code corrects three bit errors in every 24, whatever the Reed-Solomon decoder did
+with the codeword around the entry, so an entry is lost only with its own code block.
+
+Keep
+~~~~
+
+While a DATA burst N is received with HARQ active, the failed and suspect codewords of each IRS block
+are kept, all of a block or none. A block's codewords are kept when the kept store has room for all
+of them: at most ``HARQ_KEEP = BUF_BYTES / 4096`` codewords per burst (512 at 2 MiB, 16 at 64 KiB),
+and none in a burst that starts while both banks of the kept store are in use. A failed codeword
+that is not kept is counted. A codeword is suspect at RS(255,249) when the decoder corrected exactly
+three symbols in it. About one word in six with four or more errors lands within three symbols of
+another codeword and is corrected wrongly without a failure, so a suspect is kept with the positions
+and values of the correction it received, which the replay undoes before it applies its own. At
+t = 8 and 16 a wrong correction is rare enough that no codeword is suspect. Nothing is kept in an
+ACK_REQ, SETUP or SETUP_ACK burst, with FEC off, or from a block that a cut-off burst left
+unfinished.
+
+Hold
+~~~~
+
+A DATA fragment of N whose header decoded and that would be written to the reorder store is held,
+instead of dropped, when the held queue has room (``HARQ_HELD = 2 * HARQ_KEEP`` records) and either:
+
+- some byte of its payload or CRC came from a failed codeword, and every such codeword was kept, or
+- it failed its CRC, no byte came from a failed codeword that was not kept, some byte came from a
+  suspect codeword, and every such suspect codeword was kept.
+
+A fragment over a failed codeword is never delivered on its first reception, even if its CRC
+passes. A fragment that is neither held nor good is dropped as before. A held fragment's payload is
+written to the reorder store as received, its slot stays a hole for delivery, and its credit stays
+reserved. The held record keeps its class, seq, class_seq, the region offset of its payload, its
+length, its CRC field as received and the CRC-32 of its payload as received. A held seq is
+unresolved in the ACK section, and a fragment with a held seq is dropped as a duplicate.
+
+Request and serve
+~~~~~~~~~~~~~~~~~
+
+Our next burst after N carries, after its ACK section, the request section for N. The sender serves
+a request only when it passed its CRC and names the sender's own last burst sent in the current
+epoch. It then sends, in its next burst, one IR entry per requested codeword for which it holds
+values, in the order of the request (blocks in order, lanes in increasing order within a block),
+each once. Entries that do not fit in ``BURST_MAX`` with the ACK section, the request section and END
+are not sent. A request for an older burst, or one that arrives after the sender has sent another
+burst, is not served.
+
+The range entries of every request that passed its CRC replace the sender's peer-held list, and a
+request that failed, or a burst whose request section is empty, empties it. The sender neither
+queues for retransmission nor frees a seq in the peer-held list, and frees it or queues it again
+only when a later ACK section resolves it or a later list drops it. A held seq's lifetime still
+runs, and one that has passed is queued as a SKIP. The scan of a peer ACK section waits for the
+same burst's request section to be checked and uses its list (an empty one if it failed or is
+empty). A held seq that is sent again anyway is dropped at the receiver as a duplicate.
+
+Combine and replay
+~~~~~~~~~~~~~~~~~~
+
+Each accepted IR entry is added into its codeword's syndromes ``S_2t`` to ``S_(2t+15)``. The replay
+then decodes the kept codewords of N that received an entry, in block and lane order, with
+``2t + 16`` syndromes, and turns each correction into a region offset of N. A suspect's first
+correction is undone in the same step. A correction that falls in a held payload is written to the
+reorder store, and one that falls in a held record's CRC field is applied to the record. The record's
+CRC-32 is brought up to date by linearity for each corrected payload byte. A codeword that has no
+entry, whose replay finds more errors than it can correct, or whose locator degree does not match
+the roots found, fails again.
+
+When the last codeword under a held fragment is done, its verdict follows. It is recovered when
+none of those codewords failed again and the updated CRC equals the updated CRC field: its bitmap
+bit is set as for a good fragment and the reorder store delivers it in order. Otherwise it is
+released: its slot stays a hole, its blocks are freed, and it is sent again after the next ACK.
+The replay takes at most 64 cycles per kept codeword.
+
+End of holding
+~~~~~~~~~~~~~~
+
+The held fragments of N are resolved when the IR section for N has been replayed. If the first burst
+heard after N with a decoded burst header carries no accepted IR entry for N, its fragments are all
+released at that burst's end. A mode change between N and N + 1 changes nothing, because each kept
+codeword and each IR entry carries the mode of N.
+
+A kept-store bank, and the held records of its burst, are reused only once the replay of that burst
+has ended. A SKIP for a held seq resolves it as skipped, but its slot keeps its blocks and delivery
+waits at it until the held record retires after its last pending patch write. No patch write lands
+in a slot that is not held. A held record ends exactly once: recovered, released, skipped or
+flushed.
+
+Link-down, restart and resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link-down or a restart clears the kept store, the held queue, the held bitmap, both redundancy
+banks and the peer-held list, and drops every pending patch write in the cycle of the reorder store's
+flush. Held records end as flushed. A reset of clk alone does the same, with every register. A reset
+of pclk alone changes nothing of HARQ.
+
+Redundancy store
+~~~~~~~~~~~~~~~~
+
+The sender keeps the values of every codeword of the first ``min(BUF_BYTES, 1 MiB)`` region bytes of
+each burst it sends, in two banks chosen by the burst number's parity, so the bank of the last burst
+sent is read for the IR section while the encoder writes the other. A request for a codeword past
+that size gets no entry.
+
 Resets
 ------
 
@@ -667,6 +914,23 @@ Concurrent requests
      - The read wins and the ingress port is backpressured.
    * - Receive write and egress read on one bank of the reorder store
      - The write wins and egress stalls.
+   * - A SKIP and a replay verdict on one held seq in the same cycle
+     - The SKIP is taken first: the seq is resolved as skipped and the verdict delivers nothing. The
+       slot's blocks are freed when the record retires after its last pending patch write.
+   * - A patch write and a receive write on one bank of the reorder store
+     - The receive write wins and the patch write waits.
+   * - A patch read and a delivery read on one bank of the reorder store
+     - They alternate, so neither starves.
+   * - A request section replacing the peer-held list while the transmit store scans a peer ACK
+     - The scan keeps the list it started with, that of its own burst's request. The new list
+       applies from the next scan.
+   * - A retransmitted copy of a held seq
+     - Dropped as a duplicate, because a held seq counts as a pending verdict.
+   * - Two IR entries for one kept codeword
+     - The first accepted one is combined, and the second is rejected.
+   * - The IR burst's own kept codewords and the replay of N
+     - The burst's failures go to the other bank of the kept store, and are not kept when that bank's
+       replay still runs.
 
 Registers
 ---------
@@ -703,7 +967,7 @@ ignore writes. Every access completes without error, except while clk is in rese
      - 0x032E0000
      - 1:0 link state (0 down, 1 setup, 2 up), 15:8 epoch, 17:16 TX mode of the next data burst,
        19:18 mode of the last good burst header heard (RS(255,223) before any), 21:20 mode requested
-       from the peer, 27:24 TX fragment units minus one. The reset value is read with every other
+       from the peer, 27:24 TX fragment units minus one, 28 HARQ active on the link. The reset value is read with every other
        register at its reset value.
    * - 0x010
      - BURST_MAX
@@ -719,7 +983,7 @@ ignore writes. Every access completes without error, except while clk is in rese
      - FEC
      - RW
      - 0x38
-     - 0 ADAPTIVE, 3:2 fixed mode, 5:4 mode after link-up
+     - 0 ADAPTIVE, 3:2 fixed mode, 5:4 mode after link-up, 6 HARQ (offered at the next link-up)
    * - 0x01C
      - CLASSES
      - RW
@@ -863,7 +1127,10 @@ expired, 4 codewords corrected, 5 codewords failed, 6 symbols corrected, 7 burst
 16 bursts heard, 17 fragments received, 18 SKIPs sent, 19 SKIPs received, 20 frames delivered bad,
 21 fragments dropped without room, 22 unsent fragments expired, 23 frames accepted, 24 to 27 drops
 of classes 0 to 3, 28 bursts sent without fragments, 29 bursts cut off, 30 SETUPs sent,
-31 restarts, 32 to 35 sent fragments of classes 0 to 3 dropped at link-down.
+31 restarts, 32 to 35 sent fragments of classes 0 to 3 dropped at link-down, 36 codewords kept,
+37 failed codewords not kept, 38 fragments held, 39 held fragments recovered, 40 held fragments
+released (a skipped or flushed record counts in neither), 41 IR entries sent, 42 IR entries
+accepted, 43 IR entries rejected, 44 kept codewords that failed again at the replay.
 
 Interrupt sources (bit): 0 link up, 1 link down, 2 timeout, 3 burst header failed, 4 fragment
 failed, 5 mode change, 6 fragment expired, 7 ACK section failed, 8 receive drop. ``irq`` is the OR

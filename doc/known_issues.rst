@@ -14,6 +14,13 @@ No test is listed as failing.
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
+- Incremental-redundancy HARQ (interface specification, section "Incremental-redundancy HARQ") is
+  not built yet. The package holds its formats and transactions, and the burst header its fields,
+  which are sent as zero. ``FEC.HARQ`` reads as zero and ignores writes, ``STATUS.HARQ`` is zero,
+  counters 36 to 44 do not exist yet, and a header with ``req_len``, ``ir_count`` or ``harq`` set
+  fails as with any spare bit, which is the specification's behaviour with HARQ inactive except for
+  ``harq`` in SETUP and SETUP_ACK.
+
 - CI is not shown to finish within 100 minutes on two cores. A run of ``.ci/run`` pinned to two
   cores (``taskset -c 0,1``, ``nproc`` 2, a clean clone, an empty HOME), with nothing else on the
   machine but for a single-thread gate-level run in its first 12 minutes, was stopped after 47

@@ -13,7 +13,8 @@ Conventions
 Signals are named ``source_destination_meaning``, with ``all`` as the destination of a broadcast.
 Unit abbreviations are ``ing`` (bnh_ingress), ``buf`` (bnh_txbuf), ``bst`` (bnh_burst), ``enc``
 (bnh_irs_enc), ``hrx`` (the burst header front end of bnh_hdr), ``dec`` (bnh_irs_dec), ``rxc``
-(bnh_rxchk), ``ror`` (bnh_reorder), ``ack`` (bnh_ack), ``la`` (bnh_la) and ``csr`` (bnh_csr).
+(bnh_rxchk), ``ror`` (bnh_reorder), ``ack`` (bnh_ack), ``la`` (bnh_la), ``csr`` (bnh_csr), ``hqt``
+(bnh_harq_tx) and ``hqr`` (bnh_harq_rx).
 
 Unless stated otherwise:
 
@@ -206,6 +207,45 @@ bnh_rxchk, bnh_reorder and bnh_ack
      - The peer's ACK, accepted and expanded. The peer bitmap word layout matches the receive
        bitmap. Bits of seqs in ``[base, end)`` are valid. The next expansion waits while the scan
        of the last ACK is busy.
+
+HARQ connections
+----------------
+
+Incremental-redundancy HARQ adds two units, ``hqt`` (bnh_harq_tx) and ``hqr`` (bnh_harq_rx), and
+changes seven. Not all of it is built yet (see the known issues), and HARQ stays inactive until it
+is. The table fixes the connections that the units on either side rely on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Rule
+   * - ``enc_hqt_valid``, ``enc_hqt_values`` (``ir_values_t``)
+     - One codeword's 16 redundancy values a cycle after each IRS block's last beat, lanes in
+       order. ``first`` marks a burst's first codeword, and the store switches banks on it. There is
+       no ready: the drain of a block takes ``IRS_DEPTH`` cycles, less than a block period.
+   * - ``hqt_enc_en``
+     - HARQ active on the link. While low the evaluators hold and nothing is sent.
+   * - ``dec_hqr_valid``, ``dec_hqr_cw`` (``keep_cw_t``)
+     - One failed or suspect codeword a cycle, with its ``2t + 16`` syndromes of the word as
+       received and a suspect's first correction. No ready: the kept store has room for every
+       offer, because the decoder keeps a block only within ``hqr_dec_limit``.
+   * - ``hqr_dec_en``, ``hqr_dec_limit``
+     - HARQ active, and the kept codewords the store can take in this burst, steady during a burst.
+       The decoder counts the burst's kept codewords from the burst's first beat and keeps a
+       block's failed and suspect codewords all or none.
+   * - ``dec_rxc_kept``, ``dec_rxc_suspect``
+     - With each output beat: the failed and suspect codewords of its block were kept, and which
+       bytes belong to a suspect codeword. Both are zero with HARQ inactive.
+   * - ``rxc_hqr_hold`` (``hold_rec_t``)
+     - A fragment held by the receive check, with its CRC field and the CRC-32 of its payload as
+       received.
+   * - ``hqr_ror_patch_*`` (``patch_addr_t``)
+     - Read and write of one beat of a held payload by class, class_seq and beat. Receive writes
+       win the store's write port. Patch and delivery reads alternate on the read port.
+   * - ``hqr_rxc_verdict`` (``harq_verdict_t``)
+     - The late verdict on a held seq: set its bitmap bit (recovered) or clear its held bit
+       (released). It passes through the receive check's normal verdict path.
 
 Units
 -----
