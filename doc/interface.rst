@@ -595,6 +595,12 @@ A burst received with FEC off has no codewords, so its figures come from elsewhe
 - the failed fraction is failed fragments (CRC failed, a failed byte or a failed fragment header),
   plus one if the ACK section failed its CRC, over the fragments checked plus one.
 
+A burst with FEC off that is cut off before its END header counts one failed fragment header, in
+counter 8 and in its failed fraction, where it is also one fragment checked. This is the counterpart
+of the unfinished IRS block that a cut-off coded burst counts as a failed codeword. An ACK-section
+failure counts for the burst that carried the section, also when the burst was cut off right after
+it and the section's check ends after the burst.
+
 The smoothed sums of errors and codewords are zero at link-up, and each burst updates both as
 ``S = S - (S >> LA_SHIFT) + x``. The smoothed metric is their quotient. Comparisons are exact, and
 a figure exceeds a threshold only when it is strictly above it.
