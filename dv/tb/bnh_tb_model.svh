@@ -1155,6 +1155,7 @@ class bnh_la_figures;
   longint fragments;  // fragments checked, FEC off
   longint failed_fragments;
   bit ack_failed;  // the burst's ACK section failed its CRC
+  bit cut;  // cut off before its END header
 
   function bnh_la_figures copy();
     bnh_la_figures f;
@@ -1167,6 +1168,7 @@ class bnh_la_figures;
     f.fragments = fragments;
     f.failed_fragments = failed_fragments;
     f.ack_failed = ack_failed;
+    f.cut = cut;
     return f;
   endfunction
 endclass
@@ -1233,10 +1235,12 @@ class bnh_la_ref;
       fail_num = f.failed_codewords + f.ack_failed;
       fail_den = f.codewords + 1;
     end else begin
+      // A cut burst adds one failed fragment header, checked. A coded cut burst has its
+      // unfinished IRS block among the failed codewords given.
       errors = 17 * longint'(f.hdr_bits);
       codewords = 2;
-      fail_num = f.failed_fragments + f.ack_failed;
-      fail_den = f.fragments + 1;
+      fail_num = f.failed_fragments + f.cut + f.ack_failed;
+      fail_den = f.fragments + f.cut + 1;
     end
 
     // Row asked for

@@ -498,6 +498,10 @@
   // A burst cut off right after its ACK section, then the burst that cut it off, as seen by B's
   // adaptation
   longint lcf_last_end = -1;  // cycle of the last bb_rx_last at B
+  int lcf_limit;  // B's LA_FAIL_LIMIT
+  string lcf_readings[4] = '{"no fragment header for the cut burst", "the section failure in Q",
+                             "the section failure in both bursts", "the section failure in neither"};
+  bit lcf_apart[4];  // a reading gave other rows than the specification in some case
 
   task lcf_watch();
     forever begin
@@ -532,7 +536,7 @@
     bnh_la_ref la;
     string first;
     la = new();
-    la.fail_limit = 'h0400;
+    la.fail_limit = lcf_limit;
     la.hold_bursts = '{255, 255, 255, 255};
     la.reset(row0);
     after_cut = la.evaluate(cut);
@@ -681,6 +685,7 @@
     fig_cut = new();
     fig_cut.mode = pp.mode;
     fig_cut.ack_failed = spoil;
+    fig_cut.cut = 1;
     fig_next = lcf_figures(pq);
     if (qh.prev_cycle != qh.cycle - 1 || fig_next.failed_fragments != 0 || fig_next.ack_failed ||
         fig_next.hdr_bits != 0 || pq.mode != 0) begin
@@ -691,30 +696,30 @@
     end
     reached = 1;
 
-    // The rows the specification gives, and with a failed section those of the other readings
+    // The rows the specification gives, then those of the wrong readings that apply to this case
     lcf_rows(row0, fig_cut, fig_next, exp_cut, exp_next, fractions);
     alt_text = "";
-    if (spoil)
-      for (int k = 0; k < 3; k++) begin
-        string names[3] = '{"in Q", "in both bursts", "in neither"};
-        string alt_fractions;
-        bnh_la_figures alt_cut;
-        bnh_la_figures alt_next;
-        int alt_rows[2];
-        alt_cut = fig_cut.copy();
-        alt_next = fig_next.copy();
-        alt_cut.ack_failed = (k == 1);
-        alt_next.ack_failed = (k != 2);
-        lcf_rows(row0, alt_cut, alt_next, alt_rows[0], alt_rows[1], alt_fractions);
-        alt_text = {alt_text, $sformatf("; counted %s: fractions %s, rows %0d then %0d", names[k], alt_fractions,
-                                        alt_rows[0], alt_rows[1])};
-        expect_true(alt_rows[0] != exp_cut || alt_rows[1] != exp_next, {tag, " readings told apart"},
-                    $sformatf("counting the failure %s gives other rows than %0d then %0d", names[k], exp_cut,
-                              exp_next), $sformatf("%0d then %0d", alt_rows[0], alt_rows[1]));
+    for (int k = spoil ? 1 : 0; k < (spoil ? 4 : 1); k++) begin
+      string alt_fractions;
+      bnh_la_figures alt_cut;
+      bnh_la_figures alt_next;
+      int alt_rows[2];
+      alt_cut = fig_cut.copy();
+      alt_next = fig_next.copy();
+      if (k == 0) alt_cut.cut = 0;
+      else begin
+        alt_cut.ack_failed = (k == 2);
+        alt_next.ack_failed = (k != 3);
       end
-    bnh_log::info($sformatf("%s: P burst %0d, header and %0d-byte section replayed, its CRC %s; Q burst %0d header %0d cycles after the last section beat, %0d fragments, none failed; failed fractions %s, limit 1024/65536; rows from %0d: %0d after P, %0d after Q%s",
+      lcf_rows(row0, alt_cut, alt_next, alt_rows[0], alt_rows[1], alt_fractions);
+      alt_text = {alt_text, $sformatf("; %s: fractions %s, rows %0d then %0d", lcf_readings[k], alt_fractions,
+                                      alt_rows[0], alt_rows[1])};
+      if (alt_rows[0] != exp_cut || alt_rows[1] != exp_next) lcf_apart[k] = 1;
+    end
+    bnh_log::info($sformatf("%s: P burst %0d, header and %0d-byte section replayed, its CRC %s; Q burst %0d header %0d cycles after the last section beat, %0d fragments, none failed; failed fractions %s, limit %0d/65536; rows from %0d: %0d after P, %0d after Q%s",
                             tag, rp.index, pp.hdr.ack_len, spoil ? "spoilt" : "good", rq.index,
-                            qh.cycle - qh.prev_cycle, fig_next.fragments, fractions, row0, exp_cut, exp_next, alt_text));
+                            qh.cycle - qh.prev_cycle, fig_next.fragments, fractions, lcf_limit, row0, exp_cut,
+                            exp_next, alt_text));
     bnh_log::info($sformatf("%s: B's STATUS during Q %08h (%0d reads, the last issued %0d cycles after Q's header); B's answer burst %0d asks for %0d, STATUS %08h; B counters: heard %0d, cut off %0d, ACK sections failed %0d, fragments failed %0d, codewords failed %0d, fragment headers failed %0d",
                             tag, mid_status, mid_reads, mid_issue - qh.cycle, pb.rec.index, pb.hdr.req_mode, status,
                             c1[0] - c0[0], c1[1] - c0[1], c1[2] - c0[2], c1[3] - c0[3], c1[4] - c0[4],
@@ -736,16 +741,18 @@
     audit_eq({tag, " B ACK sections failed"}, spoil, c1[2] - c0[2]);
     audit_eq({tag, " B fragments failed"}, 0, c1[3] - c0[3]);
     audit_eq({tag, " B codewords failed"}, 0, c1[4] - c0[4]);
-    audit_eq({tag, " B fragment headers failed"}, 0, c1[5] - c0[5]);
+    audit_eq({tag, " B fragment headers failed"}, 1, c1[5] - c0[5]);
   endtask
 
-  // A burst cut off right after its ACK section, FEC off. With the section good the cut burst's
-  // failed fraction is 0/1 and B stays at FEC off. With the section's CRC failed it is 1/1, which
-  // moves B to RS(255,249) before Q ends, and Q's own 0/(F + 1) keeps it there. Were the failure
-  // counted in Q, Q would read 1/(F + 1), above LA_FAIL_LIMIT (1/64) for Q's 16 KiB of 256 B
-  // fragments.
+  // A burst cut off right after its ACK section, FEC off. The cut burst counts one failed fragment
+  // header, so its failed fraction is 1/2 with the section good and 2/2 with its CRC failed, and
+  // Q's own stays 0/(F + 1). At LA_FAIL_LIMIT 1/64 both cases move B to RS(255,249) before Q ends,
+  // and a failure counted in Q, 1/(F + 1) for Q's 16 KiB of 256 B fragments, moves it on to
+  // RS(255,239). At 0.75 only the failed section moves B, so a failure dropped or counted in Q
+  // leaves B at FEC off.
   task t_la_cut_after_section();
     string names[2] = '{"good section", "failed section"};
+    int limits[2] = '{'h0400, 'hC000};
     int stuck;
     bnh_parsed q;
     burst_max = 16 * 1024;
@@ -757,7 +764,7 @@
     // moves B off FEC off, whatever B's failed fragments.
     for (int s = 0; s < 2; s++) begin
       env.apb[s].write(REG_FEC, 32'h09);
-      env.apb[s].write(REG_LA_FAIL_LIMIT, s == SIDE_B ? 32'h0400 : 32'hFFFF);
+      env.apb[s].write(REG_LA_FAIL_LIMIT, s == SIDE_B ? 32'(limits[0]) : 32'hFFFF);
       for (int m = 0; m < 4; m++) env.apb[s].write(REG_LA_ROW_B + 12'(8 * m), 32'h00FF);
     end
     link_up_both();
@@ -789,14 +796,26 @@
                             (stuck + 8) & 'hFFFF, seq_diff(q.ack_end, q.ack_base), q.hdr.ack_len));
     env.ch.rx_run[SIDE_A] = 32;
 
-    for (int k = 0; k < 2 && !env.stop_requested; k++) begin
-      bit reached;
-      reached = 0;
-      for (int attempt = 0; attempt < 4 && !reached && !env.stop_requested; attempt++)
-        lcf_case(k == 1, $sformatf("%s, try %0d", names[k], attempt), reached);
-      expect_true(reached, {names[k], " reached"}, "Q's header on the cycle after the section, Q clean",
-                  "not in 4 tries");
+    foreach (limits[c]) begin
+      lcf_limit = limits[c];
+      env.apb[SIDE_B].write(REG_LA_FAIL_LIMIT, 32'(lcf_limit));
+      for (int k = 0; k < 2 && !env.stop_requested; k++) begin
+        string tag;
+        bit reached;
+        tag = $sformatf("limit %0d/65536, %s", lcf_limit, names[k]);
+        reached = 0;
+        for (int attempt = 0; attempt < 4 && !reached && !env.stop_requested; attempt++)
+          lcf_case(k == 1, $sformatf("%s, try %0d", tag, attempt), reached);
+        expect_true(reached, {tag, " reached"}, "Q's header on the cycle after the section, Q clean",
+                    "not in 4 tries");
+      end
     end
+
+    // Every wrong reading gives other rows than the specification at one limit at least
+    foreach (lcf_readings[r])
+      expect_true(lcf_apart[r], "readings told apart",
+                  $sformatf("counting %s gives other rows in some case", lcf_readings[r]),
+                  "the same rows in every case");
 
     env.ch.rx_run[SIDE_A] = 0;
     hooks[SIDE_B].spoil_always.delete();
