@@ -9,16 +9,7 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-- ``la_cut_after_section`` fails at the default and minimum builds (``make test
-  TEST=la_cut_after_section SEED=1``, and ``SEED=2`` at ``min``). A burst with FEC off that is cut
-  off right after a good 64-byte ACK section, so that no byte of a fragment header reached B, counts
-  one failed fragment header at B and moves B's row from FEC off to RS(255,249) before the next
-  burst has ended. By "Link adaptation" its failed fraction is 0/1, which leaves the row at FEC off.
-  With the section's CRC spoilt, B's rows are RS(255,249) after the cut burst and after the next
-  one, as the reference model gives, so the failure is not counted toward the next burst, which
-  would have given RS(255,239). Because the cut burst already reads as failed, the test cannot show
-  that the failure counts toward the cut burst itself. B counts one failed fragment header in this
-  case too.
+No test is listed as failing.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
