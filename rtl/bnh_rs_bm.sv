@@ -2,20 +2,25 @@
 module bnh_rs_bm
   import bnh_pkg::*;
   import bnh_rs_pkg::*;
-(
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                start,   // first iteration, taken from syn
-    input  logic                                step,    // later iterations
-    input  fec_mode_e                           mode,    // sampled with start
-    input  logic      [ PAR_MAX-1:0][SYM_W-1:0] syn,
-    output logic      [   LAM_N-1:0][SYM_W-1:0] lambda,
-    output logic      [RS_T_MAX-1:0][SYM_W-1:0] omega,   // high-order evaluator
-    output logic      [         5:0]            len      // register length L
+#(
+    parameter  int unsigned EXTRA = 0,                    // syndromes beyond 2t in every mode
+    localparam int unsigned T_MAX = RS_T_MAX + EXTRA / 2
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               start,   // first iteration, taken from syn
+    input  logic                               step,    // later iterations
+    input  fec_mode_e                          mode,    // sampled with start
+    input  logic      [2*T_MAX-1:0][SYM_W-1:0] syn,
+    output logic      [    T_MAX:0][SYM_W-1:0] lambda,
+    output logic      [  T_MAX-1:0][SYM_W-1:0] omega,   // high-order evaluator
+    output logic      [        5:0]            len      // register length L
 );
 
-  localparam int unsigned PE_N = 3 * RS_T_MAX + 1;
+  localparam int unsigned PE_N = 3 * T_MAX + 1;
   localparam int unsigned K_W = 7;
+  localparam int unsigned T_RS249 = 3 + EXTRA / 2;
+  localparam int unsigned T_RS239 = 8 + EXTRA / 2;
 
   typedef logic [PE_N-1:0][SYM_W-1:0] pe_t;
 
@@ -36,21 +41,21 @@ module bnh_rs_bm
   logic                  swap;
 
   // Syndromes at the bottom, x^3t marker above them
-  function automatic pe_t init_array(fec_mode_e m, logic [PAR_MAX-1:0][SYM_W-1:0] s);
+  function automatic pe_t init_array(fec_mode_e m, logic [2*T_MAX-1:0][SYM_W-1:0] s);
     pe_t arr;
     arr = '0;
     case (m)
       MODE_RS249: begin
-        arr[5:0] = s[5:0];
-        arr[9]   = 8'h01;
+        arr[2*T_RS249-1:0] = s[2*T_RS249-1:0];
+        arr[3*T_RS249]     = 8'h01;
       end
       MODE_RS239: begin
-        arr[15:0] = s[15:0];
-        arr[24]   = 8'h01;
+        arr[2*T_RS239-1:0] = s[2*T_RS239-1:0];
+        arr[3*T_RS239]     = 8'h01;
       end
       default: begin
-        arr[31:0] = s[31:0];
-        arr[48]   = 8'h01;
+        arr[2*T_MAX-1:0] = s;
+        arr[3*T_MAX]     = 8'h01;
       end
     endcase
     return arr;
@@ -103,21 +108,21 @@ module bnh_rs_bm
     omega  = '0;
     case (mode_q)
       MODE_RS249: begin
-        lambda[3:0] = delta_q[6:3];
-        omega[2:0]  = delta_q[2:0];
+        lambda[T_RS249:0]  = delta_q[2*T_RS249:T_RS249];
+        omega[T_RS249-1:0] = delta_q[T_RS249-1:0];
       end
       MODE_RS239: begin
-        lambda[8:0] = delta_q[16:8];
-        omega[7:0]  = delta_q[7:0];
+        lambda[T_RS239:0]  = delta_q[2*T_RS239:T_RS239];
+        omega[T_RS239-1:0] = delta_q[T_RS239-1:0];
       end
       default: begin
-        lambda = delta_q[32:16];
-        omega  = delta_q[15:0];
+        lambda = delta_q[2*T_MAX:T_MAX];
+        omega  = delta_q[T_MAX-1:0];
       end
     endcase
   end
 
   // L = t - k / 2, k even after 2t iterations
-  assign len = 6'(mode_t(mode_q)) - 6'(k_q >>> 1);
+  assign len = 6'(mode_t(mode_q)) + 6'(EXTRA / 2) - 6'(k_q >>> 1);
 
 endmodule
