@@ -1,0 +1,9 @@
+rtl/bnh_pkg.sv
+rtl/bnh_rs_pkg.sv
+rtl/bnh_fifo.sv
+rtl/bnh_fifo_chk.sv
+rtl/bnh_rs_bm.sv
+rtl/bnh_rs_root_count.sv
+rtl/bnh_rs_chien_forney.sv
+rtl/bnh_harq_replay.sv
+rtl/bnh_harq_replay_chk.sv
