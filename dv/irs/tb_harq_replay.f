@@ -1,0 +1,2 @@
+-f rtl/harq_replay.f
+dv/irs/tb_harq_replay.sv
