@@ -17,6 +17,17 @@ define slang_lint
 $(SLANG) -q -f $(RTL_F) -f $(MODELS_F) --top bnh_top $(call gparams,$(1))
 endef
 
+# A unit that no top instantiates yet, in the same two passes
+# $(1): file list, $(2): top
+define verilator_lint_unit
+$(VERILATOR) --lint-only -Wall -DSYNTHESIS -f $(1) --top-module $(2) && \
+$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET -f $(1) --top-module $(2)
+endef
+
+define slang_lint_unit
+$(SLANG) -q -f $(1) --top $(2)
+endef
+
 define elab_rules
 $(GATESYN) lint --top bnh_top --rules chip --no-latches --ours rtl/models/fakeram7_256x256.sv \
   --ours rtl/models/fakeram7_2048x39.sv --ours rtl/models/fakeregfile_128x64.sv \
