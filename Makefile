@@ -33,19 +33,27 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
+.PHONY: all lint lint-replay test elab adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(CHECK_SETS))
+lint: $(addprefix lint-,$(CHECK_SETS)) lint-replay
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
 	@{ $(call verilator_lint,$(PARAMS_$*)); } > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
 	@{ $(call slang_lint,$(PARAMS_$*)); } > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 	@echo "lint: $* clean"
+
+# The HARQ replay decoder on its own, until a top instantiates it
+REPLAY_F := rtl/harq_replay.f
+lint-replay:
+	@mkdir -p $(BUILD)/lint
+	@{ $(call verilator_lint_unit,$(REPLAY_F),bnh_harq_replay); } > $(BUILD)/lint/verilator_replay.log 2>&1 || { cat $(BUILD)/lint/verilator_replay.log; exit 1; }
+	@{ $(call slang_lint_unit,$(REPLAY_F),bnh_harq_replay); } > $(BUILD)/lint/slang_replay.log 2>&1 || { cat $(BUILD)/lint/slang_replay.log; exit 1; }
+	@echo "lint: replay clean"
 
 # Regression, or one test with TEST=name; PARAMS=name alone runs the rows of that set
 test:
