@@ -5,20 +5,23 @@ module bnh_irs_enc
 #(
     parameter int unsigned IRS_DEPTH = 16
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             bst_enc_valid,
-    output logic                             enc_bst_ready,
-    input  logic      [          BEAT_W-1:0] bst_enc_data,
-    input  logic                             bst_enc_first,
-    input  logic                             bst_enc_last,
-    input  logic      [$clog2(BEAT_BYTES):0] bst_enc_last_bytes,
-    input  fec_mode_e                        bst_enc_mode,
-    output logic                             bb_tx_valid,
-    input  logic                             bb_tx_ready,
-    output logic      [          BEAT_W-1:0] bb_tx_data,
-    output logic                             bb_tx_first,
-    output logic                             bb_tx_last
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              bst_enc_valid,
+    output logic                              enc_bst_ready,
+    input  logic       [          BEAT_W-1:0] bst_enc_data,
+    input  logic                              bst_enc_first,
+    input  logic                              bst_enc_last,
+    input  logic       [$clog2(BEAT_BYTES):0] bst_enc_last_bytes,
+    input  fec_mode_e                         bst_enc_mode,
+    output logic                              bb_tx_valid,
+    input  logic                              bb_tx_ready,
+    output logic       [          BEAT_W-1:0] bb_tx_data,
+    output logic                              bb_tx_first,
+    output logic                              bb_tx_last,
+    input  logic                              hqt_enc_en,
+    output logic                              enc_hqt_valid,
+    output ir_values_t                        enc_hqt_values
 );
 
   localparam int unsigned P = BEAT_BYTES / IRS_DEPTH;  // symbols per lane per beat
@@ -40,6 +43,14 @@ module bnh_irs_enc
     BT_PART   = 3'd4,
     BT_PARITY = 3'd5
   } beat_type_e;
+
+  // Evaluator view of a beat, carried beside the data to the output register
+  typedef struct packed {
+    logic      coded;  // lane codeword symbols
+    logic      start;  // first beat of a block
+    logic      stop;   // last beat of a block
+    fec_mode_e mode;
+  } ir_tag_t;
 
   typedef enum logic [1:0] {
     ST_IDLE  = 2'd0,
@@ -63,6 +74,7 @@ module bnh_irs_enc
   logic                    s1_first_q;
   logic                    s1_last_q;
   fec_mode_e               s1_mode_q;
+  logic                    s1_stop_q;
 
   logic                    s2_take;
   logic                    s1_free;
@@ -203,6 +215,7 @@ module bnh_irs_enc
       s1_first_q <= 1'b0;
       s1_last_q  <= 1'b0;
       s1_mode_q  <= MODE_OFF;
+      s1_stop_q  <= 1'b0;
     end else if (s1_free) begin
       s1_valid_q <= produce;
       if (produce) begin
@@ -212,16 +225,19 @@ module bnh_irs_enc
             s1_type_q  <= BT_HDR;
             s1_first_q <= bst_enc_first;
             s1_last_q  <= bst_enc_last;
+            s1_stop_q  <= 1'b0;
           end
           ST_PLAIN: begin
             s1_type_q  <= BT_PLAIN;
             s1_first_q <= 1'b0;
             s1_last_q  <= bst_enc_last;
+            s1_stop_q  <= 1'b0;
           end
           default: begin
             s1_type_q  <= coded_type;
             s1_first_q <= 1'b0;
             s1_last_q  <= region_end;
+            s1_stop_q  <= block_end;
           end
         endcase
       end
@@ -240,6 +256,8 @@ module bnh_irs_enc
   beat_type_e s2_type_q;
   logic       s2_first_q;
   logic       s2_last_q;
+  ir_tag_t    s1_tag;
+  ir_tag_t    s2_tag_q;
   logic       out_take;
   logic       s2_free;
   logic       out_valid_q;
@@ -256,6 +274,12 @@ module bnh_irs_enc
   assign lane_start = s1_type_q == BT_FIRST;
   assign lane_feed_all = (s1_type_q == BT_FIRST) || (s1_type_q == BT_FULL);
   assign lane_feed_two = s1_type_q == BT_PART;
+  assign s1_tag = '{
+          coded: s1_type_q >= BT_FIRST,
+          start: lane_start,
+          stop: s1_stop_q,
+          mode: s1_mode_q
+      };
 
   always_comb begin
     scattered = '0;
@@ -285,12 +309,14 @@ module bnh_irs_enc
       s2_type_q  <= BT_HDR;
       s2_first_q <= 1'b0;
       s2_last_q  <= 1'b0;
+      s2_tag_q   <= '{coded: 1'b0, start: 1'b0, stop: 1'b0, mode: MODE_OFF};
     end else if (s2_free) begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
         s2_type_q  <= s1_type_q;
         s2_first_q <= s1_first_q;
         s2_last_q  <= s1_last_q;
+        s2_tag_q   <= s1_tag;
       end
     end
   end
@@ -302,8 +328,9 @@ module bnh_irs_enc
   end
 
   // STAGE 3: PARITY AND OUTPUT REGISTER
-  beat_t parity_beat;
-  beat_t out_beat;
+  beat_t   parity_beat;
+  beat_t   out_beat;
+  ir_tag_t out_tag_q;
 
   for (genvar lane = 0; lane < IRS_DEPTH; lane++) begin : g_lane
     bnh_rs_enc_lane #(
@@ -334,11 +361,13 @@ module bnh_irs_enc
       out_valid_q <= 1'b0;
       bb_tx_first <= 1'b0;
       bb_tx_last  <= 1'b0;
+      out_tag_q   <= '{coded: 1'b0, start: 1'b0, stop: 1'b0, mode: MODE_OFF};
     end else if (out_free) begin
       out_valid_q <= s2_valid_q;
       if (s2_valid_q) begin
         bb_tx_first <= s2_first_q;
         bb_tx_last  <= s2_last_q;
+        out_tag_q   <= s2_tag_q;
       end
     end
   end
@@ -350,5 +379,155 @@ module bnh_irs_enc
   end
 
   assign bb_tx_valid = out_valid_q;
+
+  // REDUNDANCY EVALUATORS
+  // Each lane codeword is evaluated at the 16 roots past the mode's generator, alpha^(2t) to
+  // alpha^(2t+15), by Horner's rule over P symbols a beat. The symbols are taken from the output
+  // register as the baseband accepts them, so the evaluators stay off the parity path.
+  typedef logic [P-1:0][SYM_W-1:0] lane_beat_t;
+  typedef logic [IR_VALUES-1:0][SYM_W-1:0] ir_vec_t;
+  typedef logic [IR_VALUES-1:0][P:0][SYM_W-1:0] ir_taps_t;
+
+  // Tap k < P weighs symbol k of the beat by root^(P-1-k), tap P carries the sum over the beat
+  function automatic ir_taps_t ir_taps(fec_mode_e mode);
+    ir_taps_t    taps;
+    int unsigned root;
+    for (int unsigned j = 0; j < IR_VALUES; j++) begin
+      root = 2 * int'(mode_t(mode)) + j;
+      for (int unsigned k = 0; k < P; k++) begin
+        taps[j][k] = gf_alpha_pow((root * (P - 1 - k)) % RS_N);
+      end
+      taps[j][P] = gf_alpha_pow((root * P) % RS_N);
+    end
+    return taps;
+  endfunction
+
+  // One Horner step of every root, constant taps only. The pragma keeps it a function in the
+  // simulation model, which would otherwise inline it into every lane and mode.
+  function automatic ir_vec_t ir_step(ir_taps_t taps, ir_vec_t sum, logic start,
+                                      lane_beat_t symbols);
+    /*verilator no_inline_task*/
+    ir_vec_t result;
+    for (int unsigned j = 0; j < IR_VALUES; j++) begin
+      result[j] = start ? '0 : gf_mul(sum[j], taps[j][P]);
+      for (int unsigned k = 0; k < P; k++) begin
+        result[j] ^= gf_mul(symbols[k], taps[j][k]);
+      end
+    end
+    return result;
+  endfunction
+
+  localparam ir_taps_t IR_TAPS_RS249 = ir_taps(MODE_RS249);
+  localparam ir_taps_t IR_TAPS_RS239 = ir_taps(MODE_RS239);
+  localparam ir_taps_t IR_TAPS_RS223 = ir_taps(MODE_RS223);
+
+  logic                    tx_take;
+  logic                    ir_take;
+  logic                    ir_load;
+  logic                    ir_whole_q;  // every beat of the block seen with HARQ on
+  logic                    ir_fresh_q;  // no codeword of this burst drained yet
+  logic    [IRS_BLK_W-1:0] ir_block_q;
+  ir_vec_t [IRS_DEPTH-1:0] ir_final;
+
+  assign tx_take = bb_tx_valid && bb_tx_ready;
+  assign ir_take = tx_take && out_tag_q.coded && hqt_enc_en;
+  assign ir_load = ir_take && out_tag_q.stop && ir_whole_q;
+
+  // Horner sums
+  for (genvar lane = 0; lane < IRS_DEPTH; lane++) begin : g_ir
+    ir_vec_t    sum_q;
+    ir_vec_t    sum_next;
+    lane_beat_t symbols;
+
+    assign symbols = bb_tx_data[P*SYM_W*lane+:P*SYM_W];
+
+    always_comb begin
+      sum_next = sum_q;
+      if (ir_take) begin
+        case (out_tag_q.mode)
+          MODE_RS249: sum_next = ir_step(IR_TAPS_RS249, sum_q, out_tag_q.start, symbols);
+          MODE_RS239: sum_next = ir_step(IR_TAPS_RS239, sum_q, out_tag_q.start, symbols);
+          MODE_RS223: sum_next = ir_step(IR_TAPS_RS223, sum_q, out_tag_q.start, symbols);
+          default:    sum_next = sum_q;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ir_take) begin
+        sum_q <= sum_next;
+      end
+    end
+
+    assign ir_final[lane] = sum_next;
+  end
+
+  // Block position within the burst
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ir_whole_q <= 1'b0;
+      ir_fresh_q <= 1'b0;
+      ir_block_q <= '0;
+    end else if (tx_take) begin
+      if (bb_tx_first) begin
+        ir_fresh_q <= 1'b1;
+        ir_block_q <= '0;
+      end else if (out_tag_q.coded) begin
+        ir_whole_q <= hqt_enc_en && (out_tag_q.start || ir_whole_q);
+        if (ir_load) begin
+          ir_fresh_q <= 1'b0;
+        end
+        if (out_tag_q.stop) begin
+          ir_block_q <= ir_block_q + IRS_BLK_W'(1);
+        end
+      end
+    end
+  end
+
+  // SNAPSHOT AND DRAIN
+  // The block period is 256 / P beats and the drain IRS_DEPTH cycles, so one snapshot suffices
+  ir_vec_t   [ IRS_DEPTH-1:0] ir_snap_q;  // lane 0 at the bottom, shifted down a lane a cycle
+  logic                       ir_drain_q;
+  logic      [LANE_IDX_W-1:0] ir_lane_q;
+  logic                       ir_first_q;
+  fec_mode_e                  ir_mode_q;
+  logic      [ IRS_BLK_W-1:0] ir_snap_block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ir_drain_q      <= 1'b0;
+      ir_lane_q       <= '0;
+      ir_first_q      <= 1'b0;
+      ir_mode_q       <= MODE_OFF;
+      ir_snap_block_q <= '0;
+    end else if (ir_load) begin
+      ir_drain_q      <= 1'b1;
+      ir_lane_q       <= '0;
+      ir_first_q      <= ir_fresh_q;
+      ir_mode_q       <= out_tag_q.mode;
+      ir_snap_block_q <= ir_block_q;
+    end else if (ir_drain_q) begin
+      ir_drain_q <= hqt_enc_en && (ir_lane_q != LANE_IDX_W'(IRS_DEPTH - 1));
+      ir_lane_q  <= ir_lane_q + LANE_IDX_W'(1);
+      ir_first_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ir_load) begin
+      ir_snap_q <= ir_final;
+    end else if (ir_drain_q && hqt_enc_en) begin
+      ir_snap_q <= ir_snap_q >> (IR_VALUES * SYM_W);
+    end
+  end
+
+  assign enc_hqt_valid = ir_drain_q && hqt_enc_en;
+  assign enc_hqt_values = '{
+          first: ir_first_q,
+          mode: ir_mode_q,
+          block: ir_snap_block_q,
+          lane: ir_lane_q,
+          values: ir_snap_q[0]
+      };
 
 endmodule

@@ -458,7 +458,12 @@ module bnh_top
       .bb_tx_ready       (bb_tx_ready),
       .bb_tx_data        (bb_tx_data),
       .bb_tx_first       (bb_tx_first),
-      .bb_tx_last        (bb_tx_last)
+      .bb_tx_last        (bb_tx_last),
+      .hqt_enc_en        (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */  // no redundancy store yet
+      .enc_hqt_valid     (),
+      .enc_hqt_values    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign enc_bst_tx_end = bb_tx_valid & bb_tx_ready & bb_tx_last;

@@ -70,7 +70,10 @@ module tb_irs;
       .bb_tx_ready       (bb_tx_ready),
       .bb_tx_data        (bb_tx_data),
       .bb_tx_first       (bb_tx_first),
-      .bb_tx_last        (bb_tx_last)
+      .bb_tx_last        (bb_tx_last),
+      .hqt_enc_en        (1'b0),
+      .enc_hqt_valid     (),
+      .enc_hqt_values    ()
   );
 
   bnh_irs_dec #(
