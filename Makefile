@@ -33,7 +33,7 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
+.PHONY: all lint test elab irs-enc adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
 
 all: lint test elab
 
@@ -50,6 +50,13 @@ $(addprefix lint-,$(ALL_SETS)): lint-%:
 # Regression, or one test with TEST=name; PARAMS=name alone runs the rows of that set
 test:
 	@dv/scripts/regress.sh "$(TEST)" "$(SEED)" "$(BER)" "$(if $(filter command line,$(origin PARAMS)),$(PARAMS))"
+
+# Testbench of the encoder's redundancy values at both depths, in the simulator or SIM=verilator
+irs-enc:
+	@set -e; for d in 8 16; do \
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator IRS_DEPTH=$$d SEED=$(SEED) dv/irs/run_enc.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate IRS_DEPTH=$$d SEED=$(SEED) dv/irs/run_enc.sh; fi; \
+	done
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
 adapt:
