@@ -139,6 +139,38 @@ each IRS block, adds pad and parity, completes the last block with zero fill and
 baseband port. ``enc_bst_tx_end`` is the handshake of ``bb_tx_last``. The planner's prefetch FIFO is
 large enough that the encoder input never runs dry between the header beat and the last region beat.
 
+bnh_irs_enc and bnh_harq_tx
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For incremental redundancy the encoder hands the redundancy store the values
+``c(alpha^(2t+j))``, j = 0 to 15, of every lane codeword it sends, where t is the burst's mode.
+There is no ready, because the store always accepts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Connection
+     - Rule
+   * - ``enc_hqt_valid``, ``enc_hqt_values``
+     - One ``ir_values_t`` per cycle. The codewords of an IRS block come in lane order, lane L in the
+       (L + 1)-th cycle after the baseband takes the block's last beat. ``block`` counts the burst's
+       coded blocks from 0, ``mode`` is the burst's mode, value j is in element j, and ``first``
+       marks the first codeword sent for the burst (lane 0 of block 0 when HARQ was on throughout).
+       Nothing is sent for the header beat or with FEC off.
+   * - ``hqt_enc_en``
+     - HARQ active on the link. A block's values are sent only if it was high for every beat of the
+       block, and a drain stops in the first cycle it is low. While it is low the evaluators hold.
+       Every other output of the encoder is the same, cycle for cycle, whatever its level.
+
+The evaluators take each beat from the output register as the baseband accepts it, so they sit
+beside the parity loop and not behind it. For each lane and root r, a beat of symbols s_0 to
+s_(P-1) (s_0 sent first) updates the sum v to ``v r^P + s_0 r^(P-1) + ... + s_(P-1)``, with a
+set of constant multipliers per mode selected by the burst's mode. The first beat of a block starts
+from zero, and the pad slot, sent as zero, adds nothing. At the block's last beat the sums of all
+lanes are loaded into a snapshot that shifts down one lane per cycle onto the port. A block lasts
+256 / P beats and its drain IRS_DEPTH cycles, so one snapshot is enough, and a bound assertion
+checks that each drain ends before the next block's values are loaded.
+
 Receive side
 ------------
 
