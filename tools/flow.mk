@@ -17,6 +17,17 @@ define slang_lint
 $(SLANG) -q -f $(RTL_F) -f $(MODELS_F) --top bnh_top $(call gparams,$(1))
 endef
 
+# A unit that is not in bnh_top yet, as its own top.
+# $(1): files and -f lists, $(2): top, $(3): parameter assignments
+define verilator_lint_unit
+$(VERILATOR) --lint-only -Wall -DSYNTHESIS $(1) --top-module $(2) $(call gparams,$(3)) && \
+$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(1) --top-module $(2) $(call gparams,$(3))
+endef
+
+define slang_lint_unit
+$(SLANG) -q $(1) --top $(2) $(call gparams,$(3))
+endef
+
 define elab_rules
 $(GATESYN) lint --top bnh_top --rules chip --no-latches --ours rtl/models/fakeram7_256x256.sv \
   --ours rtl/models/fakeram7_2048x39.sv --ours rtl/models/fakeregfile_128x64.sv \
