@@ -33,19 +33,36 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
+.PHONY: all lint test elab adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS)) \
+        lint-harq_tx
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(CHECK_SETS))
+lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
 	@{ $(call verilator_lint,$(PARAMS_$*)); } > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
 	@{ $(call slang_lint,$(PARAMS_$*)); } > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 	@echo "lint: $* clean"
+
+# The HARQ sender is not in bnh_top yet, so it is linted as its own top, at the buffer size and
+# depth of each build
+HARQ_TX_FILES := rtl/bnh_pkg.sv rtl/bnh_ram_sp.sv rtl/bnh_ram_1r1w.sv rtl/bnh_fifo.sv rtl/bnh_fifo_chk.sv \
+                 rtl/bnh_golay_enc.sv rtl/bnh_hdr_crc.sv rtl/bnh_hdr_enc.sv rtl/bnh_crc32.sv \
+                 -f rtl/harq_tx.f -f $(MODELS_F)
+harq_tx_params = $(filter BUF_BYTES=% IRS_DEPTH=%,$(PARAMS_$(1)))
+
+lint-harq_tx:
+	@mkdir -p $(BUILD)/lint
+	@$(foreach p,$(CHECK_SETS),\
+	  { $(call verilator_lint_unit,$(HARQ_TX_FILES),bnh_harq_tx,$(call harq_tx_params,$(p))); } \
+	    > $(BUILD)/lint/verilator_harq_tx_$(p).log 2>&1 || { cat $(BUILD)/lint/verilator_harq_tx_$(p).log; exit 1; }; \
+	  { $(call slang_lint_unit,$(HARQ_TX_FILES),bnh_harq_tx,$(call harq_tx_params,$(p))); } \
+	    > $(BUILD)/lint/slang_harq_tx_$(p).log 2>&1 || { cat $(BUILD)/lint/slang_harq_tx_$(p).log; exit 1; }; \
+	  echo "lint: harq_tx at $(p) clean";)
 
 # Regression, or one test with TEST=name; PARAMS=name alone runs the rows of that set
 test:
