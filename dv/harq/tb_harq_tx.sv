@@ -378,7 +378,7 @@ module tb_harq_tx;
     REQ_WRONG_NUM,
     REQ_EMPTY,
     REQ_CUT,
-    REQ_FAILED_BYTE,
+    REQ_FLAGGED_BYTE,
     REQ_NOT_OURS,
     REQ_MALFORMED,
     REQ_BAD_LENGTH,
@@ -796,7 +796,7 @@ module tb_harq_tx;
       while (region.size() > keep) void'(region.pop_back());
     end
     fail_byte = -1;
-    if (kind == REQ_FAILED_BYTE) begin
+    if (kind == REQ_FLAGGED_BYTE) begin
       fail_byte = ack_len + int'(rnd(section.size()));
     end else if (rnd(4) == 0) begin
       // a failed byte of the ACK section changes nothing here
@@ -1019,7 +1019,7 @@ module tb_harq_tx;
       else if (pick < 59) kind = REQ_WRONG_NUM;
       else if (pick < 65) kind = REQ_EMPTY;
       else if (pick < 71) kind = REQ_CUT;
-      else if (pick < 74) kind = REQ_FAILED_BYTE;
+      else if (pick < 74) kind = REQ_FLAGGED_BYTE;
       else if (pick < 78) kind = REQ_NOT_OURS;
       else if (pick < 86) kind = REQ_MALFORMED;
       else if (pick < 90) kind = REQ_BAD_LENGTH;
