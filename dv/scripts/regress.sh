@@ -49,6 +49,15 @@ run_one() {
     else
       SIM=tools SIM_CMD=tools/simulate IRS_DEPTH="${name#irs_d}" SEED="$s" dv/irs/run.sh > "$log" 2>&1
     fi
+  elif [ "$name" = harq_tx ]; then
+    # The HARQ sender's own testbench, at the buffer size and depth of the row's build
+    local sizes
+    sizes=$(sed -n "s/^PARAMS_$p *:= *//p" Makefile | tr ' ' '\n' | grep -E '^(BUF_BYTES|IRS_DEPTH)=')
+    if [ "$sim" = verilator ]; then
+      env $sizes SIM=verilator SEED="$s" BUILD="$out" dv/harq/run.sh > "$log" 2>&1
+    else
+      env $sizes SIM=tools SIM_CMD=tools/simulate SEED="$s" dv/harq/run.sh > "$log" 2>&1
+    fi
   else
     # A name may carry plusargs (adapt_goodput+FEC=0), which also tag the test's log
     local plus="${name#"${name%%+*}"}"
@@ -72,7 +81,8 @@ run_one() {
     awk '{ printf "%d", $1 * 60 + $2 + $3 * 60 + $4 }')" > "$out/$tag.result"
 }
 is_toplevel() {
-  [[ "$1" != verilator_build && "$1" != reg_offsets && "$1" != golay_word && "$1" != irs_d* ]]
+  [[ "$1" != verilator_build && "$1" != reg_offsets && "$1" != golay_word && "$1" != irs_d* &&
+     "$1" != harq_tx ]]
 }
 
 # Folder of a planted-fault baseline that ran this row in the simulator and passed since the whole
@@ -136,7 +146,7 @@ by_time() {
 
 # Verilator models first, then the simulator's runs, then the Verilator runs, so that no run waits
 # for a model while others could go
-builds=$(echo "$entries" | awk '$5 == "verilator" && $1 !~ /^(irs_d|golay_word)/ { print $4 }' | sort -u |
+builds=$(echo "$entries" | awk '$5 == "verilator" && $1 !~ /^(irs_d|golay_word|harq_tx)/ { print $4 }' | sort -u |
   awk '{ print "verilator_build 1 - " $1 " verilator" }')
 order=$( { [ -n "$builds" ] && echo "$builds"; echo "$entries" | awk '$5 != "verilator"' | by_time;
   echo "$entries" | awk '$5 == "verilator"' | by_time; } )
