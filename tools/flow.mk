@@ -35,6 +35,15 @@ $(GATESYN) lint --top bnh_top --rules chip --no-latches --ours rtl/models/fakera
   cat $(BUILD)/elab_$(1).log
 endef
 
+# The same rules for a unit that is not in bnh_top yet.
+# $(1): top, $(2): files and -f lists, $(3): parameter assignments, $(4): log
+define elab_rules_unit
+$(GATESYN) lint --top $(1) --rules chip --no-latches --ours rtl/models/fakeram7_256x256.sv \
+  --ours rtl/models/fakeram7_2048x39.sv --ours rtl/models/fakeregfile_128x64.sv \
+  $(foreach a,$(3),-G $(a)) $(2) > $(4) 2>&1 || { cat $(4); exit 1; }; \
+  cat $(4)
+endef
+
 # SYNTHESIS
 ASAP7_NLDM ?= $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7/lib/NLDM
 SYNTH_THREADS ?= $(shell nproc)
