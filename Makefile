@@ -50,9 +50,9 @@ $(addprefix lint-,$(ALL_SETS)): lint-%:
 
 # The HARQ sender is not in bnh_top yet, so it is linted as its own top, at the buffer size and
 # depth of each build
-HARQ_TX_FILES := rtl/bnh_pkg.sv rtl/bnh_ram_sp.sv rtl/bnh_ram_1r1w.sv rtl/bnh_fifo.sv rtl/bnh_fifo_chk.sv \
-                 rtl/bnh_golay_enc.sv rtl/bnh_hdr_crc.sv rtl/bnh_hdr_enc.sv rtl/bnh_crc32.sv \
-                 -f rtl/harq_tx.f -f $(MODELS_F)
+HARQ_TX_RTL   := rtl/bnh_pkg.sv rtl/bnh_ram_sp.sv rtl/bnh_ram_1r1w.sv rtl/bnh_fifo.sv rtl/bnh_fifo_chk.sv \
+                 rtl/bnh_golay_enc.sv rtl/bnh_hdr_crc.sv rtl/bnh_hdr_enc.sv rtl/bnh_crc32.sv -f rtl/harq_tx.f
+HARQ_TX_FILES := $(HARQ_TX_RTL) -f $(MODELS_F)
 harq_tx_params = $(filter BUF_BYTES=% IRS_DEPTH=%,$(PARAMS_$(1)))
 
 lint-harq_tx:
@@ -72,9 +72,12 @@ test:
 adapt:
 	@dv/scripts/adapt.sh
 
-# Elaboration rules: no latch, loop, undriven or multiply driven net
+# Elaboration rules: no latch, loop, undriven or multiply driven net, on the top and on the HARQ
+# sender
 elab:
 	@mkdir -p $(BUILD); set -e; for p in $(CHECK_SETS); do echo "elab: $$p"; $(call elab_rules,$$p); done
+	@set -e; $(foreach p,$(CHECK_SETS),echo "elab: harq_tx at $(p)"; \
+	  $(call elab_rules_unit,bnh_harq_tx,$(HARQ_TX_RTL),$(call harq_tx_params,$(p)),$(BUILD)/elab_harq_tx_$(p).log);)
 
 # Protocol models, outside CI: the message model with and without link-downs,
 # then the transmit-store pipeline model
