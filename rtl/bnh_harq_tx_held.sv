@@ -66,8 +66,12 @@ module bnh_harq_tx_held
 
   // RANGE FIFO
   // Ranges come at up to 16 a beat and the sweep writes one word a cycle, so
-  // beats wait here. A list of HARQ_HELD ranges fits whole.
+  // beats wait here. A list of HARQ_HELD ranges fits whole. A beat read from
+  // the RAM goes to the sweep straight away and waits in the head register
+  // only while the sweep is still on it, so one beat can be swept a cycle.
   range_beat_t head;
+  range_beat_t sweep_beat;
+  logic sweep_valid;
   logic head_valid;
   logic head_pop;
   logic head_free;
@@ -90,11 +94,13 @@ module bnh_harq_tx_held
     return (ptr == FIFO_AW'(RANGE_BEATS - 1)) ? '0 : ptr + FIFO_AW'(1);
   endfunction
 
-  assign head_free = !head_valid || head_pop;
+  assign sweep_valid = head_valid || fifo_rd_pend;
+  assign sweep_beat = head_valid ? head : fifo_rd_data;
+  assign head_free = !sweep_valid || head_pop;
   assign bypass = range_push && (start || ((fifo_count == '0) && !fifo_rd_pend && head_free));
   assign fifo_wr_en = range_push && !bypass && (fifo_count != FIFO_CNT_W'(RANGE_BEATS));
   assign push_lost = range_push && !bypass && !fifo_wr_en;
-  assign fifo_rd_en = building && !start && (fifo_count != '0) && !fifo_rd_pend && head_free;
+  assign fifo_rd_en = building && !start && (fifo_count != '0) && head_free;
 
   bnh_ram_1r1w #(
       .DEPTH(RANGE_BEATS),
@@ -138,7 +144,7 @@ module bnh_harq_tx_held
         fifo_count   <= fifo_count + FIFO_CNT_W'(fifo_wr_en) - FIFO_CNT_W'(fifo_rd_en);
         fifo_rd_pend <= fifo_rd_en;
       end
-      if (bypass || (fifo_rd_pend && !start)) begin
+      if (bypass || (sweep_valid && !head_pop && !start)) begin
         head_valid <= 1'b1;
       end else if (head_pop || start) begin
         head_valid <= 1'b0;
@@ -149,7 +155,7 @@ module bnh_harq_tx_held
   always_ff @(posedge clk) begin
     if (bypass) begin
       head <= range_beat;
-    end else if (fifo_rd_pend) begin
+    end else if (fifo_rd_pend && !head_valid) begin
       head <= fifo_rd_data;
     end
   end
@@ -183,27 +189,27 @@ module bnh_harq_tx_held
   always_comb begin
     contrib = '0;
     for (int i = 0; i < BEAT_WORDS; i++) begin
-      lo_word[i] = head.ranges[i].lo[REL_W-1:6];
-      hi_word[i] = head.ranges[i].hi[REL_W-1:6];
+      lo_word[i] = sweep_beat.ranges[i].lo[REL_W-1:6];
+      hi_word[i] = sweep_beat.ranges[i].hi[REL_W-1:6];
       if (lo_word[i] < cur) begin
         lo_bit[i] = 7'd0;
       end else if (lo_word[i] == cur) begin
-        lo_bit[i] = {1'b0, head.ranges[i].lo[5:0]};
+        lo_bit[i] = {1'b0, sweep_beat.ranges[i].lo[5:0]};
       end else begin
         lo_bit[i] = 7'd64;
       end
       if (hi_word[i] < cur) begin
         hi_bit[i] = 7'd0;
       end else if (hi_word[i] == cur) begin
-        hi_bit[i] = {1'b0, head.ranges[i].hi[5:0]};
+        hi_bit[i] = {1'b0, sweep_beat.ranges[i].hi[5:0]};
       end else begin
         hi_bit[i] = 7'd64;
       end
-      if (head.valid[i]) begin
+      if (sweep_beat.valid[i]) begin
         contrib |= below64(hi_bit[i]) & ~below64(lo_bit[i]);
       end
-      range_done[i] = !head.valid[i] || (hi_word[i] <= cur) ||
-                      ((hi_word[i] == cur + CUR_W'(1)) && (head.ranges[i].hi[5:0] == '0));
+      range_done[i] = !sweep_beat.valid[i] || (hi_word[i] <= cur) ||
+                      ((hi_word[i] == cur + CUR_W'(1)) && (sweep_beat.ranges[i].hi[5:0] == '0));
     end
   end
 
@@ -226,9 +232,9 @@ module bnh_harq_tx_held
     cur_next = (open_lo_word > cur) ? open_lo_word : cur + CUR_W'(1);
   end
 
-  assign step = building && head_valid && !start && !clr;
+  assign step = building && sweep_valid && !start && !clr;
   assign head_pop = step && all_done;
-  assign flush = closing && !head_valid && (fifo_count == '0) && !fifo_rd_pend && !start && !clr;
+  assign flush = closing && !sweep_valid && (fifo_count == '0) && !start && !clr;
   assign swap = flush;
 
   always_comb begin
