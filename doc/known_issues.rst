@@ -19,7 +19,10 @@ Targets and checks not yet met or not yet run
   which are sent as zero. ``FEC.HARQ`` reads as zero and ignores writes, ``STATUS.HARQ`` is zero,
   counters 36 to 44 do not exist yet, and a header with ``req_len``, ``ir_count`` or ``harq`` set
   fails as with any spare bit, which is the specification's behaviour with HARQ inactive except for
-  ``harq`` in SETUP and SETUP_ACK.
+  ``harq`` in SETUP and SETUP_ACK. The sender, ``bnh_harq_tx``, is built, linted, checked against
+  the elaboration rules and tested with its own testbench (``make test TEST=harq_tx``), but it is
+  not wired into ``bnh_top``, and the units around it do not drive its ports yet. Its testbench has
+  no line or branch coverage and its planted bugs are not rows of ``make mutants``.
 
 - CI is not shown to finish within 100 minutes on two cores. A run of ``.ci/run`` pinned to two
   cores (``taskset -c 0,1``, ``nproc`` 2, a clean clone, an empty HOME), with nothing else on the
@@ -39,6 +42,18 @@ Targets and checks not yet met or not yet run
 Weaknesses found in the design
 ------------------------------
 
+- The peer-held list of the largest requests is in place later than the transmit store's scan is
+  meant to wait. The sweep writes one list word a cycle, so a list of 1,024 ranges (the 2 MiB
+  build's ``HARQ_HELD``) spread over the window takes up to about 200 cycles after its request, and
+  the unit testbench saw 135 cycles from the region's last beat to ``hqt_buf_list_ready``
+  (``make test TEST=harq_tx PARAMS=default SEED=1``). Lists of a few ranges are in place about 11
+  cycles after the region.
+- The specification does not say what a section with a good CRC but broken entries means (falling
+  or overlapping ranges, a range of no seqs or past the window, falling blocks, nonzero zero bits,
+  ``req_len`` other than ``12 + 4 * (B + R)``). The sender treats such a section as failed, so it
+  empties the list and serves nothing.
+- A request judged while entries of the last take are still going out is not served, and neither
+  is one judged in the cycle of a take or of our next burst's announcement. Its list still applies.
 - The ACK section is read only once the turnaround has passed, so that a burst heard within it is
   covered, and the header then waits for 96 region beats, so an answer with fragments starts about
   100 cycles after the turnaround. At the minimum build the fixed RS(255,239) run of ``adapt_step``

@@ -246,6 +246,37 @@ is. The table fixes the connections that the units on either side rely on.
    * - ``hqr_rxc_verdict`` (``harq_verdict_t``)
      - The late verdict on a held seq: set its bitmap bit (recovered) or clear its held bit
        (released). It passes through the receive check's normal verdict path.
+   * - ``bst_hqt_en``
+     - HARQ active on the link. While low the sender stores nothing, its list is empty and it
+       offers no entry. ``hqt_enc_en`` follows it.
+   * - ``bst_hqt_burst_sent``, ``bst_hqt_sent_num``, ``bst_hqt_sent_epoch``
+     - One pulse for each burst we send, with its burst_num and epoch, no later than its header
+       beat and so before the encoder's first values of that burst. The next ``first`` ties the
+       new write bank to this burst. A burst without values (FEC off) leaves no bank to serve.
+   * - ``hrx_hqt_region_hdr``, ``dec_hqt_valid``, ``dec_hqt_data``, ``dec_hqt_fail``,
+       ``dec_hqt_first``, ``dec_hqt_last``
+     - The decoded region and its burst header, exactly as bnh_ack takes them. Every region ends
+       with its last beat before the next one starts.
+   * - ``hqt_buf_list_ready``
+     - Low from the first beat of a DATA or ACK_REQ region of the current epoch until its request
+       section is judged and its peer-held list is in place, and high while HARQ is inactive. The
+       ACK scan of that burst starts only with it high.
+   * - ``buf_hqt_held_rd_en``, ``buf_hqt_held_rd_addr``, ``hqt_buf_held_rd_data``
+     - The held seqs of one 64-seq word, addressed like the peer bitmap (``seq mod WINDOW``),
+       returned the next cycle, one read a cycle. Bit b is set when seq ``64 * addr + b`` is in the
+       list. The data is zero without a read.
+   * - ``hqt_bst_ir_count_valid``, ``hqt_bst_ir_count``
+     - The entries of the request waiting to be sent, up to 4,095, and zero without one. The count
+       is final while ``hqt_bst_ir_count_valid`` is high, which it is except while a request of
+       ours is being judged.
+   * - ``bst_hqt_ir_take``, ``bst_hqt_ir_take_count``
+     - One pulse when the planner decides the burst, with the entries that fit (at most the
+       count, and zero when none fit). The take spends the request. It is not given while entries
+       of the last take are still going out.
+   * - ``hqt_bst_ir_valid``, ``hqt_bst_ir_data``, ``hqt_bst_ir_last``, ``bst_hqt_ir_ready``
+     - The taken entries in request order, one 64-byte entry a beat (the half-0 code block in bytes
+       0 to 31), valid/ready, ``hqt_bst_ir_last`` with the last one. A link-down or HARQ going
+       inactive ends the stream at once.
 
 Units
 -----
@@ -537,6 +568,64 @@ in which an accepted peer request under ``FEC.ADAPTIVE`` changes the mode of the
 The mode loaded at link-up and a write of ``FEC`` change that mode without the pulse, and a change of
 the mode heard never raises the bit.
 
+bnh_harq_tx
+~~~~~~~~~~~
+
+The HARQ sender keeps the redundancy values of our bursts, reads the peer's request section out of
+the decoded region, answers the transmit store's held-seq reads and sends the IR section. The top
+holds the redundancy store and the request being served. ``bnh_harq_tx_frame`` and
+``bnh_harq_tx_req`` parse the request, ``bnh_harq_tx_held`` keeps the peer-held list and
+``bnh_harq_tx_ir`` sends the entries.
+
+Each bank of the redundancy store is a single-port RAM with two codewords a word, so the pair of an
+even and an odd lane is written when the odd lane arrives, and the IR source reads the other bank.
+A bank holds the blocks that cover the first ``min(BUF_BYTES, 1 MiB)`` region bytes at RS(255,223):
+294 blocks of 16 lanes in the 2 MiB build and 37 of 8 lanes at 64 KiB with depth 8. A codeword is
+stored only when its block covers some of those bytes in its own mode (264, 275 and 294 blocks at
+RS(255,249), RS(255,239) and RS(255,223) in the 2 MiB build). The bank keeps the burst's mode and the
+number of blocks stored. A burst is announced with its header beat, and the next ``first`` switches
+the write bank and ties it to that burst, so the bank of our last burst sent is known only when that
+burst had values. Only a request for that burst, in the current epoch, is served.
+
+The parser takes the request section from the same decoded region as bnh_ack, for DATA and ACK_REQ
+bursts of the current epoch. The words of a beat from word ``ack_len / 4`` on are shifted down to
+word 0, so that the first beat starts with the head, and each word is classed as head, block entry,
+range entry or trailer. The CRC-32 takes the words before the trailer as they pass. A section passes
+when its CRC matches, none of its bytes came from a failed codeword, the region did not end inside
+it, ``req_len`` is ``12 + 4 * (B + R)``, bytes 6 and 7 are zero, block entries rise strictly with bits
+15:12 zero, and ranges rise within one window of the first range's first seq, each at least one seq
+long. We hold a section with a good CRC that breaks these rules to be corrupt, and treat it as
+failed. The verdict comes five cycles after the section's last beat.
+
+While the section arrives, its burst_num is compared with our last burst sent, and each block
+entry's lanes are masked to the lanes we hold values for (below ``IRS_DEPTH``, in blocks below the
+bank's count). The masked entries of one beat make one word of the block list, with the number of
+their codewords, and the counts add up to the entry count, which saturates at 4,095. The block list
+has two banks: the parser writes one while the other holds the request waiting to be taken or being
+sent. A request that passes while entries are going out is not served, so the bank being read is
+never written. A take spends the request, and so does a burst sent while it waits, because the
+request then names an older burst.
+
+The IR source reads the list one word ahead and picks, each cycle, the lowest requested lane of the
+first entry that has one, so entries leave in request order and each once. The store returns the
+pair and the lane's half is kept. The values wait in a four-entry FIFO whose head two header
+encoders turn into the output register. A pick is made only while the FIFO has room for every entry
+in flight, so the stream runs at one entry a cycle and holds its beat while the assembler stalls.
+
+The peer-held list is a bitmap of ``WINDOW`` seqs, taken modulo ``WINDOW`` like the peer bitmap, in
+two banks of one 1R1W RAM. Reads use the active bank while the ranges of a new request are swept
+into the other, and a word that the last sweep did not write reads as zero through a flag per word,
+so a new list needs no clearing pass. The ranges come up to 16 a beat, as first and end relative to
+the word of the first range's first seq, and wait in a FIFO of ``HARQ_HELD / 16 + 2`` beats in a
+1R1W RAM. The sweep writes one word a cycle. It ORs into the current word the part of each range of
+its beat that lies there, moves on to the next beat when none of the beat's ranges runs past the
+word, and otherwise writes the word and jumps to the first word that a range still open touches.
+Ranges rise, so no word is written twice, except that the word one window past the first lies on
+the same bank word as the first, and takes its bits too. A sweep costs at most one cycle a beat and
+one a word, so the largest list of the 2 MiB build (1,024 ranges) needs about 200 cycles in the
+worst order. The list swaps in when a passed request's sweep has finished, and a failed or empty
+request empties it at once.
+
 RAMs
 ----
 
@@ -588,6 +677,18 @@ RAMs
    * - Encoder prefetch FIFO
      - 128 x 512
      - ``bnh_ram_1r1w``, 8 macros
+   * - HARQ redundancy store
+     - 2,352 x 256 each, two banks
+     - ``bnh_ram_sp``, 10 fakeram7_256x256 each
+   * - HARQ block list
+     - 64 x 409
+     - ``bnh_ram_1r1w``, 7 macros
+   * - HARQ range FIFO
+     - 66 x 464
+     - ``bnh_ram_1r1w``, 8 macros
+   * - HARQ peer-held bitmap
+     - 256 x 64
+     - ``bnh_ram_1r1w``, 2 macros
 
 Every 1R1W table sits on the 128 x 64 register file, the largest two-port macro of the kit. It has
 a bit write mask, and by the kit's Liberty areas it is also the densest macro per bit: 29.8 bits a

@@ -768,6 +768,99 @@ budget on two cores leaves about 7,400 CPU seconds beside the regression's
 before it, without cycle caps, with 16 baselines (some at the default
 build) and with ``store_full`` still on m09, took 2,446 CPU seconds.
 
+HARQ sender testbench
+---------------------
+
+``bnh_harq_tx`` is not in ``bnh_top`` yet, so it has a testbench of its own, ``dv/harq/tb_harq_tx.sv``
+(file list ``dv/harq/tb_harq_tx.f``, run script ``dv/harq/run.sh``). It runs in the simulator and in
+Verilator, and the regression runs it in the simulator at the builds ``default``, ``min``,
+``small_deep`` and ``large_shallow`` (``make test TEST=harq_tx PARAMS=min SEED=2``). The unit's
+checker is bound in every run.
+
+The bench keeps its own copy of both redundancy banks, of the request waiting to be served and of
+the peer-held list. Its header code (CRC-16, Golay words and interleave) and its CRC-32 are written
+from the interface specification, and before the first cycle it checks them against the three
+worked blocks of the section "Header code" and the CRC-32 of ``123456789``. It opens with a burst of
+every stored block at RS(255,223) and a request for every codeword, taken whole, which saturates the
+count at 4,095 in the 2 MiB builds. Each exchange after that sends one of our bursts, in a random mode
+or with FEC off and often with a block count around the mode's stored limit, and then a region of
+the peer's with one of these requests:
+
+- good, naming our last burst, with block entries at random, around the last stored block or past
+  it, and lanes above ``IRS_DEPTH``;
+- a good CRC over a wrong burst_num;
+- a bad CRC, a failed byte inside the section, a region cut inside or before it, an empty section;
+- a section with a good CRC that breaks the format (falling or overlapping ranges, a range of no
+  seqs or past the window, falling blocks, bits 15:12 of a block entry, bytes 6 and 7 of the head,
+  ``req_len`` or ``ack_len`` not a multiple of four);
+- a SETUP, SETUP_ACK or another epoch's burst, which must change nothing.
+
+The lists hold from no range to ``HARQ_HELD`` ranges, packed or spread, including one range over the whole
+window from an unaligned seq and the order that fills the range FIFO most. The request starts at
+any word of its beat and beats come with gaps. After each region the bench waits for
+``hqt_buf_list_ready``, compares the count, and reads every word of the list through the query port.
+Then it takes the request whole or in part while our next burst's values are written, takes it with
+the stream stalled while another good request arrives (which must not be served), lets the next
+burst drop it, takes the link down (also in the middle of a stream), or turns HARQ off for a burst.
+Every IR beat is compared byte for byte with the entry built from the bench's values, with
+``hqt_bst_ir_last`` on the last taken entry and nothing more.
+
+By hand we applied the one-line changes below to copies of ``rtl/`` and ran the bench on each copy
+in the simulator, 80 exchanges from seed 1 up to seed 5 until one failed. These are deliberate test
+bugs and never part of the product, and they are not rows of ``make mutants``. Every one was
+caught, by the bench's model or by the checker.
+
+.. list-table:: Deliberate test bugs in the HARQ sender
+   :header-rows: 1
+
+   * - Change
+     - Caught by
+   * - highest lane first within a block
+     - ``entries_in_request_order``
+   * - value halves of a pair swapped
+     - the bytes of the first entry
+   * - the last flag one entry early
+     - ``last_entry_is_the_count``
+   * - the IR output register cleared while stalled
+     - ``ir_stable_while_stalled``
+   * - CRC, failed bytes, epoch, burst type, head bytes 6 and 7, or the rule on ``req_len`` and
+       ``ack_len`` not checked
+     - the count after that request, at seed 1
+   * - block order or zero-length ranges not checked
+     - the count after a malformed request, at seed 2
+   * - the window limit of ranges not checked
+     - the count after a malformed request, at seed 1
+   * - a region cut inside the section not seen
+     - the wait for ``hqt_buf_list_ready`` (the verdict never came)
+   * - RS(255,249) stored up to the RS(255,223) limit
+     - the count, at seed 3
+   * - a lane bit above bit 15 of the entry let through
+     - the count
+   * - count not saturated (2 MiB)
+     - the count of the opening full burst (608 against 4,095)
+   * - served while entries go out
+     - ``served_only_when_idle``
+   * - the take's count ignored
+     - the number of entries
+   * - a request kept over our next burst
+     - the count after that burst
+   * - our last burst kept over a link-down
+     - ``linkdown_clears_all``
+   * - word flags kept from the last sweep
+     - ``held_word_written_once``
+   * - the word past the window without the first word's bits; a range ending one bit late
+     - the held words
+   * - range FIFO bypassed while beats wait, or a beat read from it not swept at once (2 MiB)
+     - the held words
+
+Three more changes are equivalent and were not counted: the top's second comparison of the request's
+burst_num with our last burst (the parser's comparison at the head decides), the shortcut that ends a
+range at a word boundary one word early (the sweep then visits one more word and writes the same
+bits), and the bank of a burst's first codeword (it is an even lane, which is written only with its
+odd partner, after the switch).
+
+No line or branch coverage was measured for this testbench, and no proof covers the unit.
+
 Known weaknesses found
 ----------------------
 
