@@ -795,9 +795,9 @@ the peer's with one of these requests:
   ``req_len`` or ``ack_len`` not a multiple of four);
 - a SETUP, SETUP_ACK or another epoch's burst, which must change nothing.
 
-The lists hold from no range to ``HARQ_HELD`` ranges, packed or spread, including one range over the whole
-window from an unaligned seq and the order that fills the range FIFO most. The request starts at
-any word of its beat and beats come with gaps. After each region the bench waits for
+The lists hold from no range to ``HARQ_HELD`` ranges, packed or spread, including one range over the
+whole window from an unaligned seq and the order that fills the range FIFO most. The request starts
+at any word of its beat and beats come with gaps. After each region the bench waits for
 ``hqt_buf_list_ready``, compares the count, and reads every word of the list through the query port.
 Then it takes the request whole or in part while our next burst's values are written, takes it with
 the stream stalled while another good request arrives (which must not be served), lets the next
