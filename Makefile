@@ -33,13 +33,14 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint lint-replay test elab irs-enc adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
+.PHONY: all lint test elab irs-enc adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS)) \
+        lint-harq_tx lint-replay
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(CHECK_SETS)) lint-replay
+lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -47,12 +48,28 @@ $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@{ $(call slang_lint,$(PARAMS_$*)); } > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 	@echo "lint: $* clean"
 
+# The HARQ sender is not in bnh_top yet, so it is linted as its own top, at the buffer size and
+# depth of each build
+HARQ_TX_RTL   := rtl/bnh_pkg.sv rtl/bnh_ram_sp.sv rtl/bnh_ram_1r1w.sv rtl/bnh_fifo.sv rtl/bnh_fifo_chk.sv \
+                 rtl/bnh_golay_enc.sv rtl/bnh_hdr_crc.sv rtl/bnh_hdr_enc.sv rtl/bnh_crc32.sv -f rtl/harq_tx.f
+HARQ_TX_FILES := $(HARQ_TX_RTL) -f $(MODELS_F)
+harq_tx_params = $(filter BUF_BYTES=% IRS_DEPTH=%,$(PARAMS_$(1)))
+
+lint-harq_tx:
+	@mkdir -p $(BUILD)/lint
+	@$(foreach p,$(CHECK_SETS),\
+	  { $(call verilator_lint_unit,$(HARQ_TX_FILES),bnh_harq_tx,$(call harq_tx_params,$(p))); } \
+	    > $(BUILD)/lint/verilator_harq_tx_$(p).log 2>&1 || { cat $(BUILD)/lint/verilator_harq_tx_$(p).log; exit 1; }; \
+	  { $(call slang_lint_unit,$(HARQ_TX_FILES),bnh_harq_tx,$(call harq_tx_params,$(p))); } \
+	    > $(BUILD)/lint/slang_harq_tx_$(p).log 2>&1 || { cat $(BUILD)/lint/slang_harq_tx_$(p).log; exit 1; }; \
+	  echo "lint: harq_tx at $(p) clean";)
+
 # The HARQ replay decoder on its own, until a top instantiates it
 REPLAY_F := rtl/harq_replay.f
 lint-replay:
 	@mkdir -p $(BUILD)/lint
-	@{ $(call verilator_lint_unit,$(REPLAY_F),bnh_harq_replay); } > $(BUILD)/lint/verilator_replay.log 2>&1 || { cat $(BUILD)/lint/verilator_replay.log; exit 1; }
-	@{ $(call slang_lint_unit,$(REPLAY_F),bnh_harq_replay); } > $(BUILD)/lint/slang_replay.log 2>&1 || { cat $(BUILD)/lint/slang_replay.log; exit 1; }
+	@{ $(call verilator_lint_unit,-f $(REPLAY_F),bnh_harq_replay); } > $(BUILD)/lint/verilator_replay.log 2>&1 || { cat $(BUILD)/lint/verilator_replay.log; exit 1; }
+	@{ $(call slang_lint_unit,-f $(REPLAY_F),bnh_harq_replay); } > $(BUILD)/lint/slang_replay.log 2>&1 || { cat $(BUILD)/lint/slang_replay.log; exit 1; }
 	@echo "lint: replay clean"
 
 # Regression, or one test with TEST=name; PARAMS=name alone runs the rows of that set
@@ -70,9 +87,13 @@ irs-enc:
 adapt:
 	@dv/scripts/adapt.sh
 
-# Elaboration rules: no latch, loop, undriven or multiply driven net
+# Elaboration rules: no latch, loop, undriven or multiply driven net, on the top and on the HARQ
+# sender
 elab:
-	@mkdir -p $(BUILD); set -e; for p in $(CHECK_SETS); do echo "elab: $$p"; $(call elab_rules,$$p); done
+	@mkdir -p $(BUILD); set -e; $(foreach p,$(CHECK_SETS),echo "elab: $(p)"; $(call elab_rules,$(p));)
+	@set -e; $(foreach p,$(CHECK_SETS),echo "elab: harq_tx at $(p)"; \
+	  $(call elab_rules_unit,bnh_harq_tx,$(HARQ_TX_RTL),$(call harq_tx_params,$(p)),$(BUILD)/elab_harq_tx_$(p).log);)
+	@echo "elab: replay"; $(call elab_rules_unit,bnh_harq_replay,-f $(REPLAY_F),,$(BUILD)/elab_replay.log)
 
 # Protocol models, outside CI: the message model with and without link-downs,
 # then the transmit-store pipeline model

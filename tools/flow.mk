@@ -17,15 +17,15 @@ define slang_lint
 $(SLANG) -q -f $(RTL_F) -f $(MODELS_F) --top bnh_top $(call gparams,$(1))
 endef
 
-# A unit that no top instantiates yet, in the same two passes
-# $(1): file list, $(2): top
+# A unit that is not in bnh_top yet, as its own top.
+# $(1): files and -f lists, $(2): top, $(3): parameter assignments
 define verilator_lint_unit
-$(VERILATOR) --lint-only -Wall -DSYNTHESIS -f $(1) --top-module $(2) && \
-$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET -f $(1) --top-module $(2)
+$(VERILATOR) --lint-only -Wall -DSYNTHESIS $(1) --top-module $(2) $(call gparams,$(3)) && \
+$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(1) --top-module $(2) $(call gparams,$(3))
 endef
 
 define slang_lint_unit
-$(SLANG) -q -f $(1) --top $(2)
+$(SLANG) -q $(1) --top $(2) $(call gparams,$(3))
 endef
 
 define elab_rules
@@ -33,6 +33,15 @@ $(GATESYN) lint --top bnh_top --rules chip --no-latches --ours rtl/models/fakera
   --ours rtl/models/fakeram7_2048x39.sv --ours rtl/models/fakeregfile_128x64.sv \
   $(foreach a,$(PARAMS_$(1)),-G $(a)) -f $(RTL_F) > $(BUILD)/elab_$(1).log 2>&1 || { cat $(BUILD)/elab_$(1).log; exit 1; }; \
   cat $(BUILD)/elab_$(1).log
+endef
+
+# The same rules for a unit that is not in bnh_top yet.
+# $(1): top, $(2): files and -f lists, $(3): parameter assignments, $(4): log
+define elab_rules_unit
+$(GATESYN) lint --top $(1) --rules chip --no-latches --ours rtl/models/fakeram7_256x256.sv \
+  --ours rtl/models/fakeram7_2048x39.sv --ours rtl/models/fakeregfile_128x64.sv \
+  $(foreach a,$(3),-G $(a)) $(2) > $(4) 2>&1 || { cat $(4); exit 1; }; \
+  cat $(4)
 endef
 
 # SYNTHESIS
