@@ -135,6 +135,20 @@ package bnh_pkg;
   localparam int unsigned ACK_RANGE_BYTES = 4;
   localparam int unsigned ACK_SEC_BEATS_MAX = 18;  // head, 1024 B bitmap and CRC for WINDOW = 8192
 
+  // ADAPTATION AND ACK PARSER WIDTHS
+  localparam int unsigned ACK_LEN_W = 16;  // ACK section and body lengths in bytes
+  localparam int unsigned ACK_COUNT_W = 32;  // per-class freed count and capacity of the ACK head
+  localparam int unsigned CRC32_W = CRC32_BYTES * 8;
+  localparam int unsigned PBM_WORD_W = 64;  // seqs in one peer bitmap word
+  localparam int unsigned PBM_AW = $clog2(BLOCKS_MAX / PBM_WORD_W);
+  localparam int unsigned SLOT_BYTES_W = 13;  // region bytes of one fragment slot
+  localparam int unsigned FEC_MODE_W = $bits(fec_mode_e);
+  localparam int unsigned BLK_CORR_W = 9;  // corrected symbols of one IRS block
+  localparam int unsigned BLK_CW_W = 5;  // codewords of one IRS block
+  localparam int unsigned HDR_BITS_W = 6;  // bits corrected in the burst header copy used
+  localparam int unsigned FRAG_CNT_W = 16;  // fragments checked in one burst
+  localparam int unsigned LA_THRESHOLD_W = 16;  // enter_above, leave_below and la_fail_limit
+
   // Class stream delimiter, little-endian in the stream
   typedef struct packed {
     logic [14:0]            spare;
