@@ -12,7 +12,7 @@ module bnh_la_chk
     input logic                         rxc_la_valid,
     input logic                         hdr_seen,
     input fec_mode_e                    row,
-    input logic      [             1:0] target,
+    input logic      [  FEC_MODE_W-1:0] target,
     input logic                         idle,
     input logic                         closed_valid,
     input logic                         wait_valid,
@@ -82,9 +82,9 @@ module bnh_la_chk
       bst_la_linkup
   ) && row < $past(
       row
-  ) |-> 2'(row) == 2'($past(
+  ) |-> FEC_MODE_W'(row) == FEC_MODE_W'($past(
       row
-  )) - 2'd1);
+  )) - FEC_MODE_W'(1));
 
   // A move down never leaves the row a burst asked for by its own figures
   down_above_target_a :
@@ -94,7 +94,7 @@ module bnh_la_chk
       bst_la_linkup
   ) && row < $past(
       row
-  ) |-> 2'(row) >= $past(
+  ) |-> FEC_MODE_W'(row) >= $past(
       target
   ));
 
@@ -103,11 +103,11 @@ module bnh_la_chk
       decide
   ) && !$past(
       bst_la_linkup
-  ) && 2'($past(
+  ) && FEC_MODE_W'($past(
       row
   )) < $past(
       target
-  ) |-> 2'(row) == $past(
+  ) |-> FEC_MODE_W'(row) == $past(
       target
   ));
 
@@ -161,13 +161,13 @@ bind bnh_la bnh_la_chk u_la_chk (
     .bst_la_linkup  (bst_la_linkup),
     .rxc_la_valid   (rxc_la_valid),
     .hdr_seen       (close_hdr_good),
-    .row            (row),
+    .row            (row_q),
     .target         (target),
-    .idle           (state == ST_IDLE),
-    .closed_valid   (closed_valid),
-    .wait_valid     (wait_valid),
+    .idle           (state_q == ST_IDLE),
+    .closed_valid   (closed_valid_q),
+    .wait_valid     (wait_valid_q),
     .merge          (merge),
-    .decide         (state == ST_DECIDE),
+    .decide         (state_q == ST_DECIDE),
     .la_bst_req_mode(la_bst_req_mode),
     .la_bst_req_frag(la_bst_req_frag)
 );
