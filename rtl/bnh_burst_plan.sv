@@ -25,7 +25,7 @@ module bnh_burst_plan
     input logic                                           plan_start,
     input logic                                           plan_frags,
     input logic                                           plan_prepare,
-    input logic      [               15:0]                ack_len,
+    input logic      [      ACK_LEN_W-1:0]                ack_len,
 
     // Ingress
     input  logic      [NUM_CLASSES_MAX-1:0]                  ing_head_valid,
@@ -72,13 +72,17 @@ module bnh_burst_plan
 
   localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
   localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned IDLE_W = 7;
-  localparam logic [IDLE_W-1:0] IDLE_FIRST = 7'd64;  // cycles without a candidate before the first slot
-  localparam logic [IDLE_W-1:0] IDLE_NEXT = 7'd8;  // and after it
-  localparam logic [12:0] SKIP_SLOT_BYTES = 13'(SLOT_MIN_BYTES);
-  localparam logic [12:0] SLOT_OVERHEAD = 13'(CODE_BLOCK_BYTES + CRC32_BYTES);
-  localparam int unsigned ACK_WAIT_W = 10;
-  localparam logic [ACK_WAIT_W-1:0] ACK_WAIT_MAX = '1;  // cycles from an accepted ACK to its scan
+  localparam int unsigned IDLE_FIRST_CYCLES = 64;  // without a candidate before the first slot
+  localparam int unsigned IDLE_NEXT_CYCLES = 8;  // and after it
+  localparam int unsigned IDLE_W = $clog2(IDLE_FIRST_CYCLES + 1);
+  localparam logic [IDLE_W-1:0] IDLE_FIRST = IDLE_W'(IDLE_FIRST_CYCLES);
+  localparam logic [IDLE_W-1:0] IDLE_NEXT = IDLE_W'(IDLE_NEXT_CYCLES);
+  localparam int unsigned BLOCK_LOG = $clog2(BLOCK_BYTES);
+  localparam logic [SLOT_BYTES_W-1:0] SKIP_SLOT_BYTES = SLOT_BYTES_W'(SLOT_MIN_BYTES);
+  localparam logic [SLOT_BYTES_W-1:0] SLOT_OVERHEAD = SLOT_BYTES_W'(CODE_BLOCK_BYTES + CRC32_BYTES);
+  localparam int unsigned ACK_WAIT_CYCLES = 1024;  // from an accepted ACK to its scan
+  localparam int unsigned ACK_WAIT_W = $clog2(ACK_WAIT_CYCLES);
+  localparam logic [ACK_WAIT_W-1:0] ACK_WAIT_MAX = '1;
 
   typedef enum logic [1:0] {
     P_IDLE = 2'd0,
@@ -91,7 +95,7 @@ module bnh_burst_plan
   logic [BYTE_CNT_W-1:0] room_q;  // region bytes left for slots
   logic [IDLE_W-1:0] idle_q;
   logic cool_q;  // one cycle after a take
-  logic [12:0] taken_bytes_q;  // leaves room_q in the cool cycle
+  logic [SLOT_BYTES_W-1:0] taken_bytes_q;  // leaves room_q in the cool cycle
   logic has_slot_q;
   logic prep_q;  // fragments closed for the answer that only waits for the turnaround
   logic [SEQ_W-1:0] next_seq_q;
@@ -123,9 +127,9 @@ module bnh_burst_plan
 
   // CANDIDATES
   logic can_take;
-  logic [12:0] rtx_bytes;
+  logic [SLOT_BYTES_W-1:0] rtx_bytes;
   logic rtx_fits;
-  logic [12:0] new_bytes;
+  logic [SLOT_BYTES_W-1:0] new_bytes;
   logic take_rtx;
   logic take_new;
   logic idle_out;
@@ -140,7 +144,7 @@ module bnh_burst_plan
   assign can_take  = (state_q == P_TAKE) && !cool_q && !fetch_valid_q && !ack_wait_q && queue_room;
 
   assign rtx_bytes = buf_rtx.expired ? SKIP_SLOT_BYTES : slot_bytes(buf_rtx.len_m1);
-  assign rtx_fits  = ({{(BYTE_CNT_W - 13) {1'b0}}, rtx_bytes} <= room_q);
+  assign rtx_fits  = (BYTE_CNT_W'(rtx_bytes) <= room_q);
   assign new_bytes = slot_bytes(ing_new.len_m1);
 
   // Class check against registered headroom and room; a take is followed by
@@ -148,7 +152,7 @@ module bnh_burst_plan
   always_comb begin
     for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
       logic [BYTE_CNT_W-1:0] slot_bound;
-      slot_bound = BYTE_CNT_W'({ing_head_nblk[c], 8'd0}) + BYTE_CNT_W'(SLOT_OVERHEAD);
+      slot_bound = BYTE_CNT_W'({ing_head_nblk[c], BLOCK_LOG'(0)}) + BYTE_CNT_W'(SLOT_OVERHEAD);
       class_ok[c] = (c < NUM_CLASSES) && ing_head_valid[c] && can_take && window_ok_q &&
           !headroom_q[c][CREDIT_W] && ((CREDIT_W + 1)'(ing_head_nblk[c]) <= headroom_q[c]) &&
           (slot_bound <= room_q);
@@ -243,7 +247,7 @@ module bnh_burst_plan
           end else if (prep_start) begin
             idle_q <= '0;
           end else if (plan_prepare && prep_idle) begin
-            idle_q <= idle_q + 1'b1;
+            idle_q <= idle_q + IDLE_W'(1);
           end
         end
         P_TAKE: begin
@@ -254,7 +258,7 @@ module bnh_burst_plan
             state_q <= P_END;
           end else if (can_take && buf_rtx_idle) begin
             // The wait counts only once the retransmission walk is finished
-            idle_q <= idle_q + 1'b1;
+            idle_q <= idle_q + IDLE_W'(1);
           end
         end
         default: begin
@@ -282,7 +286,7 @@ module bnh_burst_plan
       if (linkup || linkdown) begin
         next_seq_q <= '0;
       end else if (take_new) begin
-        next_seq_q <= next_seq_q + 1'b1;
+        next_seq_q <= next_seq_q + SEQ_W'(1);
       end
       if (linkup) begin
         class_next_q <= '0;
@@ -290,7 +294,7 @@ module bnh_burst_plan
         freed_q      <= '0;
       end else begin
         if (take_new) begin
-          class_next_q[ing_new.cls] <= class_next_q[ing_new.cls] + 1'b1;
+          class_next_q[ing_new.cls] <= class_next_q[ing_new.cls] + SEQ_W'(1);
           reserved_q[ing_new.cls]   <= reserved_q[ing_new.cls] + CREDIT_W'(ing_new.nblk);
         end
         // A replayed older section must not take freed blocks back, so a
@@ -307,7 +311,7 @@ module bnh_burst_plan
       for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
         headroom_q[c] <= (CREDIT_W + 1)'(caps_q[c]) - {1'b0, reserved_q[c] - freed_q[c]};
       end
-      window_ok_q <= !buf_drain && ({1'b0, window_span} + 17'd1 < 17'(WINDOW));
+      window_ok_q <= !buf_drain && ({1'b0, window_span} + (SEQ_W + 1)'(1) < (SEQ_W + 1)'(WINDOW));
     end
   end
 
@@ -327,7 +331,7 @@ module bnh_burst_plan
         ack_wait_q     <= 1'b1;
         ack_wait_age_q <= '0;
       end else if (ack_wait_q) begin
-        ack_wait_age_q <= ack_wait_age_q + 1'b1;
+        ack_wait_age_q <= ack_wait_age_q + ACK_WAIT_W'(1);
         if (ack_wait_age_q == ACK_WAIT_MAX) begin
           ack_wait_q <= 1'b0;
         end
