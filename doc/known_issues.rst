@@ -128,5 +128,3 @@ Weaknesses found in the design
 - The reorder unit had the least timing margin in synthesis: at a 9 % faster clock it missed by
   48 ps.
 
-- Many registers of the ACK parser and of adaptation carry no pipeline-stage suffix, and a few
-  widths in the parser, the planner and adaptation are literals rather than named widths.
