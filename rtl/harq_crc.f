@@ -1,0 +1,5 @@
+rtl/bnh_pkg.sv
+rtl/models/fakeregfile_128x64.sv
+rtl/bnh_ram_1r1w.sv
+rtl/bnh_harq_crc.sv
+rtl/bnh_harq_crc_chk.sv
