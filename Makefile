@@ -33,13 +33,13 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint lint-replay test elab irs-enc adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
+.PHONY: all lint lint-replay lint-harq_crc test elab irs-enc adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(CHECK_SETS)) lint-replay
+lint: $(addprefix lint-,$(CHECK_SETS)) lint-replay lint-harq_crc
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -54,6 +54,16 @@ lint-replay:
 	@{ $(call verilator_lint_unit,$(REPLAY_F),bnh_harq_replay); } > $(BUILD)/lint/verilator_replay.log 2>&1 || { cat $(BUILD)/lint/verilator_replay.log; exit 1; }
 	@{ $(call slang_lint_unit,$(REPLAY_F),bnh_harq_replay); } > $(BUILD)/lint/slang_replay.log 2>&1 || { cat $(BUILD)/lint/slang_replay.log; exit 1; }
 	@echo "lint: replay clean"
+
+# The held-record CRC table on its own, at the largest and smallest buffers
+HARQ_CRC_F := rtl/harq_crc.f
+lint-harq_crc:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for b in 2097152 65536; do \
+	  { $(call verilator_lint_unit,$(HARQ_CRC_F),bnh_harq_crc -GBUF_BYTES=$$b); } > $(BUILD)/lint/verilator_harq_crc_$$b.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_crc_$$b.log; exit 1; }; \
+	  { $(call slang_lint_unit,$(HARQ_CRC_F),bnh_harq_crc -GBUF_BYTES=$$b); } > $(BUILD)/lint/slang_harq_crc_$$b.log 2>&1 || { cat $(BUILD)/lint/slang_harq_crc_$$b.log; exit 1; }; \
+	done
+	@echo "lint: harq_crc clean"
 
 # Regression, or one test with TEST=name; PARAMS=name alone runs the rows of that set
 test:
