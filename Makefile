@@ -33,7 +33,7 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint lint-replay lint-harq_crc test elab irs-enc adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
+.PHONY: all lint lint-replay lint-harq_crc test elab irs-enc harq-crc adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
 
 all: lint test elab
 
@@ -74,6 +74,14 @@ irs-enc:
 	@set -e; for d in 8 16; do \
 	  if [ "$(SIM)" = verilator ]; then SIM=verilator IRS_DEPTH=$$d SEED=$(SEED) dv/irs/run_enc.sh; \
 	  else SIM=tools SIM_CMD=tools/simulate IRS_DEPTH=$$d SEED=$(SEED) dv/irs/run_enc.sh; fi; \
+	done
+
+# Testbench of the held-record CRC table at the largest and smallest buffers, in the simulator or
+# SIM=verilator
+harq-crc:
+	@set -e; for b in 2097152 65536; do \
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_crc.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_crc.sh; fi; \
 	done
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
