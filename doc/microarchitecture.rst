@@ -569,6 +569,54 @@ in which an accepted peer request under ``FEC.ADAPTIVE`` changes the mode of the
 The mode loaded at link-up and a write of ``FEC`` change that mode without the pulse, and a change of
 the mode heard never raises the bit.
 
+bnh_harq_rx: held-record CRC table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bnh_harq_crc`` keeps the two CRC words of every held record, the CRC-32 of the payload as
+received and the CRC field as received, in one ``bnh_ram_1r1w`` table of ``HARQ_HELD`` x 64 bits
+(flops up to 64 records, register-file macros above). The payload is never read back. A correction
+of byte ``e`` at payload offset ``o`` of an ``n``-byte payload changes the CRC by
+``CRC0(e) * x^(8d) mod G`` with ``d = n - 1 - o``, where ``CRC0`` runs the CRC register from zero
+without the final inversion. Polynomials are kept in zlib's reflected order. A correction of a CRC
+field byte is XORed into the field word, byte 0 being the low byte.
+
+The unit takes one request a cycle from three ports, a record load from the receive check first,
+then a correction from the replay, then a verdict query. All three go down one five-stage pipeline
+that never stalls:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Request register
+   * - 2
+     - ``d`` by one 12-bit subtraction, three table factors ``x^(8 v 16^j)`` chosen by the
+       nibbles of ``d``, and ``CRC0(e)`` by a constant 32 x 8 matrix
+   * - 3
+     - Two products mod G, the two low factors and the high factor with ``CRC0(e)``
+   * - 4
+     - The last product mod G, which is the delta, and the record read
+   * - 5
+     - Record word XOR delta, or the loaded word, written back; a query compares the two words
+
+The 48 table entries and the reduction rows of the products are constant functions evaluated at
+elaboration. Each product is a carry-less 32 x 32 product folded by the constant rows of
+``x^k mod G``, about a dozen XOR levels.
+
+A request's write lands four cycles after it is taken and a verdict leaves five cycles after its
+query. A read issued in the cycle that writes the same record returns the old word, so that written
+word is forwarded to the next stage. Because requests land in the order taken, a verdict covers
+every load and correction taken before its query and none taken after. The replay must therefore
+offer a record's query only after its last correction has been taken. The verdict port has no
+ready, and it also returns both words.
+
+The bound checker keeps a shadow of every written word. It asserts that each correction starts from
+the last word written to its record, that every taken load or correction is written after four
+cycles, that each verdict follows all writes taken before its query and matches the shadow, and that
+inputs hold while stalled.
+
 RAMs
 ----
 
