@@ -131,7 +131,7 @@ module tb_harq_crc;
   logic query_last[$];
   expect_t expect_queue[$];
 
-  function automatic logic [31:0] ref_crc(int unsigned idx);
+  function automatic logic [31:0] ref_crc(logic [HELD_IDX_W-1:0] idx);
     logic [31:0] value;
     value = 32'hFFFF_FFFF;
     for (int unsigned i = 0; i < ref_len[idx]; i++) begin
@@ -168,7 +168,7 @@ module tb_harq_crc;
     for (int unsigned i = 0; i < len; i++) begin
       ref_data[idx][i] = 8'(rnd(256));
     end
-    field = ref_crc(idx);
+    field = ref_crc(HELD_IDX_W'(idx));
     ref_fixes[idx].delete();
     nerr = 1 + rnd(8);
     for (int unsigned e = 0; e < nerr; e++) begin
@@ -227,8 +227,8 @@ module tb_harq_crc;
     string word;
     string data;
     string kind;
-    int unsigned where;
-    logic [31:0] value;
+    logic [LEN_W-1:0] where;
+    logic [7:0] value;
     fix_t fix;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -260,15 +260,16 @@ module tb_harq_crc;
         for (int unsigned i = 0; i < ref_len[idx]; i++) begin
           ref_data[idx][i] = {hex_digit(data[2*i]), hex_digit(data[2*i+1])};
         end
-        if (ref_crc(idx) != ref_zlib_crc[idx]) begin
-          $error("tb_harq_crc: reference CRC %08h, zlib %08h", ref_crc(idx), ref_zlib_crc[idx]);
+        if (ref_crc(HELD_IDX_W'(idx)) != ref_zlib_crc[idx]) begin
+          $error("tb_harq_crc: reference CRC %08h, zlib %08h", ref_crc(HELD_IDX_W'(idx)),
+                 ref_zlib_crc[idx]);
           errors++;
         end
       end else if (word == "fix") begin
         code = $fscanf(fd, "%s %d %h", kind, where, value);
         fix.trailer = (kind == "t");
-        fix.where = LEN_W'(where);
-        fix.value = value[7:0];
+        fix.where = where;
+        fix.value = value;
         ref_fixes[idx].push_back(fix);
       end else if (word == "end") begin
         code = $fscanf(fd, "%h %h %d", crc, field, match);
@@ -440,7 +441,7 @@ module tb_harq_crc;
 
   task automatic drive_edge();
     fix_t fix;
-    int unsigned idx;
+    logic [HELD_IDX_W-1:0] idx;
 
     // New records up to the live target
     while ((records_made < records_total) && (free_idx.size() > 0) &&
@@ -457,9 +458,9 @@ module tb_harq_crc;
     if (!(hold_crc_valid && !crc_hold_ready)) begin
       hold_crc_valid = 1'b0;
       if ((load_queue.size() > 0) && (rnd(4) == 0)) begin
-        idx = load_queue[0];
+        idx = HELD_IDX_W'(load_queue[0]);
         hold_crc_valid = 1'b1;
-        hold_crc_idx = HELD_IDX_W'(idx);
+        hold_crc_idx = idx;
         hold_crc_crc = ref_crc(idx);
         hold_crc_trailer = ref_trailer[idx];
       end
