@@ -33,14 +33,14 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab irs-enc adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS)) \
-        lint-harq_tx lint-replay
+.PHONY: all lint test elab irs-enc harq-crc adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean \
+        $(addprefix lint-,$(ALL_SETS)) lint-harq_tx lint-replay lint-harq_crc
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay
+lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -72,6 +72,16 @@ lint-replay:
 	@{ $(call slang_lint_unit,-f $(REPLAY_F),bnh_harq_replay); } > $(BUILD)/lint/slang_replay.log 2>&1 || { cat $(BUILD)/lint/slang_replay.log; exit 1; }
 	@echo "lint: replay clean"
 
+# The held-record CRC table on its own, at the largest and smallest buffers
+HARQ_CRC_F := rtl/harq_crc.f
+lint-harq_crc:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for b in 2097152 65536; do \
+	  { $(call verilator_lint_unit,-f $(HARQ_CRC_F),bnh_harq_crc,BUF_BYTES=$$b); } > $(BUILD)/lint/verilator_harq_crc_$$b.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_crc_$$b.log; exit 1; }; \
+	  { $(call slang_lint_unit,-f $(HARQ_CRC_F),bnh_harq_crc,BUF_BYTES=$$b); } > $(BUILD)/lint/slang_harq_crc_$$b.log 2>&1 || { cat $(BUILD)/lint/slang_harq_crc_$$b.log; exit 1; }; \
+	done
+	@echo "lint: harq_crc clean"
+
 # Regression, or one test with TEST=name; PARAMS=name alone runs the rows of that set
 test:
 	@dv/scripts/regress.sh "$(TEST)" "$(SEED)" "$(BER)" "$(if $(filter command line,$(origin PARAMS)),$(PARAMS))"
@@ -81,6 +91,14 @@ irs-enc:
 	@set -e; for d in 8 16; do \
 	  if [ "$(SIM)" = verilator ]; then SIM=verilator IRS_DEPTH=$$d SEED=$(SEED) dv/irs/run_enc.sh; \
 	  else SIM=tools SIM_CMD=tools/simulate IRS_DEPTH=$$d SEED=$(SEED) dv/irs/run_enc.sh; fi; \
+	done
+
+# Testbench of the held-record CRC table at the largest and smallest buffers, in the simulator or
+# SIM=verilator
+harq-crc:
+	@set -e; for b in 2097152 65536; do \
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_crc.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_crc.sh; fi; \
 	done
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
