@@ -60,7 +60,8 @@ elab:
 	@mkdir -p $(BUILD); set -e; for p in $(CHECK_SETS); do echo "elab: $$p"; $(call elab_rules,$$p); done
 
 # Protocol models, outside CI: the message model with and without link-downs,
-# then the transmit-store pipeline model
+# then the transmit-store pipeline model, then the HARQ model at three sizes
+# (items:link-downs:held entries:banks), each without the covers its sizes cannot reach
 MODEL_CFLAGS := -O2 -mcx16
 model:
 	@mkdir -p $(BUILD)/model
@@ -79,6 +80,20 @@ model:
 	@timeout 300 $(BUILD)/model/txbuf_pipe > $(BUILD)/model/txbuf_pipe.log 2>&1 || true
 	@grep -q "No error found" $(BUILD)/model/txbuf_pipe.log || { grep -v explored $(BUILD)/model/txbuf_pipe.log | tail -60; exit 1; }
 	@grep "states," $(BUILD)/model/txbuf_pipe.log
+	@set -e; for run in 3:0:2:2 2:1:2:2 3:0:1:1; do \
+	  set -- $$(echo $$run | tr : ' '); name=harq_$$1$$2$$3$$4; \
+	  drop="/-- HELD = $$((3 - $$3))$$/d"; \
+	  if [ $$2 = 0 ]; then drop="$$drop; /-- LINK_DOWNS = 1$$/d"; fi; \
+	  sed -e "s/^  NITEMS: [0-9]*;/  NITEMS: $$1;/; s/^  LINK_DOWNS: [0-9]*;/  LINK_DOWNS: $$2;/" \
+	    -e "s/^  HELD: [0-9]*;/  HELD: $$3;/; s/^  NBANK: [0-9]*;/  NBANK: $$4;/; $$drop" \
+	    model/bnh_harq.m > $(BUILD)/model/$$name.m; \
+	  rumur --threads 2 --output $(BUILD)/model/$$name.c $(BUILD)/model/$$name.m; \
+	  cc $(MODEL_CFLAGS) -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  echo "model: HARQ, NITEMS=$$1 LINK_DOWNS=$$2 HELD=$$3 NBANK=$$4"; \
+	  timeout 300 $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1 || true; \
+	  grep -q "No error found" $(BUILD)/model/$$name.log || { grep -v explored $(BUILD)/model/$$name.log | tail -60; exit 1; }; \
+	  grep "states," $(BUILD)/model/$$name.log; \
+	done
 
 # Line and branch coverage of the RTL in Verilator over the rows of dv/coverage/tests.list (top-level
 # tests at two builds and the IRS testbench at both depths), per unit, with the test plan's cover
