@@ -721,9 +721,10 @@ All fields are little-endian.
      - CRC-32 (zlib) of every byte before it
 
 ``req_len = 12 + 4 * (B + R)``. The block entries name the kept codewords of N that lie under at least
-one fragment held in N (see Hold). The range entries name every seq held at the time the section is
-built, whatever burst it was held in, in ascending order from the receive base, as maximal runs. A
-section that fails its CRC is ignored whole.
+one fragment held in N (see Hold). A kept codeword that no held fragment lies over is not asked for.
+The range entries name every held seq that is still unresolved at the time the section is built,
+whatever burst it was held in, in ascending order from the receive base, as maximal runs. A seq
+resolved by a SKIP is left out. A section that fails its CRC is ignored whole.
 
 IR section
 ~~~~~~~~~~
@@ -805,7 +806,7 @@ Request and serve
 
 Our next burst after N carries, after its ACK section, the request section for N. The sender serves
 a request only when it passed its CRC and names the sender's own last burst sent in the current
-epoch. It then sends, in its next burst, one IR entry per requested codeword for which it holds
+epoch, whether or not the ACK section beside it passed. It then sends, in its next burst, one IR entry per requested codeword for which it holds
 values, in the order of the request (blocks in order, lanes in increasing order within a block),
 each once. Entries that do not fit in ``BURST_MAX`` with the ACK section, the request section and END
 are not sent. A request for an older burst, or one that arrives after the sender has sent another
@@ -815,7 +816,8 @@ The range entries of every request that passed its CRC replace the sender's peer
 request that failed, or a burst whose request section is empty, empties it. The sender neither
 queues for retransmission nor frees a seq in the peer-held list, and frees it or queues it again
 only when a later ACK section resolves it or a later list drops it. A held seq's lifetime still
-runs, and one that has passed is queued as a SKIP. The scan of a peer ACK section waits for the
+runs, and one that has passed, or that is SKIP pending, is queued as a SKIP. A seq queued before a
+request listed it is still sent. The scan of a peer ACK section waits for the
 same burst's request section to be checked and uses its list (an empty one if it failed or is
 empty). A held seq that is sent again anyway is dropped at the receiver as a duplicate.
 
@@ -831,7 +833,8 @@ CRC-32 is brought up to date by linearity for each corrected payload byte. A cod
 entry, whose replay finds more errors than it can correct, or whose locator degree does not match
 the roots found, fails again.
 
-When the last codeword under a held fragment is done, its verdict follows. It is recovered when
+When the last codeword under a held fragment is done, and the last patch write into its payload
+has been written, its verdict follows. It is recovered when
 none of those codewords failed again and the updated CRC equals the updated CRC field: its bitmap
 bit is set as for a good fragment and the reorder store delivers it in order. Otherwise it is
 released: its slot stays a hole, its blocks are freed, and it is sent again after the next ACK.
@@ -840,16 +843,21 @@ The replay takes at most 64 cycles per kept codeword.
 End of holding
 ~~~~~~~~~~~~~~
 
-The held fragments of N are resolved when the IR section for N has been replayed. If the first burst
-heard after N with a decoded burst header carries no accepted IR entry for N, its fragments are all
-released at that burst's end. A mode change between N and N + 1 changes nothing, because each kept
+The held fragments of N are resolved when the IR section for N has been replayed. The first burst
+heard after N with a decoded burst header ends the wait for IR: its accepted entries for N are
+combined, and every kept codeword of N without an entry fails again at that burst's end. If it
+carries no accepted IR entry for N, the held fragments of N are all released at that burst's end,
+before the ACK section that answers it is built. A mode change between N and N + 1 changes nothing, because each kept
 codeword and each IR entry carries the mode of N.
 
 A kept-store bank, and the held records of its burst, are reused only once the replay of that burst
 has ended. A SKIP for a held seq resolves it as skipped, but its slot keeps its blocks and delivery
-waits at it until the held record retires after its last pending patch write. No patch write lands
-in a slot that is not held. A held record ends exactly once: recovered, released, skipped or
-flushed.
+waits at it until the held record retires after its last pending patch write. A held fragment
+recovered after a SKIP resolved its seq is discarded. Every verdict, deliver, release or the
+retirement of a skipped seq, takes effect only once the last patch write into the held payload has
+been written: until then the slot's blocks are not freed, and delivery neither reads nor passes the
+slot. No patch write lands in a slot that is not held. A held record ends exactly once: recovered,
+released, skipped or flushed.
 
 Link-down, restart and resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
