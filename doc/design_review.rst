@@ -280,3 +280,73 @@ that covers it. The status of each covering test is in the known-issues list whe
        capacities meet the closing epoch's counters.
      - test ``held_pick_linkup``, bound assertions ``ap_new_withdrawn``, ``ap_take_not_linkup`` and
        ``ap_credit``, the scheduler's formal task
+
+The HARQ plan was reviewed the same way by a reviewer who had no part in it, working ordinary
+operation, limits and errors, and budgets (rows H-1 to H-5), and the HARQ protocol model added M-4.
+HARQ is not yet built end to end (see the known issues), so a row whose fix lies in a unit not yet
+built has no covering test yet, and says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H-1
+     - At RS(255,249) about 16 % of words with four or more errors are corrected wrongly without a
+       failure flag (0.32 % of codewords at 5e-4). Their fragments fail CRC with no failed codeword
+       under them, are never held and go again, about 4.8 % of fragments, which puts the 105 Gbps
+       target at 5e-4 out of reach.
+     - high
+     - At RS(255,249) a codeword corrected in exactly three symbols is suspect and kept with its
+       correction. A fragment that fails its CRC over kept suspects is held, and the replay undoes
+       the first correction. Suspects are asked for only under a held fragment.
+     - replay testbench (``dv/irs/run_replay.sh``): miscorrected RS(255,249) words undone and
+       decoded, correct suspects with an empty net correction. The decoder's suspect flag and the
+       hold rule at the ports are not yet covered.
+   * - H-2
+     - The trailer of a held fragment in the reorder store needs a block that credit did not
+       reserve, so at the 64 KiB build with one class ten held 1 KiB fragments behind a hole need
+       262 of 256 blocks and a live block is overwritten.
+     - high
+     - The CRC field as received, and the CRC computed on arrival, go in the held record. The
+       store holds payload only.
+     - CRC table testbench (``make harq-crc``): trailer corrections applied to the record. The
+       reorder store side is not yet built.
+   * - H-3
+     - A held seq expires at the sender and its SKIP arrives while a patch write to one of its
+       blocks waits behind receive writes. The SKIP frees the slot, the block goes to the next
+       fragment, and the late write corrupts it.
+     - high
+     - A SKIP marks a held slot skipped, and its blocks stay until the record retires after its
+       last pending write. Link-down drops pending writes with the flush.
+     - HARQ protocol model (``make model``), and its rule-removal copy of a SKIP that frees at once.
+       No test at the ports yet.
+   * - H-4
+     - The transmit store's scan of a peer ACK ends before the same burst's request replaces the
+       held list, so a seq released by the replay is masked as held by the stale list and goes
+       again two bursts later.
+     - medium
+     - The scan starts once the same burst's request section has been checked, and uses its list
+       (empty if it failed).
+     - HARQ sender testbench (``make test TEST=harq_tx``): the list-ready signal falls at the
+       region's first beat and rises when the new list is in place. The scan side is not yet built.
+   * - H-5
+     - The replay rate left out the CRC check of held fragments, which needs each patched fragment
+       read back, about 86 read cycles per kept codeword at 1e-3 and RS(255,239).
+     - high
+     - The held record keeps the CRC computed on arrival, and each correction updates it by
+       linearity. The replay reads and writes only corrected beats.
+     - replay testbench (64.00 cycles per kept codeword, asserted), CRC table testbench (updates by
+       linearity checked against a recomputed CRC and zlib vectors)
+   * - M-4
+     - A held fragment's verdict follows as soon as its last codeword is done. A release frees its
+       blocks while a patch write into them still waits behind receive writes, and the write lands
+       in a block given to another fragment. A deliver verdict lets delivery read unpatched data.
+     - high
+     - Every verdict takes effect only once the last patch write into the held payload has been
+       written.
+     - HARQ protocol model (``make model``). No test at the ports yet.
