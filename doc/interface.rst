@@ -724,7 +724,10 @@ All fields are little-endian.
 one fragment held in N (see Hold). A kept codeword that no held fragment lies over is not asked for.
 The range entries name every held seq that is still unresolved at the time the section is built,
 whatever burst it was held in, in ascending order from the receive base, as maximal runs. A seq
-resolved by a SKIP is left out. A section that fails its CRC is ignored whole.
+resolved by a SKIP is left out. A section that fails its CRC is ignored whole, and so is one whose
+CRC passes but whose ``req_len`` is not ``12 + 4 * (B + R)``, whose zero bits are set, whose block
+entries do not rise, or whose ranges overlap, fall, hold no seq or reach past ``WINDOW`` seqs from
+the first one.
 
 IR section
 ~~~~~~~~~~

@@ -48,10 +48,6 @@ Weaknesses found in the design
   the unit testbench saw 135 cycles from the region's last beat to ``hqt_buf_list_ready``
   (``make test TEST=harq_tx PARAMS=default SEED=1``). Lists of a few ranges are in place about 11
   cycles after the region.
-- The specification does not say what a section with a good CRC but broken entries means (falling
-  or overlapping ranges, a range of no seqs or past the window, falling blocks, nonzero zero bits,
-  ``req_len`` other than ``12 + 4 * (B + R)``). The sender treats such a section as failed, so it
-  empties the list and serves nothing.
 - A request judged while entries of the last take are still going out is not served, and neither
   is one judged in the cycle of a take or of our next burst's announcement. Its list still applies.
 - The ACK section is read only once the turnaround has passed, so that a burst heard within it is
