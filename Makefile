@@ -33,13 +33,13 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint lint-replay test elab irs-enc adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
+.PHONY: all lint lint-replay lint-harq_kept harq-kept test elab irs-enc adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS))
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(CHECK_SETS)) lint-replay
+lint: $(addprefix lint-,$(CHECK_SETS)) lint-replay lint-harq_kept
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -54,6 +54,18 @@ lint-replay:
 	@{ $(call verilator_lint_unit,$(REPLAY_F),bnh_harq_replay); } > $(BUILD)/lint/verilator_replay.log 2>&1 || { cat $(BUILD)/lint/verilator_replay.log; exit 1; }
 	@{ $(call slang_lint_unit,$(REPLAY_F),bnh_harq_replay); } > $(BUILD)/lint/slang_replay.log 2>&1 || { cat $(BUILD)/lint/slang_replay.log; exit 1; }
 	@echo "lint: replay clean"
+
+# The HARQ kept store on its own, at the largest and the smallest buffer, until a top instantiates it
+KEPT_F := rtl/harq_kept.f -f $(MODELS_F)
+KEPT_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
+lint-harq_kept:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for p in $(KEPT_SETS); do \
+	  g=$$(echo $$p | sed 's/^/-G/; s/+/ -G/g'); \
+	  { $(call verilator_lint_unit,$(KEPT_F) $$g,bnh_harq_kept); } > $(BUILD)/lint/verilator_harq_kept.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_kept.log; exit 1; }; \
+	  { $(call slang_lint_unit,$(KEPT_F) $$g,bnh_harq_kept); } > $(BUILD)/lint/slang_harq_kept.log 2>&1 || { cat $(BUILD)/lint/slang_harq_kept.log; exit 1; }; \
+	done
+	@echo "lint: harq_kept clean"
 
 # Regression, or one test with TEST=name; PARAMS=name alone runs the rows of that set
 test:

@@ -15,3 +15,4 @@ rtl/bnh_hdr_dec.sv
 rtl/bnh_hdr_dec_chk.sv
 rtl/bnh_ram_1r1w.sv
 rtl/bnh_harq_kept.sv
+rtl/bnh_harq_kept_chk.sv
