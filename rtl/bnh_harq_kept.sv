@@ -82,6 +82,7 @@ module bnh_harq_kept
   logic        [BANKS-1:0][BURST_NUM_W-1:0] bank_num_q;
   logic        [BANKS-1:0][    COUNT_W-1:0] bank_count_q;
   logic        [BANKS-1:0][  HARQ_KEEP-1:0] bank_got_q;  // entry received
+  logic        [BANKS-1:0][     BLOCKS-1:0] bank_seen_q;  // block has a kept codeword
 
   logic        [BANKS-1:0]                  bank_avail;
   logic                                     alloc_take;
@@ -150,23 +151,28 @@ module bnh_harq_kept
     end
   end
 
-  // Counts and entry flags are cleared when the bank is given to a burst, and at link-down so that
-  // the checker sees an empty store
+  // Counts and flags are cleared when the bank is given to a burst, and at link-down so that the
+  // checker sees an empty store. The block flags are flops because the map RAM is never cleared:
+  // a block without them set this burst is not looked up.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_count_q <= '0;
       bank_got_q   <= '0;
+      bank_seen_q  <= '0;
     end else if (ctl_hqr_linkdown) begin
       bank_count_q <= '0;
       bank_got_q   <= '0;
+      bank_seen_q  <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         if (alloc_ok && (alloc_bank == 1'(b))) begin
           bank_count_q[b] <= '0;
           bank_got_q[b]   <= '0;
+          bank_seen_q[b]  <= '0;
         end else begin
           if (dec_hqr_valid && (bank_state_q[b] == BANK_FILL)) begin
             bank_count_q[b] <= bank_count_q[b] + COUNT_W'(1);
+            bank_seen_q[b][dec_hqr_cw.block] <= 1'b1;
           end
           if (accept_f && (bank_f == 1'(b))) begin
             bank_got_q[b][index_f] <= 1'b1;
@@ -278,7 +284,8 @@ module bnh_harq_kept
       (half_field[0].block == half_field[1].block) &&
       (half_field[0].lane == half_field[1].lane) &&
       (half_field[0].mode == half_field[1].mode) &&
-      wait_any && (half_field[0].burst_num == bank_num_q[wait_bank]) && lane_ok_d;
+      wait_any && (half_field[0].burst_num == bank_num_q[wait_bank]) && lane_ok_d &&
+      bank_seen_q[wait_bank][half_field[0].block];
 
   // STAGE E: KEPT INDEX FROM THE MAP, KEPT CODEWORD READ
   logic                              valid_e_q;

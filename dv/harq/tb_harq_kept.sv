@@ -264,6 +264,11 @@ module tb_harq_kept;
   endtask
 
   always @(posedge clk) begin
+    if (rst_n && $isunknown({hqr_cnt_ir_accept, hqr_cnt_ir_reject, hqr_ptc_valid, hqr_ptc_replay_end,
+                             hqr_dec_limit})) begin
+      $error("tb_harq_kept: unknown value on a control output at cycle %0d", cyc);
+      errors++;
+    end
     if (rst_n && !ctl_hqr_linkdown) begin
       accepts_seen += hqr_cnt_ir_accept ? 1 : 0;
       rejects_seen += hqr_cnt_ir_reject ? 1 : 0;
