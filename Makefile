@@ -78,6 +78,13 @@ irs-enc:
 	  else SIM=tools SIM_CMD=tools/simulate IRS_DEPTH=$$d SEED=$(SEED) dv/irs/run_enc.sh; fi; \
 	done
 
+# Testbench of the HARQ kept store at the smallest and the largest buffer, in the simulator or SIM=verilator
+harq-kept:
+	@set -e; for p in "65536 8" "2097152 16"; do set -- $$p; \
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_kept.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_kept.sh; fi; \
+	done
+
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
 adapt:
 	@dv/scripts/adapt.sh
