@@ -10,7 +10,7 @@ module bnh_harq_kept
     input logic rst_n,
 
     // Link
-    input logic ctl_hqr_en,        // HARQ active on the link
+    input logic ctl_hqr_en,       // HARQ active on the link
     input logic ctl_hqr_linkdown,
 
     // Bursts heard with a decoded header
@@ -31,16 +31,16 @@ module bnh_harq_kept
     output logic                        hqr_cnt_ir_reject,
 
     // Replay results in kept order
-    output logic                        hqr_ptc_valid,
-    input  logic                        ptc_hqr_ready,
-    output logic                        hqr_ptc_done,
-    output logic                        hqr_ptc_failed,   // done record: failed again
-    output logic     [    IRS_BLK_W-1:0] hqr_ptc_block,
-    output logic     [   LANE_IDX_W-1:0] hqr_ptc_lane,
-    output logic     [              7:0] hqr_ptc_slot,
-    output logic     [              7:0] hqr_ptc_value,
-    output logic                        hqr_ptc_replay_end,
-    output logic     [  BURST_NUM_W-1:0] hqr_ptc_replay_burst_num
+    output logic                   hqr_ptc_valid,
+    input  logic                   ptc_hqr_ready,
+    output logic                   hqr_ptc_done,
+    output logic                   hqr_ptc_failed,           // done record: failed again
+    output logic [  IRS_BLK_W-1:0] hqr_ptc_block,
+    output logic [ LANE_IDX_W-1:0] hqr_ptc_lane,
+    output logic [            7:0] hqr_ptc_slot,
+    output logic [            7:0] hqr_ptc_value,
+    output logic                   hqr_ptc_replay_end,
+    output logic [BURST_NUM_W-1:0] hqr_ptc_replay_burst_num
 );
 
   localparam int unsigned BANKS = 2;
@@ -78,28 +78,28 @@ module bnh_harq_kept
   endfunction
 
   // BANK STATE
-  bank_state_e [BANKS-1:0]                  bank_state_q;
-  logic        [BANKS-1:0][BURST_NUM_W-1:0] bank_num_q;
-  logic        [BANKS-1:0][    COUNT_W-1:0] bank_count_q;
-  logic        [BANKS-1:0][  HARQ_KEEP-1:0] bank_got_q;  // entry received
-  logic        [BANKS-1:0][     BLOCKS-1:0] bank_seen_q;  // block has a kept codeword
+  bank_state_e [ BANKS-1:0]                  bank_state_q;
+  logic        [ BANKS-1:0][BURST_NUM_W-1:0] bank_num_q;
+  logic        [ BANKS-1:0][    COUNT_W-1:0] bank_count_q;
+  logic        [ BANKS-1:0][  HARQ_KEEP-1:0] bank_got_q;  // entry received
+  logic        [ BANKS-1:0][     BLOCKS-1:0] bank_seen_q;  // block has a kept codeword
 
-  logic        [BANKS-1:0]                  bank_avail;
-  logic                                     alloc_take;
-  logic                                     alloc_ok;
-  logic                                     alloc_bank;
-  logic                                     wait_any;
-  logic                                     wait_bank;
-  logic                                     queue_any;
-  logic                                     queue_bank;
-  logic                                     feed_any;
-  logic                                     feed_bank;
-  logic                                     feed_start;
-  logic                                     feed_finish;
-  logic                                     ir_end_f;
-  logic                                     accept_f;
-  logic        [     KEEP_W-1:0]            index_f;
-  logic                                     bank_f;
+  logic        [ BANKS-1:0]                  bank_avail;
+  logic                                      alloc_take;
+  logic                                      alloc_ok;
+  logic                                      alloc_bank;
+  logic                                      wait_any;
+  logic                                      wait_bank;
+  logic                                      queue_any;
+  logic                                      queue_bank;
+  logic                                      feed_any;
+  logic                                      feed_bank;
+  logic                                      feed_start;
+  logic                                      feed_finish;
+  logic                                      ir_end_f;
+  logic                                      accept_f;
+  logic        [KEEP_W-1:0]                  index_f;
+  logic                                      bank_f;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
@@ -194,14 +194,14 @@ module bnh_harq_kept
   end
 
   // OFFERS AND BLOCK MAP
-  logic                  fill_bank;
-  logic                  fill_open_q;  // an offer of this burst has been written
-  logic [ IRS_BLK_W-1:0] fill_block_q;
-  logic [    KEEP_W-1:0] fill_first_q;
-  logic [ IRS_DEPTH-1:0] fill_lanes_q;
-  logic [    KEEP_W-1:0] fill_index;
-  logic                  fill_new_block;
-  map_entry_t            fill_map;
+  logic                       fill_bank;
+  logic                       fill_open_q;  // an offer of this burst has been written
+  logic       [IRS_BLK_W-1:0] fill_block_q;
+  logic       [   KEEP_W-1:0] fill_first_q;
+  logic       [IRS_DEPTH-1:0] fill_lanes_q;
+  logic       [   KEEP_W-1:0] fill_index;
+  logic                       fill_new_block;
+  map_entry_t                 fill_map;
 
   assign fill_bank      = bank_state_q[0] != BANK_FILL;
   assign fill_index     = KEEP_W'(bank_count_q[fill_bank]);
@@ -234,12 +234,12 @@ module bnh_harq_kept
   // IR ENTRY DECODE
   localparam int unsigned BLOCK_W = CODE_BLOCK_BYTES * 8;
 
-  logic       [           1:0]                  half_valid;
-  logic       [           1:0][HDR_FIELD_W-1:0] half_bits;
-  logic       [           1:0]                  half_ok;
-  ir_field_t  [           1:0]                  half_field;
-  logic       [HDR_DEC_LAT-1:0]                 end_pipe_q;
-  logic       [HDR_DEC_LAT-1:0]                 kill_pipe_q;  // entries decoding at link-down
+  logic      [            1:0]                  half_valid;
+  logic      [            1:0][HDR_FIELD_W-1:0] half_bits;
+  logic      [            1:0]                  half_ok;
+  ir_field_t [            1:0]                  half_field;
+  logic      [HDR_DEC_LAT-1:0]                  end_pipe_q;
+  logic      [HDR_DEC_LAT-1:0]                  kill_pipe_q;  // entries decoding at link-down
 
   for (genvar h = 0; h < 2; h++) begin : g_half
     /* verilator lint_off PINCONNECTEMPTY */
@@ -268,13 +268,13 @@ module bnh_harq_kept
   end
 
   // STAGE D: ACCEPT RULES ON THE FIELDS, MAP READ
-  logic                   valid_d;
-  logic                   end_d;
-  logic                   fields_ok_d;
-  logic                   lane_ok_d;
+  logic valid_d;
+  logic end_d;
+  logic fields_ok_d;
+  logic lane_ok_d;
 
   assign valid_d = (&half_valid) && !(|kill_pipe_q) && !ctl_hqr_linkdown;
-  assign end_d   = end_pipe_q[HDR_DEC_LAT-1] && !(|kill_pipe_q) && !ctl_hqr_linkdown;
+  assign end_d = end_pipe_q[HDR_DEC_LAT-1] && !(|kill_pipe_q) && !ctl_hqr_linkdown;
   assign lane_ok_d = 32'(half_field[0].lane) < IRS_DEPTH;
 
   assign fields_ok_d = half_ok[0] && half_ok[1] &&
@@ -288,19 +288,19 @@ module bnh_harq_kept
       bank_seen_q[wait_bank][half_field[0].block];
 
   // STAGE E: KEPT INDEX FROM THE MAP, KEPT CODEWORD READ
-  logic                              valid_e_q;
-  logic                              end_e_q;
-  logic                              ok_e_q;
-  logic                              bank_e_q;
-  fec_mode_e                         mode_e_q;
-  logic       [     IRS_BLK_W-1:0]   block_e_q;
-  logic       [    LANE_IDX_W-1:0]   lane_e_q;
-  logic       [IR_VALUES-1:0][7:0]   values_e_q;
-  map_entry_t                        map_e;
-  logic       [     IRS_DEPTH-1:0]   below_e;
-  logic       [        KEEP_W:0]     rank_e;
-  logic       [        KEEP_W:0]     index_e;
-  logic                              hit_e;
+  logic                             valid_e_q;
+  logic                             end_e_q;
+  logic                             ok_e_q;
+  logic                             bank_e_q;
+  fec_mode_e                        mode_e_q;
+  logic       [ IRS_BLK_W-1:0]      block_e_q;
+  logic       [LANE_IDX_W-1:0]      lane_e_q;
+  logic       [ IR_VALUES-1:0][7:0] values_e_q;
+  map_entry_t                       map_e;
+  logic       [ IRS_DEPTH-1:0]      below_e;
+  logic       [      KEEP_W:0]      rank_e;
+  logic       [      KEEP_W:0]      index_e;
+  logic                             hit_e;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,23 +330,23 @@ module bnh_harq_kept
       rank_e = rank_e + (KEEP_W + 1)'(below_e[l]);
     end
     index_e = (KEEP_W + 1)'(map_e.first) + rank_e;
-    hit_e   = ok_e_q && map_e.lanes[lane_e_q[$clog2(IRS_DEPTH)-1:0]] &&
+    hit_e = ok_e_q && map_e.lanes[lane_e_q[$clog2(IRS_DEPTH)-1:0]] &&
         (index_e < (KEEP_W + 1)'(bank_count_q[bank_e_q]));
   end
 
   // STAGE F: CHECK AGAINST THE KEPT CODEWORD, RECORD THE VALUES
-  logic                              valid_f_q;
-  logic                              end_f_q;
-  logic                              ok_f_q;
-  logic                              bank_f_q;
-  fec_mode_e                         mode_f_q;
-  logic       [     IRS_BLK_W-1:0]   block_f_q;
-  logic       [    LANE_IDX_W-1:0]   lane_f_q;
-  logic       [        KEEP_W-1:0]   index_f_q;
-  logic       [IR_VALUES-1:0][7:0]   values_f_q;
+  logic                            valid_f_q;
+  logic                            end_f_q;
+  logic                            ok_f_q;
+  logic                            bank_f_q;
+  fec_mode_e                       mode_f_q;
+  logic      [ IRS_BLK_W-1:0]      block_f_q;
+  logic      [LANE_IDX_W-1:0]      lane_f_q;
+  logic      [    KEEP_W-1:0]      index_f_q;
+  logic      [ IR_VALUES-1:0][7:0] values_f_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the tag of the kept codeword is compared
-  keep_cw_t                          kept_f;
+  keep_cw_t                        kept_f;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -376,8 +376,8 @@ module bnh_harq_kept
 
   // The entry flag is read and set in this one stage, so a duplicate right behind needs no
   // forwarding
-  assign bank_f   = bank_f_q;
-  assign index_f  = index_f_q;
+  assign bank_f = bank_f_q;
+  assign index_f = index_f_q;
   assign accept_f = valid_f_q && ok_f_q && (bank_state_q[bank_f_q] == BANK_WAIT) &&
       (kept_f.block == block_f_q) && (kept_f.lane == lane_f_q) && (kept_f.mode == mode_f_q) &&
       !bank_got_q[bank_f_q][index_f_q];
@@ -394,45 +394,45 @@ module bnh_harq_kept
   end
 
   // REPLAY FEED
-  logic                      feed_rd_en;
-  logic [        KEEP_W-1:0] feed_rd_index;
-  logic [       COUNT_W-1:0] feed_next_q;  // next kept index to read
-  logic                      feed_rd_pending_q;
-  logic                      feed_rd_got_q;
-  logic                      feed_valid_q;
-  logic                      feed_got_q;
-  keep_cw_t                  feed_cw_q;
-  keep_cw_t                  feed_cw;
-  keep_cw_t                  feed_kept;
+  logic feed_rd_en;
+  logic [KEEP_W-1:0] feed_rd_index;
+  logic [COUNT_W-1:0] feed_next_q;  // next kept index to read
+  logic feed_rd_pending_q;
+  logic feed_rd_got_q;
+  logic feed_valid_q;
+  logic feed_got_q;
+  keep_cw_t feed_cw_q;
+  keep_cw_t feed_cw;
+  keep_cw_t feed_kept;
   logic [IR_VALUES-1:0][7:0] feed_values;
-  logic                      rpl_ready;
-  logic                      feed_to_rpl;
-  logic                      feed_fail_load;
-  logic [        OWED_W-1:0] owed_q;  // codewords sent to the replay decoder, done record not yet out
-  logic                      drop_q;  // replay results from before a link-down are dropped
-  logic                      rpl_valid;
-  logic                      rpl_done;
-  logic                      rpl_failed;
-  logic [               7:0] rpl_slot;
-  logic [               7:0] rpl_value;
+  logic rpl_ready;
+  logic feed_to_rpl;
+  logic feed_fail_load;
+  logic [OWED_W-1:0] owed_q;  // codewords sent to the replay decoder, done record not yet out
+  logic drop_q;  // replay results from before a link-down are dropped
+  logic rpl_valid;
+  logic rpl_done;
+  logic rpl_failed;
+  logic [7:0] rpl_slot;
+  logic [7:0] rpl_value;
   /* verilator lint_off UNUSEDSIGNAL */
   // The output carries neither the correction count nor the mode
-  logic [   RPL_COUNT_W-1:0] rpl_count;
-  fec_mode_e                 rpl_mode;
+  logic [RPL_COUNT_W-1:0] rpl_count;
+  fec_mode_e rpl_mode;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [     IRS_BLK_W-1:0] rpl_block;
-  logic [    LANE_IDX_W-1:0] rpl_lane;
-  logic                      rpl_out_ready;
-  logic                      rpl_done_taken;
-  logic                      out_free;
+  logic [IRS_BLK_W-1:0] rpl_block;
+  logic [LANE_IDX_W-1:0] rpl_lane;
+  logic rpl_out_ready;
+  logic rpl_done_taken;
+  logic out_free;
 
   assign feed_start = queue_any && !feed_any && !drop_q && (owed_q == '0) && !ctl_hqr_linkdown;
   assign feed_rd_en = feed_any && (feed_next_q != bank_count_q[feed_bank]) && !feed_rd_pending_q &&
       !feed_valid_q && !ctl_hqr_linkdown;
   assign feed_rd_index = KEEP_W'(feed_next_q);
 
-  assign out_free       = !hqr_ptc_valid || ptc_hqr_ready;
-  assign feed_to_rpl    = feed_valid_q && feed_got_q;
+  assign out_free = !hqr_ptc_valid || ptc_hqr_ready;
+  assign feed_to_rpl = feed_valid_q && feed_got_q;
   assign feed_fail_load = feed_valid_q && !feed_got_q && (owed_q == '0) && out_free && !drop_q &&
       !ctl_hqr_linkdown;
   assign feed_finish = feed_any && (feed_next_q == bank_count_q[feed_bank]) && !feed_rd_pending_q &&
@@ -578,9 +578,9 @@ module bnh_harq_kept
   end
 
   // BANK MEMORIES
-  logic [BANKS-1:0][CW_W-1:0]     kept_rd_data;
+  logic [BANKS-1:0][    CW_W-1:0] kept_rd_data;
   logic [BANKS-1:0][VALUES_W-1:0] values_rd_data;
-  logic [BANKS-1:0][MAP_W-1:0]    map_rd_data;
+  logic [BANKS-1:0][   MAP_W-1:0] map_rd_data;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic              offer_wr;

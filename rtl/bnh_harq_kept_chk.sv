@@ -12,14 +12,14 @@ module bnh_harq_kept_chk
     input logic                                 ctl_hqr_linkdown,
     input logic                                 hdr_hqr_start,
     input logic                                 dec_hqr_valid,
-    input logic        [KEEP_CNT_W-1:0]         hqr_dec_limit,
+    input logic [KEEP_CNT_W-1:0]                hqr_dec_limit,
     input logic                                 hqr_ptc_valid,
     input logic                                 ptc_hqr_ready,
     input logic                                 hqr_ptc_done,
     input logic                                 hqr_ptc_replay_end,
-    input logic        [1:0][2:0]               bank_state,
-    input logic        [1:0][COUNT_W-1:0]       bank_count,
-    input logic        [1:0][HARQ_KEEP-1:0]     bank_got,
+    input logic [           1:0][          2:0] bank_state,
+    input logic [           1:0][  COUNT_W-1:0] bank_count,
+    input logic [           1:0][HARQ_KEEP-1:0] bank_got,
     input logic                                 alloc_ok,
     input logic                                 alloc_bank,
     input logic                                 feed_start,
@@ -27,9 +27,9 @@ module bnh_harq_kept_chk
     input logic                                 feed_bank,
     input logic                                 accept_f,
     input logic                                 bank_f,
-    input logic        [KEEP_W-1:0]             index_f,
+    input logic [    KEEP_W-1:0]                index_f,
     input logic                                 ir_end_f,
-    input logic        [OWED_W-1:0]             owed
+    input logic [    OWED_W-1:0]                owed
 );
 
   localparam logic [2:0] FREE = 3'd0;
@@ -37,11 +37,11 @@ module bnh_harq_kept_chk
   localparam logic [2:0] WAIT = 3'd2;
   localparam logic [2:0] FEED = 3'd4;
 
-  logic                in_reset;
-  logic                fill_any;
-  logic                fill_bank;
-  logic                done_out;
-  logic [COUNT_W:0]    dones_q;  // done records of the bank being fed
+  logic             in_reset;
+  logic             fill_any;
+  logic             fill_bank;
+  logic             done_out;
+  logic [COUNT_W:0] dones_q;  // done records of the bank being fed
 
   assign in_reset  = !rst_n;
   assign fill_any  = (bank_state[0] == FILL) || (bank_state[1] == FILL);

@@ -25,29 +25,29 @@ module tb_harq_kept;
   end
 
   // DUT
-  logic                        ctl_hqr_en;
-  logic                        ctl_hqr_linkdown;
-  logic                        hdr_hqr_start;
-  logic                        hdr_hqr_data;
-  logic [     BURST_NUM_W-1:0] hdr_hqr_burst_num;
-  logic [      KEEP_CNT_W-1:0] hqr_dec_limit;
-  logic                        dec_hqr_valid;
-  keep_cw_t                    dec_hqr_cw;
-  logic                        rxc_hqr_ir_valid;
-  logic [IR_ENTRY_BYTES*8-1:0] rxc_hqr_ir_entry;
-  logic                        rxc_hqr_ir_end;
-  logic                        hqr_cnt_ir_accept;
-  logic                        hqr_cnt_ir_reject;
-  logic                        hqr_ptc_valid;
-  logic                        ptc_hqr_ready;
-  logic                        hqr_ptc_done;
-  logic                        hqr_ptc_failed;
-  logic [       IRS_BLK_W-1:0] hqr_ptc_block;
-  logic [      LANE_IDX_W-1:0] hqr_ptc_lane;
-  logic [                 7:0] hqr_ptc_slot;
-  logic [                 7:0] hqr_ptc_value;
-  logic                        hqr_ptc_replay_end;
-  logic [     BURST_NUM_W-1:0] hqr_ptc_replay_burst_num;
+  logic                            ctl_hqr_en;
+  logic                            ctl_hqr_linkdown;
+  logic                            hdr_hqr_start;
+  logic                            hdr_hqr_data;
+  logic     [     BURST_NUM_W-1:0] hdr_hqr_burst_num;
+  logic     [      KEEP_CNT_W-1:0] hqr_dec_limit;
+  logic                            dec_hqr_valid;
+  keep_cw_t                        dec_hqr_cw;
+  logic                            rxc_hqr_ir_valid;
+  logic     [IR_ENTRY_BYTES*8-1:0] rxc_hqr_ir_entry;
+  logic                            rxc_hqr_ir_end;
+  logic                            hqr_cnt_ir_accept;
+  logic                            hqr_cnt_ir_reject;
+  logic                            hqr_ptc_valid;
+  logic                            ptc_hqr_ready;
+  logic                            hqr_ptc_done;
+  logic                            hqr_ptc_failed;
+  logic     [       IRS_BLK_W-1:0] hqr_ptc_block;
+  logic     [      LANE_IDX_W-1:0] hqr_ptc_lane;
+  logic     [                 7:0] hqr_ptc_slot;
+  logic     [                 7:0] hqr_ptc_value;
+  logic                            hqr_ptc_replay_end;
+  logic     [     BURST_NUM_W-1:0] hqr_ptc_replay_burst_num;
 
   bnh_harq_kept #(
       .BUF_BYTES(BUF_BYTES),
@@ -129,10 +129,10 @@ module tb_harq_kept;
     logic [SUSPECT_T-1:0][7:0]    fix_val;
   } vec_t;
 
-  vec_t vecs       [$];
-  int   v_slot     [$];
-  int   v_val      [$];
-  int   mode_vecs  [4][$];
+  vec_t vecs     [$];
+  int   v_slot   [$];
+  int   v_val    [$];
+  int   mode_vecs[4] [$];
 
   task automatic load_vectors(string path);
     int    fd;
@@ -153,8 +153,18 @@ module tb_harq_kept;
     for (int n = 0; n < count; n++) begin
       vec_t v;
       int p0, p1, p2, x0, x1, x2;
-      got = $fscanf(fd, "%s %s %d %d %d %d %d %d", word, v.kind, v.mode, block, lane, v.suspect,
-                    v.failed, v.nfix);
+      got = $fscanf(
+          fd,
+          "%s %s %d %d %d %d %d %d",
+          word,
+          v.kind,
+          v.mode,
+          block,
+          lane,
+          v.suspect,
+          v.failed,
+          v.nfix
+      );
       if (got != 8 || word != "cw") begin
         $fatal(1, "tb_harq_kept: bad codeword line %0d in %s", n, path);
       end
@@ -218,9 +228,9 @@ module tb_harq_kept;
     int vec;
   } exp_t;
 
-  exp_t        exp_q       [$];
-  int          exp_end_q   [$];
-  int          owner_q     [$];  // bursts that hold a bank, oldest first
+  exp_t        exp_q           [$];
+  int          exp_end_q       [$];
+  int          owner_q         [$];  // bursts that hold a bank, oldest first
   int          limit_exp;
   int unsigned accepts_seen;
   int unsigned rejects_seen;
@@ -243,7 +253,7 @@ module tb_harq_kept;
       e.lane = b.kept[k].lane;
       e.vec = b.kept[k].vec;
       if (b.kept[k].accepted) begin
-        e.done = 1'b0;
+        e.done   = 1'b0;
         e.failed = 1'b0;
         for (int i = 0; i < v.nfix; i++) begin
           e.slot  = v_slot[v.fix_off+i];
@@ -264,8 +274,9 @@ module tb_harq_kept;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && $isunknown({hqr_cnt_ir_accept, hqr_cnt_ir_reject, hqr_ptc_valid, hqr_ptc_replay_end,
-                             hqr_dec_limit})) begin
+    if (rst_n && $isunknown(
+            {hqr_cnt_ir_accept, hqr_cnt_ir_reject, hqr_ptc_valid, hqr_ptc_replay_end, hqr_dec_limit}
+        )) begin
       $error("tb_harq_kept: unknown value on a control output at cycle %0d", cyc);
       errors++;
     end
@@ -367,7 +378,9 @@ module tb_harq_kept;
     int block;
     b.kept.delete();
     block = rnd(40);
-    while (limit != 0 && rnd(8) != 0) begin
+    while (limit != 0 && rnd(
+        8
+    ) != 0) begin
       int lanes[$];
       for (int l = 0; l < IRS_DEPTH; l++) begin
         if (rnd(3) == 0) lanes.push_back(l);
@@ -377,8 +390,8 @@ module tb_harq_kept;
       foreach (lanes[i]) begin
         kept_t k;
         k.block = block;
-        k.lane = lanes[i];
-        k.vec = mode_vecs[b.mode][rnd(mode_vecs[b.mode].size())];
+        k.lane  = lanes[i];
+        k.vec   = mode_vecs[b.mode][rnd(mode_vecs[b.mode].size())];
         for (int j = 0; j < IR_VALUES; j++) k.values[j] = 8'(rnd(256));
         k.accepted = 1'b0;
         b.kept.push_back(k);
@@ -426,9 +439,9 @@ module tb_harq_kept;
 
   task automatic build_entry(int num, int mode, int block, int lane,
                              logic [IR_VALUES-1:0][7:0] values, ir_kind_e kind);
-    ir_field_t                 f[2];
-    logic [CODE_BLOCK_W-1:0]   cb[2];
-    int                        w;
+    ir_field_t                    f [2];
+    logic      [CODE_BLOCK_W-1:0] cb[2];
+    int                           w;
     for (int h = 0; h < 2; h++) begin
       f[h].spare = '0;
       for (int i = 0; i < IR_HALF_VALUES; i++) f[h].values[i] = values[8*h+i];
@@ -527,7 +540,7 @@ module tb_harq_kept;
     burst_t b;
     int     limit;
     bit     waiting;
-    b.num = num;
+    b.num  = num;
     b.mode = 1 + rnd(3);
     start_burst(num, data, limit);
     b.banked = limit != 0;
@@ -667,7 +680,7 @@ module tb_harq_kept;
       run_burst(num++, 1'b1, 50);
     end
     ctl_hqr_en = 1'b1;
-    ready_pct = 100;
+    ready_pct  = 100;
     for (int i = 0; i < 8; i++) begin
       run_burst(num++, 1'b1, 85);
     end
