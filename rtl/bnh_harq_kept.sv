@@ -68,15 +68,6 @@ module bnh_harq_kept
 
   localparam int unsigned MAP_W = $bits(map_entry_t);
 
-  // Mode to 2t
-  function automatic int unsigned two_t(fec_mode_e mode);
-    case (mode)
-      MODE_RS249: return 6;
-      MODE_RS239: return 16;
-      default: return 32;
-    endcase
-  endfunction
-
   // BANK STATE
   bank_state_e [ BANKS-1:0]                  bank_state_q;
   logic        [ BANKS-1:0][BURST_NUM_W-1:0] bank_num_q;
@@ -465,10 +456,11 @@ module bnh_harq_kept
   // Combine: the IR values are added into S_2t to S_2t+15 as the codeword leaves the store
   always_comb begin
     feed_cw = feed_kept;
-    for (int j = 0; j < IR_VALUES; j++) begin
-      feed_cw.syn[two_t(feed_kept.mode)+j] = feed_kept.syn[two_t(feed_kept.mode)+j] ^
-          feed_values[j];
-    end
+    case (feed_kept.mode)
+      MODE_RS249: feed_cw.syn[6+:IR_VALUES] = feed_kept.syn[6+:IR_VALUES] ^ feed_values;
+      MODE_RS239: feed_cw.syn[16+:IR_VALUES] = feed_kept.syn[16+:IR_VALUES] ^ feed_values;
+      default: feed_cw.syn[32+:IR_VALUES] = feed_kept.syn[32+:IR_VALUES] ^ feed_values;
+    endcase
   end
 
   // A codeword already offered to the replay decoder stays offered across a link-down, because
