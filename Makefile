@@ -33,14 +33,14 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab irs-enc harq-crc adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim clean \
-        $(addprefix lint-,$(ALL_SETS)) lint-harq_tx lint-replay lint-harq_crc
+.PHONY: all lint test elab irs-enc harq-crc harq-kept adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim \
+        clean $(addprefix lint-,$(ALL_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc
+lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -82,6 +82,18 @@ lint-harq_crc:
 	done
 	@echo "lint: harq_crc clean"
 
+# The HARQ kept store on its own, at the largest and the smallest buffer, until a top instantiates it
+KEPT_F := rtl/harq_kept.f -f $(MODELS_F)
+KEPT_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
+lint-harq_kept:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for p in $(KEPT_SETS); do \
+	  g=$$(echo $$p | sed 's/^/-G/; s/+/ -G/g'); \
+	  { $(call verilator_lint_unit,-f $(KEPT_F) $$g,bnh_harq_kept); } > $(BUILD)/lint/verilator_harq_kept.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_kept.log; exit 1; }; \
+	  { $(call slang_lint_unit,-f $(KEPT_F) $$g,bnh_harq_kept); } > $(BUILD)/lint/slang_harq_kept.log 2>&1 || { cat $(BUILD)/lint/slang_harq_kept.log; exit 1; }; \
+	done
+	@echo "lint: harq_kept clean"
+
 # Regression, or one test with TEST=name; PARAMS=name alone runs the rows of that set
 test:
 	@dv/scripts/regress.sh "$(TEST)" "$(SEED)" "$(BER)" "$(if $(filter command line,$(origin PARAMS)),$(PARAMS))"
@@ -99,6 +111,13 @@ harq-crc:
 	@set -e; for b in 2097152 65536; do \
 	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_crc.sh; \
 	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_crc.sh; fi; \
+	done
+
+# Testbench of the HARQ kept store at the smallest and the largest buffer, in the simulator or SIM=verilator
+harq-kept:
+	@set -e; for p in "65536 8" "2097152 16"; do set -- $$p; \
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_kept.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_kept.sh; fi; \
 	done
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
