@@ -706,6 +706,32 @@ the last word written to its record, that every taken load or correction is writ
 cycles, that each verdict follows all writes taken before its query and matches the shadow, and that
 inputs hold while stalled.
 
+bnh_harq_rx: kept store and replay feed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bnh_harq_kept`` holds the kept codewords of two bursts, one bank each, with ``HARQ_KEEP`` entries
+a bank. A bank is given to a DATA burst at its start (``hdr_hqr_start`` with ``hdr_hqr_data``) when it
+is free, and ``hqr_dec_limit`` is then ``HARQ_KEEP`` for that burst, or 0 when both banks are busy.
+Offers from the decoder are written in arrival order, which is block order with lanes rising. A bank
+that ends its burst with no kept codeword is free again at the next start without a replay.
+
+IR entries arrive one a beat. Two header-code decoders take the entry's halves, and a three-stage
+pipeline applies the accept rules. The kept entry of ``(block, lane)`` is found without a search: a
+per-bank map indexed by block gives the block's first kept index and its lane mask, and the index is
+that first index plus the count of mask bits below the lane. A flag per block and bank, cleared when
+the bank is taken, marks the map entries written in this burst, because the map RAM is never
+cleared. The 16 values of an accepted entry go to a value RAM of their own, and an "entry received"
+flag per kept codeword, read and set in one stage, rejects a second entry for the same codeword
+without forwarding. The values are added into ``S_2t`` to ``S_(2t+15)`` when the codeword is read out
+for the replay, which gives the same combined syndromes as adding them on arrival.
+
+After the IR section's end pulse the bank's codewords go to ``bnh_harq_replay`` in kept order. One
+without an accepted entry is reported as failed again without a decode. The output stream carries
+the replay's corrections and done records in kept order, and the bank is freed with a
+``replay_end`` pulse when its last codeword is done. A link-down clears both banks and drops the
+stream in flight. The unit asserts, rather than handles, that no burst starts within about seven
+cycles of an IR end pulse while a bank still waits for its IR.
+
 RAMs
 ----
 
