@@ -561,10 +561,11 @@
     for (int i = 0; i < 2; i++) wait_burst_start(SIDE_A);
   endtask
 
-  // One try: A's DATA burst P reaches B as its header alone, then P's header and 64-byte section
-  // reach B again, the section's CRC spoilt or not, just ahead of A's next DATA burst Q, whose
-  // header follows the last section beat at once. Returns 0 when the shape was not reached.
-  task lcf_case(bit spoil, string tag, output bit reached);
+  // One try: A's DATA burst P reaches B as its header alone, then P's header, its section of
+  // section_bytes and extra further beats reach B again, the section's CRC spoilt or not, just
+  // ahead of A's next DATA burst Q, whose header follows the last replayed beat at once. Returns 0
+  // when the shape was not reached.
+  task lcf_case(bit spoil, string tag, output bit reached, input int section_bytes = 64, input int extra = 0);
     bnh_burst_rec rp;
     bnh_burst_rec rq;
     bnh_burst_rec w;
@@ -606,27 +607,28 @@
     rp = env.ch.cur[SIDE_A];
     while (env.ch.last_done[SIDE_A] != rp && !env.stop_requested) cycles(1);
     pp = cas_whole(rp);
-    if (rp.rx_beats != 1 || !pp.ok || !pp.ack_ok || pp.mode != 0 || !pp.has_frags() || int'(pp.hdr.ack_len) != 64) begin
+    sec_beats = (section_bytes + 63) / 64;
+    if (rp.rx_beats != 1 || !pp.ok || !pp.ack_ok || pp.mode != 0 || !pp.has_frags() ||
+        int'(pp.hdr.ack_len) != section_bytes || rp.beats.size() <= 1 + sec_beats + extra) begin
       env.ch.trunc_beats[SIDE_A] = 0;
       env.ch.target_btype[SIDE_A] = -1;
-      bnh_log::info($sformatf("%s: A's burst %0d not a FEC off DATA burst with a 64-byte section cut to its header",
-                              tag, rp.index));
+      bnh_log::info($sformatf("%s: A's burst %0d not a FEC off DATA burst with a %0d-byte section cut to its header (section %0d bytes)",
+                              tag, rp.index, section_bytes, pp.hdr.ack_len));
       return;
     end
 
-    // P's header and section as B hears them again
-    sec_beats = 1;
+    // P's header, section and extra beats as B hears them again
     w = new();
     w.side = SIDE_A;
     w.index = rp.index;
     w.t_start = rp.t_start;
     w.killed_block = -1;
     w.mode = rp.mode;
-    for (int i = 0; i <= sec_beats; i++) w.beats.push_back(rp.beats[i]);
+    for (int i = 0; i <= sec_beats + extra; i++) w.beats.push_back(rp.beats[i]);
     last_byte = int'(pp.hdr.ack_len) - 1;
     if (spoil) w.beats[1+last_byte/64][8*(last_byte%64)+:8] ^= 8'hFF;
     env.ch.prefix_rec[SIDE_A] = w;
-    env.ch.prefix_beats[SIDE_A] = 1 + sec_beats;
+    env.ch.prefix_beats[SIDE_A] = 1 + sec_beats + extra;
     env.ch.prefix_gap[SIDE_A] = 0;
 
     // B's row and counters during its answer to P, before Q
@@ -649,13 +651,13 @@
     while (!found && bnh_log::cycle - t0 < 20000 && !env.stop_requested) begin
       cycles(1);
       foreach (cas_hdrs[i])
-        if (cas_hdrs[i].cycle >= rq.t_start && cas_hdrs[i].prev_data == w.beats[sec_beats]) begin
+        if (cas_hdrs[i].cycle >= rq.t_start && cas_hdrs[i].prev_data == w.beats[sec_beats+extra]) begin
           qh = cas_hdrs[i];
           found = 1;
         end
     end
     if (!found) begin
-      bnh_log::error({tag, " Q's header"}, "at B after the replayed section", "not seen");
+      bnh_log::error({tag, " Q's header"}, "at B after the replayed beats", "not seen");
       return;
     end
 
@@ -716,8 +718,8 @@
                                       alt_rows[0], alt_rows[1])};
       if (alt_rows[0] != exp_cut || alt_rows[1] != exp_next) lcf_apart[k] = 1;
     end
-    bnh_log::info($sformatf("%s: P burst %0d, header and %0d-byte section replayed, its CRC %s; Q burst %0d header %0d cycles after the last section beat, %0d fragments, none failed; failed fractions %s, limit %0d/65536; rows from %0d: %0d after P, %0d after Q%s",
-                            tag, rp.index, pp.hdr.ack_len, spoil ? "spoilt" : "good", rq.index,
+    bnh_log::info($sformatf("%s: P burst %0d, header, %0d-byte section and %0d beats after it replayed, its CRC %s; Q burst %0d header %0d cycles after the last replayed beat, %0d fragments, none failed; failed fractions %s, limit %0d/65536; rows from %0d: %0d after P, %0d after Q%s",
+                            tag, rp.index, pp.hdr.ack_len, extra, spoil ? "spoilt" : "good", rq.index,
                             qh.cycle - qh.prev_cycle, fig_next.fragments, fractions, lcf_limit, row0, exp_cut,
                             exp_next, alt_text));
     bnh_log::info($sformatf("%s: B's STATUS during Q %08h (%0d reads, the last issued %0d cycles after Q's header); B's answer burst %0d asks for %0d, STATUS %08h; B counters: heard %0d, cut off %0d, ACK sections failed %0d, fragments failed %0d, codewords failed %0d, fragment headers failed %0d",
@@ -742,6 +744,182 @@
     audit_eq({tag, " B fragments failed"}, 0, c1[3] - c0[3]);
     audit_eq({tag, " B codewords failed"}, 0, c1[4] - c0[4]);
     audit_eq({tag, " B fragment headers failed"}, 1, c1[5] - c0[5]);
+  endtask
+
+  // One try: A's DATA burst P reaches B as its header, its section of section_bytes and extra
+  // further beats, the last of them carrying bb_rx_last, the section's CRC spoilt or not. A's next
+  // DATA burst Q follows B's answer, in the mode B asked for after P. Returns 0 when the shape was
+  // not reached.
+  //
+  // The specification does not say whether a burst ended by bb_rx_last before its END is cut off,
+  // so P's rows are taken with and without its failed fragment header. They must agree, and
+  // counters 8, 9 and 29 are only printed.
+  task llf_last_case(bit spoil, string tag, int section_bytes, int extra, output bit reached);
+    bnh_burst_rec rp;
+    bnh_burst_rec rq;
+    bnh_parsed pp;
+    bnh_parsed pq;
+    bnh_parsed pb;
+    bnh_la_figures fig_cut;
+    bnh_la_figures fig_next;
+    bit [31:0] status;
+    bit [31:0] mid_status;
+    longint mid_issue;
+    int sec_beats;
+    int row0;
+    int exp_cut;
+    int exp_next;
+    int uncut_rows[2];
+    int spoils0;
+    int region_beats;
+    string fractions;
+    string alt_text;
+    longint parsed_a;
+    longint parsed_b;
+    longint t0;
+    longint c0[6];
+    longint c1[6];
+    int ids[6] = '{RXQ_CNT_BURST_RX, RXQ_CNT_TRUNC, RXQ_CNT_ACK_FAIL, RX_CNT_CRC_FAIL, RXQ_CNT_CW_FAILED,
+                   CNT_IDX_FHDR_FAIL};
+    reached = 0;
+    lcf_back_to_off(tag);
+    sec_beats = (section_bytes + 63) / 64;
+
+    // P armed during B's answer, with B's row and counters read before P starts
+    wait_burst_start(SIDE_B);
+    env.ch.target_btype[SIDE_A] = int'(BURST_DATA);
+    env.ch.trunc_beats[SIDE_A] = 1 + sec_beats + extra;
+    env.ch.trunc_with_last[SIDE_A] = 1;
+    hooks[SIDE_A].ack_spoil_left = spoil;
+    spoils0 = hooks[SIDE_A].ack_spoils;
+    env.apb[SIDE_B].read(REG_STATUS, status);
+    row0 = int'(status[21:20]);
+    for (int i = 0; i < 6; i++) rxq_counter(SIDE_B, ids[i], c0[i]);
+    if (env.ch.trunc_beats[SIDE_A] == 0) begin
+      bnh_log::info($sformatf("%s: B's counters read after P started", tag));
+      hooks[SIDE_A].ack_spoil_left = 0;
+      env.ch.target_btype[SIDE_A] = -1;
+      wait_burst_start(SIDE_A);
+      return;
+    end
+
+    // P
+    wait_burst_start(SIDE_A);
+    rp = env.ch.cur[SIDE_A];
+    while (env.ch.last_done[SIDE_A] != rp && !env.stop_requested) cycles(1);
+    env.ch.trunc_beats[SIDE_A] = 0;
+    env.ch.target_btype[SIDE_A] = -1;
+    hooks[SIDE_A].ack_spoil_left = 0;
+    pp = cas_whole(rp);
+    if (rp.rx_beats != 1 + sec_beats + extra || !rp.rx_last_early || !pp.ok || !pp.ack_ok || pp.mode != 0 ||
+        !pp.has_frags() || int'(pp.hdr.ack_len) != section_bytes || rp.beats.size() <= rp.rx_beats ||
+        hooks[SIDE_A].ack_spoils - spoils0 != int'(spoil)) begin
+      bnh_log::info($sformatf("%s: A's burst %0d not a FEC off DATA burst with a %0d-byte section cut with bb_rx_last (section %0d bytes, %0d of %0d beats heard)",
+                              tag, rp.index, section_bytes, pp.hdr.ack_len, rp.rx_beats, rp.beats.size()));
+      return;
+    end
+
+    // B's row once P has been evaluated, read before Q starts
+    t0 = bnh_log::cycle;
+    while (lcf_last_end < rp.t_end && bnh_log::cycle - t0 < 20000 && !env.stop_requested) cycles(1);
+    cycles(200);
+    mid_issue = bnh_log::cycle - lcf_last_end;
+    env.apb[SIDE_B].read(REG_STATUS, mid_status);
+    if (lcf_last_end < rp.t_end || env.ch.cur[SIDE_A] != null || env.ch.last_done[SIDE_A] != rp) begin
+      bnh_log::info($sformatf("%s: B's STATUS after P not read before Q (P's last beat at B %0d, P ended %0d)", tag,
+                              lcf_last_end, rp.t_end));
+      return;
+    end
+
+    // Q, and B's answer to it
+    wait_burst_start(SIDE_A);
+    rq = env.ch.cur[SIDE_A];
+    parsed_a = env.bursts_parsed[SIDE_A];
+    parsed_b = env.bursts_parsed[SIDE_B];
+    wait_parsed(SIDE_A, parsed_a, 100000, pq);
+    wait_parsed(SIDE_B, parsed_b, 400000, pb);
+    env.apb[SIDE_B].read(REG_STATUS, status);
+    for (int i = 0; i < 6; i++) rxq_counter(SIDE_B, ids[i], c1[i]);
+    if (pq == null || pq.rec != rq || pb == null || pb.rec.t_start < rq.t_start) begin
+      bnh_log::error({tag, " bursts"}, "Q and B's answer parsed", "missing");
+      return;
+    end
+
+    // Figures of both bursts: P holds no whole fragment and, with FEC off, no codeword
+    fig_cut = new();
+    fig_cut.mode = pp.mode;
+    fig_cut.ack_failed = spoil;
+    fig_cut.cut = 1;
+    // Q clean: with FEC off its figures come from its fragments, coded from its whole IRS blocks
+    region_beats = rq.beats.size() - 1;
+    if (pq.mode == 0) fig_next = lcf_figures(pq);
+    else begin
+      fig_next = new();
+      fig_next.mode = pq.mode;
+      fig_next.codewords = (region_beats / (4 * env.irs_depth)) * env.irs_depth;
+      fig_next.ack_failed = !pq.ack_ok;
+    end
+    if (fig_next.failed_fragments != 0 || fig_next.ack_failed || fig_next.hdr_bits != 0 || rq.rx_beats >= 0 ||
+        (pq.mode != 0 && (rq.err_pos.size() != 0 || region_beats % (4 * env.irs_depth) != 0))) begin
+      bnh_log::info($sformatf("%s: not reached (Q in mode %0d with %0d of %0d fragments failed, %0d bytes in error, its section %s)",
+                              tag, pq.mode, fig_next.failed_fragments, fig_next.fragments, rq.err_pos.size(),
+                              fig_next.ack_failed ? "failed" : "good"));
+      return;
+    end
+    reached = 1;
+
+    // The rows the specification gives, then those of the wrong readings that apply to this case
+    lcf_rows(row0, fig_cut, fig_next, exp_cut, exp_next, fractions);
+    begin
+      string uncut_fractions;
+      bnh_la_figures uncut;
+      uncut = fig_cut.copy();
+      uncut.cut = 0;
+      lcf_rows(row0, uncut, fig_next, uncut_rows[0], uncut_rows[1], uncut_fractions);
+      expect_true(uncut_rows[0] == exp_cut && uncut_rows[1] == exp_next, {tag, " rows of P uncut"},
+                  $sformatf("rows %0d then %0d with P not cut off", exp_cut, exp_next),
+                  $sformatf("%0d then %0d (fractions %s)", uncut_rows[0], uncut_rows[1], uncut_fractions));
+    end
+    alt_text = "";
+    for (int cut = 1; cut >= 0; cut--)
+      for (int k = spoil ? 1 : 0; k < (spoil ? 4 : 1); k++) begin
+        string alt_fractions;
+        bnh_la_figures alt_cut;
+        bnh_la_figures alt_next;
+        int alt_rows[2];
+        alt_cut = fig_cut.copy();
+        alt_next = fig_next.copy();
+        alt_cut.cut = cut;
+        if (k == 0) alt_cut.cut = 0;
+        else begin
+          alt_cut.ack_failed = (k == 2);
+          alt_next.ack_failed = (k != 3);
+        end
+        lcf_rows(row0, alt_cut, alt_next, alt_rows[0], alt_rows[1], alt_fractions);
+        alt_text = {alt_text, $sformatf("; %s%s: fractions %s, rows %0d then %0d", lcf_readings[k],
+                                        cut ? "" : ", P not cut off", alt_fractions, alt_rows[0], alt_rows[1])};
+        if (alt_rows[0] != exp_cut || alt_rows[1] != exp_next) lcf_apart[k] = 1;
+      end
+    bnh_log::info($sformatf("%s: P burst %0d, header, %0d-byte section and %0d beats after it heard, the last with bb_rx_last, its CRC %s; Q burst %0d in mode %0d, %0d fragments, %0d codewords, none failed; failed fractions %s, limit %0d/65536; rows from %0d: %0d after P, %0d after Q%s",
+                            tag, rp.index, pp.hdr.ack_len, extra, spoil ? "spoilt" : "good", rq.index, pq.mode,
+                            fig_next.fragments, fig_next.codewords, fractions, lcf_limit, row0, exp_cut, exp_next,
+                            alt_text));
+    bnh_log::info($sformatf("%s: B's STATUS after P %08h (read issued %0d cycles after P's last beat); B's answer burst %0d asks for %0d, STATUS %08h; B counters: heard %0d, cut off %0d, ACK sections failed %0d, fragments failed %0d, codewords failed %0d, fragment headers failed %0d",
+                            tag, mid_status, mid_issue, pb.rec.index, pb.hdr.req_mode, status,
+                            c1[0] - c0[0], c1[1] - c0[1], c1[2] - c0[2], c1[3] - c0[3], c1[4] - c0[4],
+                            c1[5] - c0[5]));
+
+    // Checks
+    expect_true(row0 == 0, {tag, " start"}, "B at FEC off before P", $sformatf("%0d", row0));
+    expect_true(int'(mid_status[21:20]) == exp_cut, {tag, " row after the cut burst"},
+                $sformatf("STATUS bits 21:20 %0d before Q", exp_cut), $sformatf("%0d", mid_status[21:20]));
+    expect_true(int'(pb.hdr.req_mode) == exp_next, {tag, " row after Q"}, $sformatf("B requests mode %0d", exp_next),
+                $sformatf("%0d", pb.hdr.req_mode));
+    expect_true(int'(status[21:20]) == exp_next, {tag, " STATUS after Q"},
+                $sformatf("B's mode requested %0d", exp_next), $sformatf("%0d", status[21:20]));
+    audit_eq({tag, " B bursts heard"}, 2, c1[0] - c0[0]);
+    audit_eq({tag, " B ACK sections failed"}, spoil, c1[2] - c0[2]);
+    audit_eq({tag, " B codewords failed"}, 0, c1[4] - c0[4]);
   endtask
 
   // A burst cut off right after its ACK section, FEC off. The cut burst counts one failed fragment
@@ -826,6 +1004,100 @@
     check_counters();
   endtask
 
+  // A failed ACK section in the last beats a burst brings, with the burst's end close behind it.
+  // The region of P ends in the section's last beat or one beat after it, either cut off by Q's
+  // header in the next cycle or ended by bb_rx_last, with sections of 44 (ALL), 64 (RANGES of five
+  // runs) and 128 bytes (RANGES of 21 runs, which needs a window over 672 seqs). The failure must
+  // count for P, 2/2, at both LA_FAIL_LIMITs of la_cut_after_section.
+  task t_la_late_section_fail();
+    int sizes[3] = '{44, 64, 128};
+    int holes[3] = '{0, 5, 21};
+    string ending_names[2] = '{"cut by Q's header", "ended by bb_rx_last"};
+    int limits[2] = '{'h0400, 'hC000};
+    int window;
+    int placed;
+    bnh_parsed q;
+    burst_max = 16 * 1024;
+    frag = 256;
+    lifetime_us = 60000;
+    reset_all();
+    configure_both(FEC_ADAPTIVE);
+    for (int s = 0; s < 2; s++) begin
+      env.apb[s].write(REG_FEC, 32'h09);
+      env.apb[s].write(REG_LA_FAIL_LIMIT, s == SIDE_B ? 32'(limits[0]) : 32'hFFFF);
+      for (int m = 0; m < 4; m++) env.apb[s].write(REG_LA_ROW_B + 12'(8 * m), 32'h00FF);
+    end
+    link_up_both();
+    corner_checks();
+    egress_ready(100);
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    traffic(SIDE_B, 1000000, 64, 9000, 0, 0);
+    fork
+      cas_watch();
+      lcf_watch();
+    join_none
+    wait_data_bursts(SIDE_A, 2, 1000000);
+    wait_data_bursts(SIDE_B, 2, 1000000);
+    window = env.buf_bytes / 256;
+    placed = 0;
+
+    foreach (sizes[z]) begin
+      int stuck;
+      if (sizes[z] == 128 && window <= 672) begin
+        bnh_log::info($sformatf("128-byte sections not run: a window of %0d seqs keeps BITMAP at 32 bytes of body at most",
+                                window));
+        continue;
+      end
+
+      // Single holes in B's stream that A never fills, two seqs apart
+      env.ch.rx_run[SIDE_A] = 0;
+      stuck = (env.arq[SIDE_B].next_seq + 64) & 'hFFFF;
+      for (int i = 0; placed < holes[z]; i += 2, placed++) hooks[SIDE_B].spoil_always[(stuck + i) & 'hFFFF] = 1;
+      for (int i = 0; i < 60 && !env.stop_requested; i++) begin
+        wait_parsed(SIDE_A, env.bursts_parsed[SIDE_A], 400000, q);
+        if (q != null && q.ack_ok && q.has_frags() && int'(q.hdr.ack_len) == sizes[z]) break;
+      end
+      if (q == null || !q.ack_ok || int'(q.hdr.ack_len) != sizes[z]) begin
+        bnh_log::error("A's sections", $sformatf("%0d bytes", sizes[z]),
+                       $sformatf("%0d", q == null ? -1 : int'(q.hdr.ack_len)));
+        continue;
+      end
+      bnh_log::info($sformatf("%0d seqs of B held back, A's sections now span %0d seqs in %0d bytes", placed,
+                              seq_diff(q.ack_end, q.ack_base), q.hdr.ack_len));
+      env.ch.rx_run[SIDE_A] = 32;
+
+      for (int ending = 0; ending < 2; ending++)
+        for (int extra = 0; extra < 2; extra++)
+          foreach (limits[c]) begin
+            string tag;
+            bit reached;
+            lcf_limit = limits[c];
+            env.apb[SIDE_B].write(REG_LA_FAIL_LIMIT, 32'(lcf_limit));
+            tag = $sformatf("%0d-byte section, %s %0d beats after it, limit %0d/65536", sizes[z], ending_names[ending],
+                            extra, lcf_limit);
+            reached = 0;
+            for (int attempt = 0; attempt < 4 && !reached && !env.stop_requested; attempt++)
+              if (ending == 0) lcf_case(1, $sformatf("%s, try %0d", tag, attempt), reached, sizes[z], extra);
+              else llf_last_case(1, $sformatf("%s, try %0d", tag, attempt), sizes[z], extra, reached);
+            expect_true(reached, {tag, " reached"}, "the shape with Q clean", "not in 4 tries");
+          end
+    end
+
+    // Every wrong reading of a failed section gives other rows than the specification somewhere
+    for (int r = 1; r < 4; r++)
+      expect_true(lcf_apart[r], "readings told apart",
+                  $sformatf("counting %s gives other rows in some case", lcf_readings[r]),
+                  "the same rows in every case");
+
+    env.ch.rx_run[SIDE_A] = 0;
+    hooks[SIDE_B].spoil_always.delete();
+    stop_all();
+    for (int s = 0; s < 2; s++) tail_frames(s, 40);
+    wait_quiet(3000000, "la_late_section_fail");
+    drain();
+    check_counters();
+  endtask
+
   // Tests of this group, dispatched by name
   task run_rxq(output bit found);
     found = 1;
@@ -834,6 +1106,7 @@
       "cut_short_fec": t_cut_short_fec();
       "la_cut_burst": t_la_cut_burst();
       "la_cut_after_section": t_la_cut_after_section();
+      "la_late_section_fail": t_la_late_section_fail();
       default: found = 0;
     endcase
   endtask
