@@ -595,8 +595,10 @@ A burst received with FEC off has no codewords, so its figures come from elsewhe
 - the failed fraction is failed fragments (CRC failed, a failed byte or a failed fragment header),
   plus one if the ACK section failed its CRC, over the fragments checked plus one.
 
-A burst with FEC off that is cut off before its END header counts one failed fragment header, in
-counter 8 and in its failed fraction, where it is also one fragment checked. This is the counterpart
+A burst with FEC off that is cut off before its END header counts one failure, which is also one
+fragment checked: a failed fragment header (counter 8) when the cut falls before a fragment header
+has arrived whole, or a failed fragment (counter 9) when it falls inside a fragment whose header
+decoded. This is the counterpart
 of the unfinished IRS block that a cut-off coded burst counts as a failed codeword. An ACK-section
 failure counts for the burst that carried the section, also when the burst was cut off right after
 it and the section's check ends after the burst.
