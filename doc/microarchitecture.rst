@@ -586,7 +586,18 @@ modes can be added together. These travel in the receive check's four-entry queu
 adaptation keeps no queue of its own. A burst that sent no region (a failed header, or a header beat
 with ``bb_rx_last``) carries no figures and is dropped at its close. The receive check marks the
 ends queued at a link-up, and the end of a burst whose header was decided before it, so that these
-bursts are dropped at their close too. One closed burst waits
+bursts are dropped at their close too.
+
+The parser judges an ACK section three cycles after the section's last beat, and the receive check
+closes a burst two cycles after its region's last beat at the earliest, because both its count of
+ended regions and ``rxc_la_valid`` are registered. A burst's section verdict therefore arrives by
+the cycle after its close. A failure in the close cycle enters the close figures, and one in the
+next cycle is added to the closed figures as they are taken for evaluation or into the waiting
+burst, so the evaluation keeps its timing. Closes are at least two cycles apart, so that cycle never
+belongs to another close. Failures heard before the close are counted in a two-bit register, which
+a bound assertion checks against its own count of every failure.
+
+One closed burst waits
 while another is evaluated, and a burst closed while one already waits is added into it with
 saturating sums, so none is lost. An evaluation decays and updates the smoothed sums and then
 compares by multiplication on two shared 16-by-16 multipliers. The row changes 13 cycles after the

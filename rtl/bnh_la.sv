@@ -27,7 +27,8 @@ module bnh_la
 
   localparam int unsigned CORR_W = 20;
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned FRACT_W = COUNT_W + 1;  // failed units and unit count, up to 2^16 + 1
+  localparam int unsigned FRACT_W = COUNT_W + 1;  // failed units and unit count, up to 2^16 + 3
+  localparam int unsigned ACK_FAILS_W = 2;  // section failures held for one burst
   localparam int unsigned ERR_W = 22;  // corrected + (t+1) * failed for one burst
   localparam int unsigned SMOOTH_ERR_W = 40;
   localparam int unsigned SMOOTH_CW_W = 32;
@@ -119,31 +120,47 @@ module bnh_la
   // A burst is closed in the cycle of its rxc_la_valid, and inputs of that
   // same cycle count toward the next burst. A burst closed without a region,
   // or heard before the last link-up, has no figures and is dropped here.
-  logic                       close;
-  logic                       close_hdr_good;
-  fec_mode_e                  close_mode;
-  logic      [HDR_BITS_W-1:0] close_hdr_bits;
-  logic      [    CORR_W-1:0] acc_corr_q;
-  logic      [   COUNT_W-1:0] acc_failed_q;
-  logic      [   COUNT_W-1:0] acc_cw_q;
-  logic                       acc_ack_fail_q;
+  // The ACK-section verdict is the exception. The parser judges a section
+  // three cycles after its last beat, and the receive check closes a burst
+  // two cycles after its region's last beat at the earliest, so the closing
+  // burst's verdict can arrive in the close cycle or one cycle later. Both
+  // count for the closing burst, the later one added to its closed figures.
+  logic                        close;
+  logic                        close_hdr_good;
+  fec_mode_e                   close_mode;
+  logic      [ HDR_BITS_W-1:0] close_hdr_bits;
+  logic                        close_q;
+  logic                        ack_fail_late;
+  logic      [     CORR_W-1:0] acc_corr_q;
+  logic      [    COUNT_W-1:0] acc_failed_q;
+  logic      [    COUNT_W-1:0] acc_cw_q;
+  logic      [ACK_FAILS_W-1:0] acc_ack_fails_q;
 
   assign close = rxc_la_valid && !bst_la_linkup;
   assign close_hdr_good = rxc_la_hdr_ok;
   assign close_mode = rxc_la_mode;
   assign close_hdr_bits = rxc_la_hdr_bits;
+  assign ack_fail_late = ack_la_fail && close_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_corr_q     <= '0;
-      acc_failed_q   <= '0;
-      acc_cw_q       <= '0;
-      acc_ack_fail_q <= 1'b0;
+      close_q <= 1'b0;
+    end else begin
+      close_q <= close;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_corr_q      <= '0;
+      acc_failed_q    <= '0;
+      acc_cw_q        <= '0;
+      acc_ack_fails_q <= '0;
     end else if (bst_la_linkup) begin
-      acc_corr_q     <= '0;
-      acc_failed_q   <= '0;
-      acc_cw_q       <= '0;
-      acc_ack_fail_q <= 1'b0;
+      acc_corr_q      <= '0;
+      acc_failed_q    <= '0;
+      acc_cw_q        <= '0;
+      acc_ack_fails_q <= '0;
     end else begin
       if (dec_la_stat_valid) begin
         acc_corr_q   <= add_corr(close ? '0 : acc_corr_q, dec_la_stat.corrected);
@@ -154,10 +171,10 @@ module bnh_la
         acc_failed_q <= '0;
         acc_cw_q     <= '0;
       end
-      if (ack_la_fail) begin
-        acc_ack_fail_q <= 1'b1;
-      end else if (close) begin
-        acc_ack_fail_q <= 1'b0;
+      if (close) begin
+        acc_ack_fails_q <= '0;
+      end else if (ack_la_fail && !ack_fail_late && (acc_ack_fails_q != '1)) begin
+        acc_ack_fails_q <= acc_ack_fails_q + ACK_FAILS_W'(1);
       end
     end
   end
@@ -174,16 +191,18 @@ module bnh_la
       default: failed_weight = (ERR_W'(acc_failed_q) << 4) + ERR_W'(acc_failed_q);
     endcase
     if (close_mode == MODE_OFF) begin
-      close_figures.off   = 1'b1;
-      close_figures.err   = OFF_ERR_PER_BIT * ERR_W'(close_hdr_bits);
-      close_figures.cw    = OFF_UNITS;
-      close_figures.fail  = FRACT_W'(rxc_la_frags_failed) + FRACT_W'(acc_ack_fail_q);
+      close_figures.off = 1'b1;
+      close_figures.err = OFF_ERR_PER_BIT * ERR_W'(close_hdr_bits);
+      close_figures.cw = OFF_UNITS;
+      close_figures.fail  = FRACT_W'(rxc_la_frags_failed) + FRACT_W'(acc_ack_fails_q) +
+                            FRACT_W'(ack_la_fail);
       close_figures.total = FRACT_W'(rxc_la_frags) + FRACT_W'(1);
     end else begin
-      close_figures.off   = 1'b0;
-      close_figures.err   = ERR_W'(acc_corr_q) + failed_weight;
-      close_figures.cw    = acc_cw_q;
-      close_figures.fail  = FRACT_W'(acc_failed_q) + FRACT_W'(acc_ack_fail_q);
+      close_figures.off = 1'b0;
+      close_figures.err = ERR_W'(acc_corr_q) + failed_weight;
+      close_figures.cw = acc_cw_q;
+      close_figures.fail  = FRACT_W'(acc_failed_q) + FRACT_W'(acc_ack_fails_q) +
+                            FRACT_W'(ack_la_fail);
       close_figures.total = FRACT_W'(acc_cw_q) + FRACT_W'(1);
     end
   end
@@ -203,6 +222,14 @@ module bnh_la
     if (close) begin
       closed_q <= close_figures;
     end
+  end
+
+  // Late section failure
+  figures_t closed_figures;
+
+  always_comb begin
+    closed_figures      = closed_q;
+    closed_figures.fail = closed_q.fail + FRACT_W'(ack_fail_late);
   end
 
   // WAITING BURST
@@ -233,10 +260,10 @@ module bnh_la
 
   always_ff @(posedge clk) begin
     if (closed_valid_q && (wait_valid_q || !start)) begin
-      wait_figures_q <= merge ? merge_figures(wait_figures_q, closed_q) : closed_q;
+      wait_figures_q <= merge ? merge_figures(wait_figures_q, closed_figures) : closed_figures;
     end
     if (start) begin
-      burst_q <= wait_valid_q ? wait_figures_q : closed_q;
+      burst_q <= wait_valid_q ? wait_figures_q : closed_figures;
     end
   end
 

@@ -11,6 +11,13 @@ module bnh_la_chk
     input logic                         bst_la_linkup,
     input logic                         rxc_la_valid,
     input logic                         hdr_seen,
+    input fec_mode_e                    close_mode,
+    input logic      [  FRAG_CNT_W-1:0] frags_failed,
+    input logic      [  FRAG_CNT_W-1:0] codewords_failed,
+    input logic                         ack_la_fail,
+    input logic                         close,
+    input logic      [             1:0] ack_fails_held,
+    input logic      [    FRAG_CNT_W:0] closed_fail,
     input fec_mode_e                    row,
     input logic      [  FEC_MODE_W-1:0] target,
     input logic                         idle,
@@ -148,27 +155,75 @@ module bnh_la_chk
   decision_in_time_a :
   assert property (@(posedge clk) disable iff (!armed) stalled <= 5'(EVAL_CYCLES + 1));
 
+  // ACK-SECTION FAILURES
+  // A failure counts for the burst open when it arrives, or for the burst
+  // closed in that cycle or the cycle before. Every failure is held until
+  // its burst closes, and the closed figures carry them all.
+  logic                  close_last;
+  logic [           2:0] held_fails;
+  logic [           2:0] closing_fails;
+  logic [FRAG_CNT_W-1:0] closing_units_failed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_last <= 1'b0;
+      held_fails <= '0;
+    end else begin
+      close_last <= close;
+      if (bst_la_linkup || close) begin
+        held_fails <= '0;
+      end else if (ack_la_fail && !close_last && held_fails != '1) begin
+        held_fails <= held_fails + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close) begin
+      closing_fails        <= held_fails + 3'(ack_la_fail);
+      closing_units_failed <= (close_mode == MODE_OFF) ? frags_failed : codewords_failed;
+    end
+  end
+
+  close_spacing_a :
+  assert property (@(posedge clk) disable iff (!armed) close |=> !close);
+
+  fails_held_a :
+  assert property (@(posedge clk) disable iff (!armed) 3'(ack_fails_held) == held_fails);
+
+  fails_in_closing_burst_a :
+  assert property (@(posedge clk) disable iff (!armed) closed_valid && !bst_la_linkup |->
+                   closed_fail == (FRAG_CNT_W + 1)'(closing_units_failed) +
+                   (FRAG_CNT_W + 1)'(closing_fails) + (FRAG_CNT_W + 1)'(ack_la_fail));
+
 endmodule
 
 `ifndef SYNTHESIS
 bind bnh_la bnh_la_chk u_la_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .fec_adaptive   (cfg.fec_adaptive),
-    .fec_fixed      (cfg.fec_fixed),
-    .fec_initial    (cfg.fec_initial),
-    .frag_units_m1  (cfg.frag_units_m1),
-    .bst_la_linkup  (bst_la_linkup),
-    .rxc_la_valid   (rxc_la_valid),
-    .hdr_seen       (close_hdr_good),
-    .row            (row_q),
-    .target         (target),
-    .idle           (state_q == ST_IDLE),
-    .closed_valid   (closed_valid_q),
-    .wait_valid     (wait_valid_q),
-    .merge          (merge),
-    .decide         (state_q == ST_DECIDE),
-    .la_bst_req_mode(la_bst_req_mode),
-    .la_bst_req_frag(la_bst_req_frag)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fec_adaptive    (cfg.fec_adaptive),
+    .fec_fixed       (cfg.fec_fixed),
+    .fec_initial     (cfg.fec_initial),
+    .frag_units_m1   (cfg.frag_units_m1),
+    .bst_la_linkup   (bst_la_linkup),
+    .rxc_la_valid    (rxc_la_valid),
+    .hdr_seen        (close_hdr_good),
+    .close_mode      (close_mode),
+    .frags_failed    (rxc_la_frags_failed),
+    .codewords_failed(acc_failed_q),
+    .ack_la_fail     (ack_la_fail),
+    .close           (close),
+    .ack_fails_held  (acc_ack_fails_q),
+    .closed_fail     (closed_figures.fail),
+    .row             (row_q),
+    .target          (target),
+    .idle            (state_q == ST_IDLE),
+    .closed_valid    (closed_valid_q),
+    .wait_valid      (wait_valid_q),
+    .merge           (merge),
+    .decide          (state_q == ST_DECIDE),
+    .la_bst_req_mode (la_bst_req_mode),
+    .la_bst_req_frag (la_bst_req_frag)
 );
 `endif
