@@ -111,6 +111,11 @@ Weaknesses found in the design
   1e-6 about 3.3 %, at the limit. Adaptation reaches 98.3 % and 97.3 % of the best fixed mode there.
 - With FEC off, adaptation moves up at most one row per burst, because one corrected header bit
   would otherwise jump straight to RS(255,223).
+- Adaptation assigns an ACK-section failure to a burst by its time of arrival. A failure that
+  arrives before the receive check closes the burst before it is counted for that earlier burst.
+  This would take the next region's section to end while the receive check still works through the
+  previous region, which can close up to 30 cycles after its last beat (``rx_burst_shapes``,
+  ``min``, seed 2). No test has been seen to reach it, and none was written for it.
 - A link-down while the transmit store is still applying an accepted ACK section (64 seqs a cycle)
   counts the seqs not yet reached as link-down drops, although the section resolved them. The
   specification states this. ``ldn_during_ack_apply`` reaches the case: at ``min`` seed 2 the
