@@ -118,7 +118,7 @@ Weaknesses found in the design
   ``min``, seed 2). No test has been seen to reach it, and none was written for it.
 - No test checks the denominator of a coded burst's failed fraction. The planted fault that makes
   it the codewords less one instead of plus one (the fault of mutant m24, redrawn on the line that
-  now computes it) survived ``adapt_step`` (``default`` seed 1, 1,400,000 cycles) and
+  now computes it) survived ``adapt_step`` (``default`` seed 1, run to its end) and
   ``la_cut_burst`` (``min`` seed 2 and ``default`` seed 1). The fraction differs only near the limit,
   for example one failed codeword in 33 at the reset limit of 3.1 %. The table keeps m24 on its old
   line, where it is recorded as gone, until a test kills it.
