@@ -118,10 +118,10 @@ Weaknesses found in the design
   ``min``, seed 2). No test has been seen to reach it, and none was written for it.
 - No test checks the denominator of a coded burst's failed fraction. The planted fault that makes
   it the codewords less one instead of plus one (the fault of mutant m24, redrawn on the line that
-  now computes it) survived ``adapt_step`` (``default`` seed 1, run to its end) and
-  ``la_cut_burst`` (``min`` seed 2 and ``default`` seed 1). The fraction differs only near the limit,
-  for example one failed codeword in 33 at the reset limit of 3.1 %. The table keeps m24 on its old
-  line, where it is recorded as gone, until a test kills it.
+  now computes it) survived ``adapt_step`` (``min`` seed 2 and ``default`` seed 1, each run to its
+  end) and ``la_cut_burst`` (``min`` seed 2 and ``default`` seed 1). The fraction differs only near
+  the limit, for example one failed codeword in 33 at the reset limit of 3.1 %. The table keeps m24
+  on its old line, where it is recorded as gone, until a test kills it.
 - A link-down while the transmit store is still applying an accepted ACK section (64 seqs a cycle)
   counts the seqs not yet reached as link-down drops, although the section resolved them. The
   specification states this. ``ldn_during_ack_apply`` reaches the case: at ``min`` seed 2 the
