@@ -1156,6 +1156,7 @@ class bnh_la_figures;
   longint failed_fragments;
   bit ack_failed;  // the burst's ACK section failed its CRC
   bit cut;  // cut off before its END header
+  bit cut_in_fragment;  // the cut fell inside a fragment whose header decoded
 
   function bnh_la_figures copy();
     bnh_la_figures f;
@@ -1169,7 +1170,17 @@ class bnh_la_figures;
     f.failed_fragments = failed_fragments;
     f.ack_failed = ack_failed;
     f.cut = cut;
+    f.cut_in_fragment = cut_in_fragment;
     return f;
+  endfunction
+
+  // The failure a cut FEC-off burst adds goes to counter 9 inside a decoded fragment, else to 8
+  function int cut_header_failures();
+    return (mode == 0 && cut && !cut_in_fragment) ? 1 : 0;
+  endfunction
+
+  function int cut_fragment_failures();
+    return (mode == 0 && cut && cut_in_fragment) ? 1 : 0;
   endfunction
 endclass
 
@@ -1235,8 +1246,8 @@ class bnh_la_ref;
       fail_num = f.failed_codewords + f.ack_failed;
       fail_den = f.codewords + 1;
     end else begin
-      // A cut burst adds one failed fragment header, checked. A coded cut burst has its
-      // unfinished IRS block among the failed codewords given.
+      // A cut burst adds one failure, also one fragment checked, whichever counter it goes to. A
+      // coded cut burst has its unfinished IRS block among the failed codewords given.
       errors = 17 * longint'(f.hdr_bits);
       codewords = 2;
       fail_num = f.failed_fragments + f.cut + f.ack_failed;

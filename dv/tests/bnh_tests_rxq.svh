@@ -499,7 +499,7 @@
   // adaptation
   longint lcf_last_end = -1;  // cycle of the last bb_rx_last at B
   int lcf_limit;  // B's LA_FAIL_LIMIT
-  string lcf_readings[4] = '{"no fragment header for the cut burst", "the section failure in Q",
+  string lcf_readings[4] = '{"no failure for the cut itself", "the section failure in Q",
                              "the section failure in both bursts", "the section failure in neither"};
   bit lcf_apart[4];  // a reading gave other rows than the specification in some case
 
@@ -582,6 +582,7 @@
     int mid_reads;
     int sec_beats;
     int last_byte;
+    int heard;  // region bytes of P that B hears
     int row0;
     int exp_cut;
     int exp_next;
@@ -683,11 +684,16 @@
       return;
     end
 
-    // Figures of both bursts: the cut burst has no fragment and, with FEC off, no codeword
+    // Figures of both bursts: the cut burst has no whole fragment and, with FEC off, no codeword.
+    // Its failure is a fragment when the cut falls after a whole DATA fragment header.
     fig_cut = new();
     fig_cut.mode = pp.mode;
     fig_cut.ack_failed = spoil;
     fig_cut.cut = 1;
+    heard = 64 * (sec_beats + extra);
+    foreach (pp.frags[i])
+      if (pp.frags[i].h.ftype == FRAG_DATA && pp.frags[i].off + 32 <= heard && heard < pp.frags[i].slot_end)
+        fig_cut.cut_in_fragment = 1;
     fig_next = lcf_figures(pq);
     if (qh.prev_cycle != qh.cycle - 1 || fig_next.failed_fragments != 0 || fig_next.ack_failed ||
         fig_next.hdr_bits != 0 || pq.mode != 0) begin
@@ -718,8 +724,9 @@
                                       alt_rows[0], alt_rows[1])};
       if (alt_rows[0] != exp_cut || alt_rows[1] != exp_next) lcf_apart[k] = 1;
     end
-    bnh_log::info($sformatf("%s: P burst %0d, header, %0d-byte section and %0d beats after it replayed, its CRC %s; Q burst %0d header %0d cycles after the last replayed beat, %0d fragments, none failed; failed fractions %s, limit %0d/65536; rows from %0d: %0d after P, %0d after Q%s",
-                            tag, rp.index, pp.hdr.ack_len, extra, spoil ? "spoilt" : "good", rq.index,
+    bnh_log::info($sformatf("%s: P burst %0d, header, %0d-byte section and %0d beats after it replayed, its CRC %s, the cut counted as a failed %s; Q burst %0d header %0d cycles after the last replayed beat, %0d fragments, none failed; failed fractions %s, limit %0d/65536; rows from %0d: %0d after P, %0d after Q%s",
+                            tag, rp.index, pp.hdr.ack_len, extra, spoil ? "spoilt" : "good",
+                            fig_cut.cut_in_fragment ? "fragment" : "fragment header", rq.index,
                             qh.cycle - qh.prev_cycle, fig_next.fragments, fractions, lcf_limit, row0, exp_cut,
                             exp_next, alt_text));
     bnh_log::info($sformatf("%s: B's STATUS during Q %08h (%0d reads, the last issued %0d cycles after Q's header); B's answer burst %0d asks for %0d, STATUS %08h; B counters: heard %0d, cut off %0d, ACK sections failed %0d, fragments failed %0d, codewords failed %0d, fragment headers failed %0d",
@@ -741,9 +748,9 @@
     audit_eq({tag, " B bursts heard"}, 2, c1[0] - c0[0]);
     audit_eq({tag, " B bursts cut off"}, 1, c1[1] - c0[1]);
     audit_eq({tag, " B ACK sections failed"}, spoil, c1[2] - c0[2]);
-    audit_eq({tag, " B fragments failed"}, 0, c1[3] - c0[3]);
+    audit_eq({tag, " B fragments failed"}, fig_cut.cut_fragment_failures(), c1[3] - c0[3]);
     audit_eq({tag, " B codewords failed"}, 0, c1[4] - c0[4]);
-    audit_eq({tag, " B fragment headers failed"}, 1, c1[5] - c0[5]);
+    audit_eq({tag, " B fragment headers failed"}, fig_cut.cut_header_failures(), c1[5] - c0[5]);
   endtask
 
   // One try: A's DATA burst P reaches B as its header, its section of section_bytes and extra
