@@ -9,16 +9,7 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-- ``la_late_section_fail`` fails at the default and minimum builds (``make test
-  TEST=la_late_section_fail SEED=1``, and ``SEED=2`` at ``min``). A FEC-off burst P that ends with
-  ``bb_rx_last`` on the last beat of its ACK section, the section's CRC failed, does not count the
-  failure for P. B's row stays at FEC off after P, where "Link adaptation" gives RS(255,249) (2/2,
-  or 1/1 if such a burst is not cut off). At ``LA_FAIL_LIMIT`` 1/64 B moves to RS(255,249) after
-  the next burst Q, whose own section and fragments are good, and at 0.75 it stays at FEC off.
-  These rows are those of the failure counted toward Q with no failure for P's cut. It was seen
-  with sections of 44, 64 and 128 bytes (128 at the default build only). When P ends one beat after
-  the section the rows are those of the specification, and when it is cut off by Q's header in the
-  cycle after the section's last beat or one beat later, so are the rows and counters 8 and 9.
+No test is listed as failing.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
