@@ -768,6 +768,66 @@ budget on two cores leaves about 7,400 CPU seconds beside the regression's
 before it, without cycle caps, with 16 baselines (some at the default
 build) and with ``store_full`` still on m09, took 2,446 CPU seconds.
 
+HARQ codec and receive-side testbenches
+---------------------------------------
+
+The HARQ parts built so far are not in ``bnh_top`` yet, or are tied off there, so each has a
+testbench of its own that checks it against an independent reference. Expected values come from
+Python galois (0.4.12) or zlib through generators kept in ``dv/scripts/``, whose vectors are kept in
+``dv/tests/cases/``, or from models written in the bench from the interface specification. Each
+bench binds the unit's checker and runs in the simulator and in Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench (command)
+     - Unit
+     - What it checks
+   * - ``tb_irs_enc`` (``make irs-enc``, both depths)
+     - ``bnh_irs_enc``
+     - Every beat sent and every redundancy value against ``gen_ir_vectors.py`` (galois), and every
+       value again from the captured coded beats with the bench's own field tables. The exact
+       cycle of each value. A second encoder with HARQ tied off runs beside it, and every other
+       output must match in every cycle, with HARQ on, off and switched at random, and across two
+       resets in mid-block.
+   * - ``tb_harq_replay`` (``dv/irs/run_replay.sh``)
+     - ``bnh_harq_replay``
+     - Corrections and done records of 258 codewords a seed from ``gen_harq_vectors.py`` (galois,
+       checked against reedsolo): every mode, t+1 to t+8 errors, errors in parity slots,
+       miscorrected and correct RS(255,249) suspects, and words that fail again. The rate with the
+       patch side always ready is asserted at 64 cycles per codeword or better, and measured with
+       random stalls.
+   * - ``tb_harq_crc`` (``make harq-crc``, 64 KiB and 2 MiB)
+     - ``bnh_harq_crc``
+     - Final CRC words and verdicts of records with payloads of 1 to 4,096 bytes and several
+       corrections each (same record back to back, interleaved records, trailer bytes), against a
+       CRC-32 of the corrected payload recomputed in the bench and 12 records from
+       ``gen_harq_crc_vectors.py`` (zlib).
+   * - ``tb_harq_kept`` (``make harq-kept``, 64 KiB depth 8 and 2 MiB depth 16)
+     - ``bnh_harq_kept``
+     - Bursts of kept codewords whose syndromes come from the replay vectors, split into the
+       first-reception part and 16 IR values, with IR sections in request order and entries
+       corrupted past the header code, duplicated, for the wrong burst or missing. The corrections
+       and done records, the fails of codewords without an entry, and the accepted and rejected
+       counts are checked against the bench's model, as are bursts refused a bank.
+
+Results of the runs made for this note, all passing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make irs-enc SEED=2``
+     - depth 8 and depth 16 pass; at depth 16, 1,185 codeword values and 16,751 cycles compared
+       with the encoder with HARQ off
+   * - ``SIM=tools SIM_CMD=tools/simulate SEED=3 dv/irs/run_replay.sh``
+     - pass: 13,514 corrections and 830 done records (64 failed, 47 suspects), 64.00 cycles per
+       codeword always ready, 63.99 at ready 50 %
+   * - ``make harq-kept SEED=2``
+     - both sizes pass; at 2 MiB 5,367 corrections and 712 done records (271 without an entry), 500
+       entries accepted and 347 rejected as the model expects
+
 HARQ sender testbench
 ---------------------
 
