@@ -434,8 +434,8 @@ module bnh_harq_patch
     push_rec.len_m1    = ahead_head.len_m1;
     push_rec.pay_start = OFF_W'(ahead_head.offset);
     push_rec.pay_end   = OFF_W'(ahead_head.offset) + OFF_W'(ahead_head.len_m1) + OFF_W'(1);
-    push_rec.crc_start = OFF_W'(ahead_head.offset) + OFF_W'({ahead_head.len_m1[LEN_W-1:2] + 10'd1, 2'b00});
-    push_rec.crc_end   = OFF_W'(ahead_head.offset) + OFF_W'({ahead_head.len_m1[LEN_W-1:2] + 10'd2, 2'b00});
+    push_rec.crc_start = OFF_W'(ahead_head.offset) + ((OFF_W'(ahead_head.len_m1[LEN_W-1:2]) + OFF_W'(1)) << 2);
+    push_rec.crc_end   = OFF_W'(ahead_head.offset) + ((OFF_W'(ahead_head.len_m1[LEN_W-1:2]) + OFF_W'(2)) << 2);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
