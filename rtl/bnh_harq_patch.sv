@@ -223,7 +223,8 @@ module bnh_harq_patch
   assign table_rd_en   = started_q && table_left && !link_flush && !start_patch_valid &&
       ((2'(ahead_count_q) + 2'(rd_pending_q)) < 2'd2);
   assign table_rd_addr = {active_bank_q, rd_ptr_q[HELD_CNT_W-2:0]};
-  assign exhausted     = !table_left && !rd_pending_q && (ahead_count_q == '0);
+  // Without a start the table counts as empty, so stray corrections drain as dropped
+  assign exhausted     = !started_q || (!table_left && !rd_pending_q && (ahead_count_q == '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
