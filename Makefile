@@ -33,14 +33,14 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab irs-enc harq-crc harq-kept adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim \
-        clean $(addprefix lint-,$(ALL_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept
+.PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim \
+        clean $(addprefix lint-,$(ALL_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept
+lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -94,6 +94,18 @@ lint-harq_kept:
 	done
 	@echo "lint: harq_kept clean"
 
+# The HARQ patch mapper on its own, at the largest buffer and depth and at the smallest
+PATCH_F := rtl/harq_patch.f
+PATCH_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
+lint-harq_patch:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for p in $(PATCH_SETS); do \
+	  g=$$(echo $$p | sed 's/^/-G/; s/+/ -G/g'); n=_$$(echo $$p | sed 's/BUF_BYTES=//; s/+IRS_DEPTH=/_/'); \
+	  { $(call verilator_lint_unit,-f $(PATCH_F) $$g,bnh_harq_patch); } > $(BUILD)/lint/verilator_harq_patch$$n.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_patch$$n.log; exit 1; }; \
+	  { $(call slang_lint_unit,-f $(PATCH_F) $$g,bnh_harq_patch); } > $(BUILD)/lint/slang_harq_patch$$n.log 2>&1 || { cat $(BUILD)/lint/slang_harq_patch$$n.log; exit 1; }; \
+	done
+	@echo "lint: harq_patch clean"
+
 # Regression, or one test with TEST=name; PARAMS=name alone runs the rows of that set
 test:
 	@dv/scripts/regress.sh "$(TEST)" "$(SEED)" "$(BER)" "$(if $(filter command line,$(origin PARAMS)),$(PARAMS))"
@@ -118,6 +130,14 @@ harq-kept:
 	@set -e; for p in "65536 8" "2097152 16"; do set -- $$p; \
 	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_kept.sh; \
 	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_kept.sh; fi; \
+	done
+
+# Testbench of the HARQ patch mapper at the smallest buffer with depth 8 and the largest with depth
+# 16, in the simulator or SIM=verilator
+harq-patch:
+	@set -e; for p in "65536 8" "2097152 16"; do set -- $$p; \
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_patch.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_patch.sh; fi; \
 	done
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
