@@ -2,11 +2,11 @@
 module bnh_harq_patch
   import bnh_pkg::*;
 #(
-    parameter  int unsigned BUF_BYTES = BUF_BYTES_MAX,
-    parameter  int unsigned IRS_DEPTH = IRS_DEPTH_MAX,
-    localparam int unsigned HELD      = 2 * BUF_BYTES / HARQ_KEEP_BYTES,
+    parameter  int unsigned BUF_BYTES  = BUF_BYTES_MAX,
+    parameter  int unsigned IRS_DEPTH  = IRS_DEPTH_MAX,
+    localparam int unsigned HELD       = 2 * BUF_BYTES / HARQ_KEEP_BYTES,
     localparam int unsigned PAY_BEAT_W = LEN_W - BEAT_W_LOG,
-    localparam int unsigned SYM_W     = 8
+    localparam int unsigned SYM_W      = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,15 +27,15 @@ module bnh_harq_patch
     input logic link_flush,  // link-down or restart: both tables and every pending patch
 
     // Corrections of a codeword in slot order, then its done record
-    input  logic                  rpl_patch_valid,
-    output logic                  patch_rpl_ready,
-    input  logic                  rpl_patch_done,
-    input  logic                  rpl_patch_failed,
-    input  logic [     SYM_W-1:0] rpl_patch_slot,
-    input  logic [     SYM_W-1:0] rpl_patch_value,
-    input  fec_mode_e             rpl_patch_mode,
-    input  logic [ IRS_BLK_W-1:0] rpl_patch_block,
-    input  logic [LANE_IDX_W-1:0] rpl_patch_lane,
+    input  logic                       rpl_patch_valid,
+    output logic                       patch_rpl_ready,
+    input  logic                       rpl_patch_done,
+    input  logic                       rpl_patch_failed,
+    input  logic      [     SYM_W-1:0] rpl_patch_slot,
+    input  logic      [     SYM_W-1:0] rpl_patch_value,
+    input  fec_mode_e                  rpl_patch_mode,
+    input  logic      [ IRS_BLK_W-1:0] rpl_patch_block,
+    input  logic      [LANE_IDX_W-1:0] rpl_patch_lane,
 
     // Byte corrections to the held-record CRC table
     output logic                  patch_crc_valid,
@@ -47,21 +47,21 @@ module bnh_harq_patch
     output logic [           7:0] patch_crc_value,
 
     // Read-modify-write patches of payload beats in the reorder store
-    output logic                    patch_ro_valid,
-    input  logic                    ro_patch_ready,
-    output logic [  HELD_IDX_W-1:0] patch_ro_idx,
-    output logic [  PAY_BEAT_W-1:0] patch_ro_beat,
-    output logic [  BEAT_BYTES-1:0] patch_ro_mask,
-    output logic [      BEAT_W-1:0] patch_ro_xor,
+    output logic                  patch_ro_valid,
+    input  logic                  ro_patch_ready,
+    output logic [HELD_IDX_W-1:0] patch_ro_idx,
+    output logic [PAY_BEAT_W-1:0] patch_ro_beat,
+    output logic [BEAT_BYTES-1:0] patch_ro_mask,
+    output logic [    BEAT_W-1:0] patch_ro_xor,
 
     // Done records with the held records the codeword spans
-    output logic                  patch_done_valid,
-    input  logic                  done_patch_ready,
-    output logic                  patch_done_failed,
-    output fec_mode_e             patch_done_mode,
-    output logic [ IRS_BLK_W-1:0] patch_done_block,
+    output logic patch_done_valid,
+    input logic done_patch_ready,
+    output logic patch_done_failed,
+    output fec_mode_e patch_done_mode,
+    output logic [IRS_BLK_W-1:0] patch_done_block,
     output logic [LANE_IDX_W-1:0] patch_done_lane,
-    output logic                  patch_done_hit,    // the codeword spans at least one held record
+    output logic patch_done_hit,  // the codeword spans at least one held record
     output logic [HELD_IDX_W-1:0] patch_done_first,
     output logic [HELD_IDX_W-1:0] patch_done_last
 );
@@ -123,8 +123,8 @@ module bnh_harq_patch
   } corr_t;
 
   // Data byte of a lane symbol among the block's data bytes, in beat order
-  function automatic logic [IDX_W-1:0] data_index(logic [SYM_W-1:0] slot, logic [LANE_IDX_W-1:0] lane,
-                                                  fec_mode_e mode);
+  function automatic logic [IDX_W-1:0] data_index(logic [SYM_W-1:0] slot,
+                                                  logic [LANE_IDX_W-1:0] lane, fec_mode_e mode);
     logic [BEAT_IDX_W-1:0] beat;
     logic [  LANE_LOG-1:0] pos;
     logic [     IDX_W-1:0] beat_base;
@@ -158,20 +158,24 @@ module bnh_harq_patch
   endfunction
 
   // RECORD TABLE
-  logic [HELD_CNT_W-1:0] load_count_q[2];
-  logic                  load_take;
-  logic                  table_wr_en;
-  logic [  TABLE_AW-1:0] table_wr_addr;
-  table_rec_t            table_wr_rec;
-  logic                  table_rd_en;
-  logic [  TABLE_AW-1:0] table_rd_addr;
-  table_rec_t            table_rd_rec;
+  logic       [HELD_CNT_W-1:0] load_count_q  [2];
+  logic                        load_take;
+  logic                        table_wr_en;
+  logic       [  TABLE_AW-1:0] table_wr_addr;
+  table_rec_t                  table_wr_rec;
+  logic                        table_rd_en;
+  logic       [  TABLE_AW-1:0] table_rd_addr;
+  table_rec_t                  table_rd_rec;
 
   assign patch_hold_ready = 1'b1;
-  assign load_take        = hold_patch_valid && (load_count_q[hold_patch_bank] != HELD_CNT_W'(HELD));
-  assign table_wr_en      = load_take && !link_flush;
-  assign table_wr_addr    = {hold_patch_bank, load_count_q[hold_patch_bank][HELD_CNT_W-2:0]};
-  assign table_wr_rec     = '{idx: hold_patch_idx, offset: hold_patch_offset, len_m1: hold_patch_len_m1};
+  assign load_take = hold_patch_valid && (load_count_q[hold_patch_bank] != HELD_CNT_W'(HELD));
+  assign table_wr_en = load_take && !link_flush;
+  assign table_wr_addr = {hold_patch_bank, load_count_q[hold_patch_bank][HELD_CNT_W-2:0]};
+  assign table_wr_rec = '{
+          idx: hold_patch_idx,
+          offset: hold_patch_offset,
+          len_m1: hold_patch_len_m1
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,25 +210,25 @@ module bnh_harq_patch
 
   // TABLE READ AHEAD
   // Records are read in region order into a two-entry queue that feeds the window
-  logic                  active_bank_q;
-  logic                  started_q;
-  logic [HELD_CNT_W-1:0] rd_ptr_q;
-  logic                  rd_pending_q;
-  table_rec_t            ahead_q              [2];
-  logic [           1:0] ahead_count_q;
-  logic                  ahead_pop;
-  logic                  table_left;
-  logic                  exhausted;
-  logic                  ahead_at;
+  logic                        active_bank_q;
+  logic                        started_q;
+  logic       [HELD_CNT_W-1:0] rd_ptr_q;
+  logic                        rd_pending_q;
+  table_rec_t                  ahead_q       [2];
+  logic       [           1:0] ahead_count_q;
+  logic                        ahead_pop;
+  logic                        table_left;
+  logic                        exhausted;
+  logic                        ahead_at;
 
   assign ahead_at = 1'(ahead_count_q - 2'(ahead_pop));
 
-  assign table_left    = rd_ptr_q != load_count_q[active_bank_q];
+  assign table_left = rd_ptr_q != load_count_q[active_bank_q];
   assign table_rd_en   = started_q && table_left && !link_flush && !start_patch_valid &&
       ((2'(ahead_count_q) + 2'(rd_pending_q)) < 2'd2);
   assign table_rd_addr = {active_bank_q, rd_ptr_q[HELD_CNT_W-2:0]};
   // Without a start the table counts as empty, so stray corrections drain as dropped
-  assign exhausted     = !started_q || (!table_left && !rd_pending_q && (ahead_count_q == '0));
+  assign exhausted = !started_q || (!table_left && !rd_pending_q && (ahead_count_q == '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,16 +340,16 @@ module bnh_harq_patch
   end
 
   // STAGE 2: BYTE IN BLOCK AND BLOCK BASE
-  corr_t                  corr_p2;
-  logic                   data_p2;
-  logic [      IDX_W-1:0] first_idx_p2;  // correction byte, or first byte of the lane
-  logic [      IDX_W-1:0] last_idx_p2;  // last byte of the lane
-  logic [      OFF_W-1:0] base_p2;
-  logic [      OFF_W-1:0] size_p2;
-  logic [      SYM_W-1:0] slot_p1;
-  logic                   data_p1;
-  logic [      OFF_W-1:0] base_p1;
-  logic [      OFF_W-1:0] size_p1;
+  corr_t             corr_p2;
+  logic              data_p2;
+  logic  [IDX_W-1:0] first_idx_p2;  // correction byte, or first byte of the lane
+  logic  [IDX_W-1:0] last_idx_p2;  // last byte of the lane
+  logic  [OFF_W-1:0] base_p2;
+  logic  [OFF_W-1:0] size_p2;
+  logic  [SYM_W-1:0] slot_p1;
+  logic              data_p1;
+  logic  [OFF_W-1:0] base_p1;
+  logic  [OFF_W-1:0] size_p1;
 
   assign slot_p1 = corr_p1.done ? mode_last_slot(corr_p1.mode) : corr_p1.slot;
   assign data_p1 = corr_p1.done || ((corr_p1.slot != '0) && (corr_p1.slot <= mode_k(corr_p1.mode)));
@@ -369,25 +373,26 @@ module bnh_harq_patch
 
   always_ff @(posedge clk) begin
     if (p2_free && p1_valid_q) begin
-      corr_p2      <= corr_p1;
-      data_p2      <= data_p1;
-      first_idx_p2 <= corr_p1.done ? IDX_W'(corr_p1.lane) * IDX_W'(LANE_BYTES - 1)
-                                   : data_index(slot_p1, corr_p1.lane, corr_p1.mode);
-      last_idx_p2  <= data_index(slot_p1, corr_p1.lane, corr_p1.mode);
-      base_p2      <= base_p1;
-      size_p2      <= size_p1;
+      corr_p2 <= corr_p1;
+      data_p2 <= data_p1;
+      first_idx_p2 <= corr_p1.done ? IDX_W'(corr_p1.lane) * IDX_W'(LANE_BYTES - 1) : data_index(
+          slot_p1, corr_p1.lane, corr_p1.mode
+      );
+      last_idx_p2 <= data_index(slot_p1, corr_p1.lane, corr_p1.mode);
+      base_p2 <= base_p1;
+      size_p2 <= size_p1;
     end
   end
 
   // STAGE 3: REGION OFFSETS
   /* verilator lint_off UNUSEDSIGNAL */
-  corr_t            corr_p3;  // the slot is spent in stage 2
+  corr_t             corr_p3;  // the slot is spent in stage 2
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             data_p3;
-  logic [OFF_W-1:0] first_p3;
-  logic [OFF_W-1:0] last_p3;
-  logic [OFF_W-1:0] block_start_p3;
-  logic [OFF_W-1:0] block_end_p3;
+  logic              data_p3;
+  logic  [OFF_W-1:0] first_p3;
+  logic  [OFF_W-1:0] last_p3;
+  logic  [OFF_W-1:0] block_start_p3;
+  logic  [OFF_W-1:0] block_end_p3;
 
   always_ff @(posedge clk) begin
     if (p3_free && p2_valid_q) begin
@@ -404,39 +409,44 @@ module bnh_harq_patch
   // The records that can overlap the block of stage 3, in region order. Blocks only increase
   // within a burst, so records leave at the head once they end before the block and enter at
   // the tail from the read-ahead queue, each record once per burst.
-  win_rec_t               win_q      [WINDOW];
-  logic     [WIN_CNT_W-1:0] win_count_q;
-  logic                   win_drop;
-  logic                   win_push;
-  logic                   win_full;
-  logic                   head_ready;
-  logic                   tail_ready;
-  logic     [WIN_CNT_W-1:0] push_at;
-  win_rec_t               push_rec;
-  table_rec_t             ahead_head;
-  logic [$clog2(WINDOW)-1:0] tail_at;
-  logic [OFF_W-1:0]       tail_start;
+  win_rec_t                        win_q       [WINDOW];
+  logic       [     WIN_CNT_W-1:0] win_count_q;
+  logic                            win_drop;
+  logic                            win_push;
+  logic                            win_full;
+  logic                            head_ready;
+  logic                            tail_ready;
+  logic       [     WIN_CNT_W-1:0] push_at;
+  win_rec_t                        push_rec;
+  table_rec_t                      ahead_head;
+  logic       [$clog2(WINDOW)-1:0] tail_at;
+  logic       [         OFF_W-1:0] tail_start;
 
   assign ahead_head = ahead_q[0];
-  assign tail_at    = $clog2(WINDOW)'(win_count_q - WIN_CNT_W'(1));
+  assign tail_at = $clog2(WINDOW)'(win_count_q - WIN_CNT_W'(1));
   assign tail_start = win_q[tail_at].pay_start;
-  assign win_full   = win_count_q == WIN_CNT_W'(WINDOW);
+  assign win_full = win_count_q == WIN_CNT_W'(WINDOW);
   assign head_ready = (win_count_q == '0) || (win_q[0].crc_end > block_start_p3);
-  assign tail_ready = win_full || exhausted || ((win_count_q != '0) && (tail_start >= block_end_p3));
-  assign win_ready  = head_ready && tail_ready;
-  assign win_drop   = p3_valid_q && !head_ready;
-  assign win_push   = p3_valid_q && !win_ready && (ahead_count_q != '0) && (!win_full || win_drop);
-  assign ahead_pop  = win_push && !link_flush && !start_patch_valid;
-  assign push_at    = win_count_q - WIN_CNT_W'(win_drop);
+  assign tail_ready = win_full || exhausted ||
+      ((win_count_q != '0) && (tail_start >= block_end_p3));
+  assign win_ready = head_ready && tail_ready;
+  assign win_drop = p3_valid_q && !head_ready;
+  assign win_push = p3_valid_q && !win_ready && (ahead_count_q != '0) && (!win_full || win_drop);
+  assign ahead_pop = win_push && !link_flush && !start_patch_valid;
+  assign push_at = win_count_q - WIN_CNT_W'(win_drop);
+
+  logic [LEN_W-3:0] len_words;
+
+  assign len_words = ahead_head.len_m1[LEN_W-1:2];
 
   // Payload end, then the CRC field after padding to four bytes
   always_comb begin
-    push_rec.idx       = ahead_head.idx;
-    push_rec.len_m1    = ahead_head.len_m1;
+    push_rec.idx = ahead_head.idx;
+    push_rec.len_m1 = ahead_head.len_m1;
     push_rec.pay_start = OFF_W'(ahead_head.offset);
-    push_rec.pay_end   = OFF_W'(ahead_head.offset) + OFF_W'(ahead_head.len_m1) + OFF_W'(1);
-    push_rec.crc_start = OFF_W'(ahead_head.offset) + ((OFF_W'(ahead_head.len_m1[LEN_W-1:2]) + OFF_W'(1)) << 2);
-    push_rec.crc_end   = OFF_W'(ahead_head.offset) + ((OFF_W'(ahead_head.len_m1[LEN_W-1:2]) + OFF_W'(2)) << 2);
+    push_rec.pay_end = OFF_W'(ahead_head.offset) + OFF_W'(ahead_head.len_m1) + OFF_W'(1);
+    push_rec.crc_start = OFF_W'(ahead_head.offset) + ((OFF_W'(len_words) + OFF_W'(1)) << 2);
+    push_rec.crc_end = OFF_W'(ahead_head.offset) + ((OFF_W'(len_words) + OFF_W'(2)) << 2);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -460,13 +470,13 @@ module bnh_harq_patch
   end
 
   // STAGE 4: PARALLEL COMPARE
-  logic [WINDOW-1:0] pay_hit;
-  logic [WINDOW-1:0] crc_hit;
-  logic [WINDOW-1:0] span_hit;
-  logic [WINDOW-1:0] rec_hit;
-  win_rec_t          hit_rec;
-  logic [HELD_IDX_W-1:0] span_first;
-  logic [HELD_IDX_W-1:0] span_last;
+  logic     [    WINDOW-1:0] pay_hit;
+  logic     [    WINDOW-1:0] crc_hit;
+  logic     [    WINDOW-1:0] span_hit;
+  logic     [    WINDOW-1:0] rec_hit;
+  win_rec_t                  hit_rec;
+  logic     [HELD_IDX_W-1:0] span_first;
+  logic     [HELD_IDX_W-1:0] span_last;
 
   always_comb begin
     hit_rec    = '0;
@@ -483,7 +493,7 @@ module bnh_harq_patch
         span_hit[entry] = 1'b0;
       end
       rec_hit[entry] = pay_hit[entry] || crc_hit[entry];
-      hit_rec = hit_rec | ({$bits(win_rec_t){rec_hit[entry]}} & win_q[entry]);
+      hit_rec = hit_rec | ({$bits(win_rec_t) {rec_hit[entry]}} & win_q[entry]);
     end
 
     // Spans are contiguous in the window, so the first and last set bits name the range
@@ -499,19 +509,19 @@ module bnh_harq_patch
     end
   end
 
-  kind_e                 kind_p4;
-  logic                  failed_p4;
-  logic [     SYM_W-1:0] value_p4;
-  fec_mode_e             mode_p4;
-  logic [ IRS_BLK_W-1:0] block_p4;
-  logic [LANE_IDX_W-1:0] lane_p4;
-  logic [HELD_IDX_W-1:0] idx_p4;
-  logic [     LEN_W-1:0] len_m1_p4;
-  logic [     LEN_W-1:0] byte_p4;  // low bits of the region offset and of its field start
-  logic [     LEN_W-1:0] field_p4;
-  logic                  span_any_p4;
-  logic [HELD_IDX_W-1:0] span_first_p4;
-  logic [HELD_IDX_W-1:0] span_last_p4;
+  kind_e                      kind_p4;
+  logic                       failed_p4;
+  logic      [     SYM_W-1:0] value_p4;
+  fec_mode_e                  mode_p4;
+  logic      [ IRS_BLK_W-1:0] block_p4;
+  logic      [LANE_IDX_W-1:0] lane_p4;
+  logic      [HELD_IDX_W-1:0] idx_p4;
+  logic      [     LEN_W-1:0] len_m1_p4;
+  logic      [     LEN_W-1:0] byte_p4;  // low bits of the region offset and of its field start
+  logic      [     LEN_W-1:0] field_p4;
+  logic                       span_any_p4;
+  logic      [HELD_IDX_W-1:0] span_first_p4;
+  logic      [HELD_IDX_W-1:0] span_last_p4;
 
   always_ff @(posedge clk) begin
     if (p4_free && p3_valid_q && win_ready) begin
@@ -524,35 +534,35 @@ module bnh_harq_patch
       end else begin
         kind_p4 <= KIND_DROP;
       end
-      failed_p4     <= corr_p3.failed;
-      value_p4      <= corr_p3.value;
-      mode_p4       <= corr_p3.mode;
-      block_p4      <= corr_p3.block;
-      lane_p4       <= corr_p3.lane;
-      idx_p4        <= hit_rec.idx;
-      len_m1_p4     <= hit_rec.len_m1;
-      byte_p4       <= first_p3[LEN_W-1:0];
-      field_p4      <= (pay_hit != '0) ? hit_rec.pay_start[LEN_W-1:0] : hit_rec.crc_start[LEN_W-1:0];
-      span_any_p4   <= span_hit != '0;
+      failed_p4 <= corr_p3.failed;
+      value_p4 <= corr_p3.value;
+      mode_p4 <= corr_p3.mode;
+      block_p4 <= corr_p3.block;
+      lane_p4 <= corr_p3.lane;
+      idx_p4 <= hit_rec.idx;
+      len_m1_p4 <= hit_rec.len_m1;
+      byte_p4 <= first_p3[LEN_W-1:0];
+      field_p4 <= (pay_hit != '0) ? hit_rec.pay_start[LEN_W-1:0] : hit_rec.crc_start[LEN_W-1:0];
+      span_any_p4 <= span_hit != '0;
       span_first_p4 <= span_first;
-      span_last_p4  <= span_last;
+      span_last_p4 <= span_last;
     end
   end
 
   // STAGE 5: OFFSET WITHIN THE RECORD
   // The offset is below 4096, so the low bits of both operands give it exactly
-  kind_e                 kind_p5;
-  logic                  failed_p5;
-  logic [     SYM_W-1:0] value_p5;
-  fec_mode_e             mode_p5;
-  logic [ IRS_BLK_W-1:0] block_p5;
-  logic [LANE_IDX_W-1:0] lane_p5;
-  logic [HELD_IDX_W-1:0] idx_p5;
-  logic [     LEN_W-1:0] len_m1_p5;
-  logic [     LEN_W-1:0] rel_p5;  // payload offset, or byte of the CRC field
-  logic                  span_any_p5;
-  logic [HELD_IDX_W-1:0] span_first_p5;
-  logic [HELD_IDX_W-1:0] span_last_p5;
+  kind_e                      kind_p5;
+  logic                       failed_p5;
+  logic      [     SYM_W-1:0] value_p5;
+  fec_mode_e                  mode_p5;
+  logic      [ IRS_BLK_W-1:0] block_p5;
+  logic      [LANE_IDX_W-1:0] lane_p5;
+  logic      [HELD_IDX_W-1:0] idx_p5;
+  logic      [     LEN_W-1:0] len_m1_p5;
+  logic      [     LEN_W-1:0] rel_p5;  // payload offset, or byte of the CRC field
+  logic                       span_any_p5;
+  logic      [HELD_IDX_W-1:0] span_first_p5;
+  logic      [HELD_IDX_W-1:0] span_last_p5;
 
   always_ff @(posedge clk) begin
     if (p5_free && p4_valid_q) begin
@@ -587,13 +597,14 @@ module bnh_harq_patch
   logic [PAY_BEAT_W-1:0] beat_p5;
   logic [BEAT_W_LOG-1:0] byte_lane_p5;
 
-  assign crc_free   = !patch_crc_valid || crc_patch_ready;
-  assign ro_free    = !patch_ro_valid || ro_patch_ready;
-  assign done_free  = !patch_done_valid || done_patch_ready;
-  assign beat_p5    = rel_p5[LEN_W-1:BEAT_W_LOG];
+  assign crc_free = !patch_crc_valid || crc_patch_ready;
+  assign ro_free = !patch_ro_valid || ro_patch_ready;
+  assign done_free = !patch_done_valid || done_patch_ready;
+  assign beat_p5 = rel_p5[LEN_W-1:BEAT_W_LOG];
   assign byte_lane_p5 = rel_p5[BEAT_W_LOG-1:0];
-  assign same_beat  = open_valid_q && (open_idx_q == idx_p5) && (open_beat_q == beat_p5);
-  assign flush_open = open_valid_q && ((kind_p5 == KIND_DONE) || ((kind_p5 == KIND_PAYLOAD) && !same_beat));
+  assign same_beat = open_valid_q && (open_idx_q == idx_p5) && (open_beat_q == beat_p5);
+  assign flush_open = open_valid_q &&
+      ((kind_p5 == KIND_DONE) || ((kind_p5 == KIND_PAYLOAD) && !same_beat));
 
   always_comb begin
     unique case (kind_p5)

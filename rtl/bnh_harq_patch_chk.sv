@@ -1,4 +1,4 @@
-// Bound assertions for the HARQ patch mapper: handshakes, request ranges, beat merges and window cover.
+// Bound assertions for the HARQ patch mapper: handshakes, ranges, beat merges and window cover.
 module bnh_harq_patch_chk
   import bnh_pkg::*;
 #(
@@ -8,65 +8,65 @@ module bnh_harq_patch_chk
     parameter int unsigned WIN_CNT_W = 5,
     parameter int unsigned WINDOW    = 16
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             link_flush,
-    input logic                             hold_patch_valid,
-    input logic                             patch_hold_ready,
-    input logic                             hold_patch_bank,
-    input logic                             start_patch_valid,
-    input logic                             rpl_patch_valid,
-    input logic                             patch_rpl_ready,
-    input logic                             rpl_patch_done,
-    input logic                             rpl_patch_failed,
-    input logic      [                 7:0] rpl_patch_slot,
-    input logic      [                 7:0] rpl_patch_value,
-    input fec_mode_e                        rpl_patch_mode,
-    input logic      [       IRS_BLK_W-1:0] rpl_patch_block,
-    input logic      [      LANE_IDX_W-1:0] rpl_patch_lane,
-    input logic                             patch_crc_valid,
-    input logic                             crc_patch_ready,
-    input logic      [      HELD_IDX_W-1:0] patch_crc_idx,
-    input logic      [           LEN_W-1:0] patch_crc_len_m1,
-    input logic                             patch_crc_trailer,
-    input logic      [           LEN_W-1:0] patch_crc_offset,
-    input logic      [                 7:0] patch_crc_value,
-    input logic                             patch_ro_valid,
-    input logic                             ro_patch_ready,
-    input logic      [      HELD_IDX_W-1:0] patch_ro_idx,
-    input logic      [LEN_W-BEAT_W_LOG-1:0] patch_ro_beat,
-    input logic      [      BEAT_BYTES-1:0] patch_ro_mask,
-    input logic      [          BEAT_W-1:0] patch_ro_xor,
-    input logic                             patch_done_valid,
-    input logic                             done_patch_ready,
-    input logic                             patch_done_failed,
-    input logic                             patch_done_hit,
-    input logic      [      HELD_IDX_W-1:0] patch_done_first,
-    input logic      [      HELD_IDX_W-1:0] patch_done_last,
-    input logic                             started,
-    input logic                             active_bank,
-    input logic      [           CNT_W-1:0] load_count_bank,
-    input logic                             pipe_busy,
-    input logic                             open_valid,
-    input logic                             compare,         // stage 3 passes to stage 4
-    input logic                             compare_done,
-    input logic                             compare_data,
-    input logic      [       IRS_BLK_W-1:0] compare_block,
-    input logic      [           OFF_W-1:0] compare_byte,
-    input logic      [           OFF_W-1:0] block_start,
-    input logic      [           OFF_W-1:0] block_end,
-    input logic      [       WIN_CNT_W-1:0] win_count,
-    input logic      [           OFF_W-1:0] head_crc_end,
-    input logic      [           OFF_W-1:0] tail_start,
-    input logic                             win_drop,
-    input logic                             merge_payload,   // payload correction taken at the output
-    input logic                             merge_flush,
-    input logic      [      HELD_IDX_W-1:0] merge_idx,
-    input logic      [LEN_W-BEAT_W_LOG-1:0] merge_beat,
-    input logic      [           LEN_W-1:0] merge_rel,
-    input logic      [           LEN_W-1:0] merge_len_m1,
-    input logic      [      HELD_IDX_W-1:0] open_idx,
-    input logic      [LEN_W-BEAT_W_LOG-1:0] open_beat
+    input logic clk,
+    input logic rst_n,
+    input logic link_flush,
+    input logic hold_patch_valid,
+    input logic patch_hold_ready,
+    input logic hold_patch_bank,
+    input logic start_patch_valid,
+    input logic rpl_patch_valid,
+    input logic patch_rpl_ready,
+    input logic rpl_patch_done,
+    input logic rpl_patch_failed,
+    input logic [7:0] rpl_patch_slot,
+    input logic [7:0] rpl_patch_value,
+    input fec_mode_e rpl_patch_mode,
+    input logic [IRS_BLK_W-1:0] rpl_patch_block,
+    input logic [LANE_IDX_W-1:0] rpl_patch_lane,
+    input logic patch_crc_valid,
+    input logic crc_patch_ready,
+    input logic [HELD_IDX_W-1:0] patch_crc_idx,
+    input logic [LEN_W-1:0] patch_crc_len_m1,
+    input logic patch_crc_trailer,
+    input logic [LEN_W-1:0] patch_crc_offset,
+    input logic [7:0] patch_crc_value,
+    input logic patch_ro_valid,
+    input logic ro_patch_ready,
+    input logic [HELD_IDX_W-1:0] patch_ro_idx,
+    input logic [LEN_W-BEAT_W_LOG-1:0] patch_ro_beat,
+    input logic [BEAT_BYTES-1:0] patch_ro_mask,
+    input logic [BEAT_W-1:0] patch_ro_xor,
+    input logic patch_done_valid,
+    input logic done_patch_ready,
+    input logic patch_done_failed,
+    input logic patch_done_hit,
+    input logic [HELD_IDX_W-1:0] patch_done_first,
+    input logic [HELD_IDX_W-1:0] patch_done_last,
+    input logic started,
+    input logic active_bank,
+    input logic [CNT_W-1:0] load_count_bank,
+    input logic pipe_busy,
+    input logic open_valid,
+    input logic compare,  // stage 3 passes to stage 4
+    input logic compare_done,
+    input logic compare_data,
+    input logic [IRS_BLK_W-1:0] compare_block,
+    input logic [OFF_W-1:0] compare_byte,
+    input logic [OFF_W-1:0] block_start,
+    input logic [OFF_W-1:0] block_end,
+    input logic [WIN_CNT_W-1:0] win_count,
+    input logic [OFF_W-1:0] head_crc_end,
+    input logic [OFF_W-1:0] tail_start,
+    input logic win_drop,
+    input logic merge_payload,  // payload correction taken at the output
+    input logic merge_flush,
+    input logic [HELD_IDX_W-1:0] merge_idx,
+    input logic [LEN_W-BEAT_W_LOG-1:0] merge_beat,
+    input logic [LEN_W-1:0] merge_rel,
+    input logic [LEN_W-1:0] merge_len_m1,
+    input logic [HELD_IDX_W-1:0] open_idx,
+    input logic [LEN_W-BEAT_W_LOG-1:0] open_beat
 );
 
   logic in_reset;
@@ -79,7 +79,8 @@ module bnh_harq_patch_chk
   a_rpl_stable :
   assert property (@(posedge clk) disable iff (in_reset || after_flush)
       rpl_patch_valid && !patch_rpl_ready |=> rpl_patch_valid && $stable(
-      {rpl_patch_done, rpl_patch_failed, rpl_patch_slot, rpl_patch_value, rpl_patch_mode, rpl_patch_block, rpl_patch_lane}
+      {rpl_patch_done, rpl_patch_failed, rpl_patch_slot, rpl_patch_value, rpl_patch_mode,
+       rpl_patch_block, rpl_patch_lane}
   ))
   else $error("bnh_harq_patch: correction changed while stalled");
 
@@ -133,14 +134,14 @@ module bnh_harq_patch_chk
   else $error("bnh_harq_patch: payload patch past the payload");
 
   a_ro_mask :
-  assert property (@(posedge clk) disable iff (in_reset)
-      patch_ro_valid |-> patch_ro_mask != '0)
+  assert property (@(posedge clk) disable iff (in_reset) patch_ro_valid |-> patch_ro_mask != '0)
   else $error("bnh_harq_patch: beat patch without a byte");
 
   // MERGES
   a_merge_same_beat :
   assert property (@(posedge clk) disable iff (in_reset)
-      merge_payload && open_valid && !merge_flush |-> (open_idx == merge_idx) && (open_beat == merge_beat))
+      merge_payload && open_valid && !merge_flush |->
+      (open_idx == merge_idx) && (open_beat == merge_beat))
   else $error("bnh_harq_patch: correction merged into another record or beat");
 
   a_merge_flush_differs :
@@ -173,7 +174,8 @@ module bnh_harq_patch_chk
 
   a_byte_in_block :
   assert property (@(posedge clk) disable iff (in_reset)
-      compare && !compare_done && compare_data |-> (compare_byte >= block_start) && (compare_byte < block_end))
+      compare && !compare_done && compare_data |->
+      (compare_byte >= block_start) && (compare_byte < block_end))
   else $error("bnh_harq_patch: correction outside its block");
 
   a_window_head :
@@ -187,13 +189,11 @@ module bnh_harq_patch_chk
   else $error("bnh_harq_patch: more held records over one block than the window holds");
 
   a_window_drop :
-  assert property (@(posedge clk) disable iff (in_reset)
-      win_drop |-> head_crc_end <= block_start)
+  assert property (@(posedge clk) disable iff (in_reset) win_drop |-> head_crc_end <= block_start)
   else $error("bnh_harq_patch: record left the window while it overlaps the block");
 
   a_window_started :
-  assert property (@(posedge clk) disable iff (in_reset)
-      compare |-> started)
+  assert property (@(posedge clk) disable iff (in_reset) compare |-> started)
   else $error("bnh_harq_patch: correction compared before the replay started");
 
 endmodule

@@ -30,48 +30,48 @@ module tb_harq_patch;
   end
 
   // DUT
-  logic                  hold_patch_valid;
-  logic                  patch_hold_ready;
-  logic                  hold_patch_bank;
-  logic [HELD_IDX_W-1:0] hold_patch_idx;
-  logic [BYTE_CNT_W-1:0] hold_patch_offset;
-  logic [     LEN_W-1:0] hold_patch_len_m1;
-  logic                  clear_patch_valid;
-  logic                  clear_patch_bank;
-  logic                  start_patch_valid;
-  logic                  start_patch_bank;
-  logic                  link_flush;
-  logic                  rpl_patch_valid;
-  logic                  patch_rpl_ready;
-  logic                  rpl_patch_done;
-  logic                  rpl_patch_failed;
-  logic [           7:0] rpl_patch_slot;
-  logic [           7:0] rpl_patch_value;
-  fec_mode_e             rpl_patch_mode;
-  logic [ IRS_BLK_W-1:0] rpl_patch_block;
-  logic [LANE_IDX_W-1:0] rpl_patch_lane;
-  logic                  patch_crc_valid;
-  logic                  crc_patch_ready;
-  logic [HELD_IDX_W-1:0] patch_crc_idx;
-  logic [     LEN_W-1:0] patch_crc_len_m1;
-  logic                  patch_crc_trailer;
-  logic [     LEN_W-1:0] patch_crc_offset;
-  logic [           7:0] patch_crc_value;
-  logic                  patch_ro_valid;
-  logic                  ro_patch_ready;
-  logic [HELD_IDX_W-1:0] patch_ro_idx;
-  logic [PAY_BEAT_W-1:0] patch_ro_beat;
-  logic [BEAT_BYTES-1:0] patch_ro_mask;
-  logic [    BEAT_W-1:0] patch_ro_xor;
-  logic                  patch_done_valid;
-  logic                  done_patch_ready;
-  logic                  patch_done_failed;
-  fec_mode_e             patch_done_mode;
-  logic [ IRS_BLK_W-1:0] patch_done_block;
-  logic [LANE_IDX_W-1:0] patch_done_lane;
-  logic                  patch_done_hit;
-  logic [HELD_IDX_W-1:0] patch_done_first;
-  logic [HELD_IDX_W-1:0] patch_done_last;
+  logic                       hold_patch_valid;
+  logic                       patch_hold_ready;
+  logic                       hold_patch_bank;
+  logic      [HELD_IDX_W-1:0] hold_patch_idx;
+  logic      [BYTE_CNT_W-1:0] hold_patch_offset;
+  logic      [     LEN_W-1:0] hold_patch_len_m1;
+  logic                       clear_patch_valid;
+  logic                       clear_patch_bank;
+  logic                       start_patch_valid;
+  logic                       start_patch_bank;
+  logic                       link_flush;
+  logic                       rpl_patch_valid;
+  logic                       patch_rpl_ready;
+  logic                       rpl_patch_done;
+  logic                       rpl_patch_failed;
+  logic      [           7:0] rpl_patch_slot;
+  logic      [           7:0] rpl_patch_value;
+  fec_mode_e                  rpl_patch_mode;
+  logic      [ IRS_BLK_W-1:0] rpl_patch_block;
+  logic      [LANE_IDX_W-1:0] rpl_patch_lane;
+  logic                       patch_crc_valid;
+  logic                       crc_patch_ready;
+  logic      [HELD_IDX_W-1:0] patch_crc_idx;
+  logic      [     LEN_W-1:0] patch_crc_len_m1;
+  logic                       patch_crc_trailer;
+  logic      [     LEN_W-1:0] patch_crc_offset;
+  logic      [           7:0] patch_crc_value;
+  logic                       patch_ro_valid;
+  logic                       ro_patch_ready;
+  logic      [HELD_IDX_W-1:0] patch_ro_idx;
+  logic      [PAY_BEAT_W-1:0] patch_ro_beat;
+  logic      [BEAT_BYTES-1:0] patch_ro_mask;
+  logic      [    BEAT_W-1:0] patch_ro_xor;
+  logic                       patch_done_valid;
+  logic                       done_patch_ready;
+  logic                       patch_done_failed;
+  fec_mode_e                  patch_done_mode;
+  logic      [ IRS_BLK_W-1:0] patch_done_block;
+  logic      [LANE_IDX_W-1:0] patch_done_lane;
+  logic                       patch_done_hit;
+  logic      [HELD_IDX_W-1:0] patch_done_first;
+  logic      [HELD_IDX_W-1:0] patch_done_last;
 
   bnh_harq_patch #(
       .BUF_BYTES(BUF_BYTES),
@@ -161,7 +161,7 @@ module tb_harq_patch;
   endfunction
 
   // The ACK, request and IR sections, then fragment and SKIP slots, then END
-  function automatic void build_burst(int unsigned bank);
+  function automatic void build_burst(bit bank);
     int unsigned pos;
     int unsigned limit;
     int unsigned len;
@@ -169,7 +169,9 @@ module tb_harq_patch;
     int unsigned idx_base;
     int unsigned k;
     bursts[bank].recs.delete();
-    unique case (rnd(3))
+    unique case (rnd(
+        3
+    ))
       0: bursts[bank].mode = MODE_RS249;
       1: bursts[bank].mode = MODE_RS239;
       default: bursts[bank].mode = MODE_RS223;
@@ -188,8 +190,8 @@ module tb_harq_patch;
           slot = SLOT_MIN_BYTES;
         end
         if ((rnd(5) < 3) && (bursts[bank].recs.size() < HELD)) begin
-          bursts[bank].recs.push_back(
-              '{idx: (idx_base + bursts[bank].recs.size()) % HARQ_HELD_MAX, offset: pos + SLOT_HEADER, len: len});
+          bursts[bank].recs.push_back('{idx: (idx_base + bursts[bank].recs.size()) % HARQ_HELD_MAX,
+                                      offset: pos + SLOT_HEADER, len: len});
         end
         pos += slot;
       end
@@ -205,7 +207,6 @@ module tb_harq_patch;
   function automatic void build_map(fec_mode_e mode);
     int count;
     int unsigned k;
-    int unsigned lane;
     int unsigned slot;
     k = mode_k_of(mode);
     count = 0;
@@ -216,10 +217,9 @@ module tb_harq_patch;
     end
     for (int unsigned beat = 0; beat < BLOCK_BEATS; beat++) begin
       for (int unsigned pos = 0; pos < BEAT_BYTES; pos++) begin
-        lane = pos / LANE_BYTES;
         slot = beat * LANE_BYTES + pos % LANE_BYTES;
         if ((slot >= 1) && (slot <= k)) begin
-          dmap[lane][slot] = count;
+          dmap[pos/LANE_BYTES][slot] = count;
           count++;
         end
       end
@@ -264,12 +264,12 @@ module tb_harq_patch;
     logic [LANE_IDX_W-1:0] lane;
   } corr_t;
 
-  exp_crc_t  exp_crc[$];
-  exp_ro_t   exp_ro[$];
-  exp_done_t exp_done[$];
-  corr_t     drive_q[$];
-  exp_ro_t   open_ro;
-  bit        open_valid;
+  exp_crc_t    exp_crc    [$];
+  exp_ro_t     exp_ro     [$];
+  exp_done_t   exp_done   [$];
+  corr_t       drive_q    [$];
+  exp_ro_t     open_ro;
+  bit          open_valid;
 
   int unsigned n_corr;
   int unsigned n_payload;
@@ -280,9 +280,9 @@ module tb_harq_patch;
   int unsigned n_done;
   int unsigned n_done_hit;
   int unsigned n_flush;
-  int unsigned n_mode[4];
+  int unsigned n_mode     [4];
 
-  function automatic void model_corr(int unsigned bank, corr_t corr);
+  function automatic void model_corr(bit bank, corr_t corr);
     int unsigned k;
     int unsigned base;
     int unsigned o;
@@ -292,6 +292,7 @@ module tb_harq_patch;
     int unsigned crc_start;
     bit hit;
     exp_done_t done;
+    rec_t rec;
     k = mode_k_of(bursts[bank].mode);
     base = corr.block * IRS_DEPTH * k;
     if (corr.done) begin
@@ -299,12 +300,21 @@ module tb_harq_patch;
         exp_ro.push_back(open_ro);
         open_valid = 0;
       end
-      first = base + dmap[corr.lane][1];
-      last = base + dmap[corr.lane][k];
-      done = '{failed: corr.failed, mode: corr.mode, block: corr.block, lane: corr.lane, hit: 0, first: 0, last: 0};
+      first = base + dmap[int'(corr.lane)][1];
+      last = base + dmap[int'(corr.lane)][k];
+      done = '{
+          failed: corr.failed,
+          mode: corr.mode,
+          block: corr.block,
+          lane: corr.lane,
+          hit: 0,
+          first: 0,
+          last: 0
+      };
       foreach (bursts[bank].recs[r]) begin
-        if ((bursts[bank].recs[r].offset <= last) &&
-            (bursts[bank].recs[r].offset + round4(bursts[bank].recs[r].len) + CRC32_BYTES > first)) begin
+        if ((bursts[bank].recs[r].offset <= last) && (bursts[bank].recs[r].offset + round4(
+                bursts[bank].recs[r].len
+            ) + CRC32_BYTES > first)) begin
           if (!done.hit) begin
             done.first = HELD_IDX_W'(bursts[bank].recs[r].idx);
           end
@@ -320,17 +330,20 @@ module tb_harq_patch;
       n_dropped++;
       return;
     end
-    o = base + dmap[corr.lane][corr.slot];
+    o   = base + dmap[int'(corr.lane)][corr.slot];
     hit = 0;
     foreach (bursts[bank].recs[r]) begin
       crc_start = bursts[bank].recs[r].offset + round4(bursts[bank].recs[r].len);
-      if ((o >= bursts[bank].recs[r].offset) && (o < bursts[bank].recs[r].offset + bursts[bank].recs[r].len)) begin
+      rec = bursts[bank].recs[r];
+      if ((o >= rec.offset) && (o < rec.offset + rec.len)) begin
         hit = 1;
         rel = o - bursts[bank].recs[r].offset;
         n_payload++;
-        exp_crc.push_back('{idx: HELD_IDX_W'(bursts[bank].recs[r].idx), len_m1: LEN_W'(bursts[bank].recs[r].len - 1),
-                            trailer: 0, offset: LEN_W'(rel), value: corr.value});
-        if (open_valid && (open_ro.idx == HELD_IDX_W'(bursts[bank].recs[r].idx)) && (open_ro.beat == PAY_BEAT_W'(rel / BEAT_BYTES))) begin
+        exp_crc.push_back('{idx: HELD_IDX_W'(bursts[bank].recs[r].idx),
+                          len_m1: LEN_W'(bursts[bank].recs[r].len - 1), trailer: 0,
+                          offset: LEN_W'(rel), value: corr.value});
+        if (open_valid && (open_ro.idx == HELD_IDX_W'(rec.idx)) &&
+            (open_ro.beat == PAY_BEAT_W'(rel / BEAT_BYTES))) begin
           open_ro.mask[rel%BEAT_BYTES] = 1'b1;
           open_ro.xor_value[(rel%BEAT_BYTES)*8+:8] ^= corr.value;
           n_merged++;
@@ -339,15 +352,21 @@ module tb_harq_patch;
             exp_ro.push_back(open_ro);
           end
           open_valid = 1;
-          open_ro = '{idx: HELD_IDX_W'(bursts[bank].recs[r].idx), beat: PAY_BEAT_W'(rel / BEAT_BYTES), mask: '0, xor_value: '0};
+          open_ro = '{
+              idx: HELD_IDX_W'(bursts[bank].recs[r].idx),
+              beat: PAY_BEAT_W'(rel / BEAT_BYTES),
+              mask: '0,
+              xor_value: '0
+          };
           open_ro.mask[rel%BEAT_BYTES] = 1'b1;
           open_ro.xor_value[(rel%BEAT_BYTES)*8+:8] = corr.value;
         end
       end else if ((o >= crc_start) && (o < crc_start + CRC32_BYTES)) begin
         hit = 1;
         n_trailer++;
-        exp_crc.push_back('{idx: HELD_IDX_W'(bursts[bank].recs[r].idx), len_m1: LEN_W'(bursts[bank].recs[r].len - 1),
-                            trailer: 1, offset: LEN_W'(o - crc_start), value: corr.value});
+        exp_crc.push_back('{idx: HELD_IDX_W'(bursts[bank].recs[r].idx),
+                          len_m1: LEN_W'(bursts[bank].recs[r].len - 1), trailer: 1,
+                          offset: LEN_W'(o - crc_start), value: corr.value});
       end
     end
     if (!hit) begin
@@ -356,7 +375,7 @@ module tb_harq_patch;
   endfunction
 
   // Kept codewords in block and lane order, each with its corrections in slot order
-  function automatic void make_corrections(int unsigned bank);
+  function automatic void make_corrections(bit bank);
     int unsigned t;
     int unsigned count;
     int unsigned slot;
@@ -374,15 +393,23 @@ module tb_harq_patch;
         if (rnd(3) != 0) begin
           continue;
         end
-        corr = '{done: 0, failed: 0, slot: 0, value: 0, mode: bursts[bank].mode,
-                 block: IRS_BLK_W'(block), lane: LANE_IDX_W'(lane)};
+        corr = '{
+            done: 0,
+            failed: 0,
+            slot: 0,
+            value: 0,
+            mode: bursts[bank].mode,
+            block: IRS_BLK_W'(block),
+            lane: LANE_IDX_W'(lane)
+        };
         if (rnd(10) == 0) begin
           corr.failed = 1;
         end else begin
           count = rnd(t + 8 + 1);
-          slot = 0;
+          slot  = 0;
           for (int unsigned c = 0; c < count; c++) begin
-            slot = (rnd(3) == 0) ? slot + 1 : slot + 1 + rnd(2 * (255 - slot) / (count - c + 1) + 1);
+            slot = (rnd(3) == 0) ? slot + 1 :
+                slot + 1 + rnd(2 * (255 - slot) / (count - c + 1) + 1);
             if (slot > 255) begin
               break;
             end
@@ -414,18 +441,20 @@ module tb_harq_patch;
   end
 
   // Drivers change inputs at the falling edge and see a transfer when ready is high there
-  task automatic load_table(int unsigned bank);
+  task automatic load_table(bit bank);
     @(negedge clk);
     clear_patch_valid = 1'b1;
-    clear_patch_bank  = bank[0];
+    clear_patch_bank  = bank;
     @(negedge clk);
     clear_patch_valid = 1'b0;
     foreach (bursts[bank].recs[r]) begin
-      while (rnd(4) == 0) begin
+      while (rnd(
+          4
+      ) == 0) begin
         @(negedge clk);
       end
       hold_patch_valid  = 1'b1;
-      hold_patch_bank   = bank[0];
+      hold_patch_bank   = bank;
       hold_patch_idx    = HELD_IDX_W'(bursts[bank].recs[r].idx);
       hold_patch_offset = BYTE_CNT_W'(bursts[bank].recs[r].offset);
       hold_patch_len_m1 = LEN_W'(bursts[bank].recs[r].len - 1);
@@ -442,7 +471,9 @@ module tb_harq_patch;
     @(negedge clk);
     while (drive_q.size() != 0) begin
       corr = drive_q.pop_front();
-      while (rnd(100) < gap_pct) begin
+      while (rnd(
+          100
+      ) < gap_pct) begin
         @(negedge clk);
       end
       rpl_patch_valid  = 1'b1;
@@ -466,7 +497,8 @@ module tb_harq_patch;
   initial trace = $test$plusargs("TRACE");
   always @(negedge clk) begin
     if (trace && rpl_patch_valid && patch_rpl_ready) begin
-      $display("%0d in done %0d slot %0d block %0d lane %0d", cyc, rpl_patch_done, rpl_patch_slot, rpl_patch_block, rpl_patch_lane);
+      $display("%0d in done %0d slot %0d block %0d lane %0d", cyc, rpl_patch_done, rpl_patch_slot,
+               rpl_patch_block, rpl_patch_lane);
     end
     if (trace && patch_done_valid && done_patch_ready) begin
       $display("%0d out done block %0d lane %0d", cyc, patch_done_block, patch_done_lane);
@@ -483,10 +515,12 @@ module tb_harq_patch;
         errors++;
       end else begin
         want_crc = exp_crc.pop_front();
-        if (want_crc != {patch_crc_idx, patch_crc_len_m1, patch_crc_trailer, patch_crc_offset, patch_crc_value}) begin
-          $error("tb_harq_patch: CRC request idx %0d len_m1 %0d trailer %0d offset %0d value %02x, want %0d %0d %0d %0d %02x",
-                 patch_crc_idx, patch_crc_len_m1, patch_crc_trailer, patch_crc_offset, patch_crc_value, want_crc.idx,
-                 want_crc.len_m1, want_crc.trailer, want_crc.offset, want_crc.value);
+        if (want_crc != {patch_crc_idx, patch_crc_len_m1, patch_crc_trailer, patch_crc_offset,
+                         patch_crc_value}) begin
+          $error(
+              "tb_harq_patch: CRC request idx %0d len_m1 %0d trailer %0d offset %0d value %02x, want %0d %0d %0d %0d %02x",
+              patch_crc_idx, patch_crc_len_m1, patch_crc_trailer, patch_crc_offset, patch_crc_value,
+              want_crc.idx, want_crc.len_m1, want_crc.trailer, want_crc.offset, want_crc.value);
           errors++;
         end
       end
@@ -499,8 +533,9 @@ module tb_harq_patch;
       end else begin
         want_ro = exp_ro.pop_front();
         if (want_ro != {patch_ro_idx, patch_ro_beat, patch_ro_mask, patch_ro_xor}) begin
-          $error("tb_harq_patch: beat patch idx %0d beat %0d mask %016x, want %0d %0d %016x", patch_ro_idx,
-                 patch_ro_beat, patch_ro_mask, want_ro.idx, want_ro.beat, want_ro.mask);
+          $error("tb_harq_patch: beat patch idx %0d beat %0d mask %016x, want %0d %0d %016x",
+                 patch_ro_idx, patch_ro_beat, patch_ro_mask, want_ro.idx, want_ro.beat,
+                 want_ro.mask);
           errors++;
         end
       end
@@ -515,11 +550,12 @@ module tb_harq_patch;
         errors++;
       end else begin
         want_done = exp_done.pop_front();
-        if (want_done != {patch_done_failed, patch_done_mode, patch_done_block, patch_done_lane, patch_done_hit,
-                          patch_done_first, patch_done_last}) begin
-          $error("tb_harq_patch: done block %0d lane %0d hit %0d first %0d last %0d, want %0d %0d %0d %0d %0d",
-                 patch_done_block, patch_done_lane, patch_done_hit, patch_done_first, patch_done_last,
-                 want_done.block, want_done.lane, want_done.hit, want_done.first, want_done.last);
+        if (want_done != {patch_done_failed, patch_done_mode, patch_done_block, patch_done_lane,
+                          patch_done_hit, patch_done_first, patch_done_last}) begin
+          $error(
+              "tb_harq_patch: done block %0d lane %0d hit %0d first %0d last %0d, want %0d %0d %0d %0d %0d",
+              patch_done_block, patch_done_lane, patch_done_hit, patch_done_first, patch_done_last,
+              want_done.block, want_done.lane, want_done.hit, want_done.first, want_done.last);
           errors++;
         end
       end
@@ -533,8 +569,9 @@ module tb_harq_patch;
       @(negedge clk);
       wait_cycles++;
       if (wait_cycles > DRAIN_LIMIT) begin
-        $error("tb_harq_patch: outputs stalled with %0d CRC requests, %0d beat patches, %0d done records left",
-               exp_crc.size(), exp_ro.size(), exp_done.size());
+        $error(
+            "tb_harq_patch: outputs stalled with %0d CRC requests, %0d beat patches, %0d done records left",
+            exp_crc.size(), exp_ro.size(), exp_done.size());
         errors++;
         break;
       end
@@ -545,7 +582,7 @@ module tb_harq_patch;
   initial begin
     int unsigned seed;
     int unsigned total;
-    int unsigned bank;
+    bit bank;
     if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
     end
@@ -590,23 +627,23 @@ module tb_harq_patch;
     build_burst(0);
     load_table(0);
     for (int unsigned burst = 0; burst < total; burst++) begin
-      bank = burst % 2;
+      bank          = 1'(burst % 2);
       gap_pct       = (rnd(3) == 0) ? 0 : rnd(60);
       crc_busy_pct  = (rnd(3) == 0) ? 0 : rnd(70);
       ro_busy_pct   = (rnd(3) == 0) ? 0 : rnd(70);
       done_busy_pct = (rnd(3) == 0) ? 0 : rnd(70);
       @(negedge clk);
       start_patch_valid = 1'b1;
-      start_patch_bank  = bank[0];
+      start_patch_bank  = bank;
       @(negedge clk);
       start_patch_valid = 1'b0;
       make_corrections(bank);
 
       // The next burst's table loads into the other bank during this replay
-      build_burst(1 - bank);
+      build_burst(!bank);
       fork
         drive_corrections();
-        load_table(1 - bank);
+        load_table(!bank);
       join
       drain();
       repeat (rnd(8)) @(posedge clk);
@@ -618,16 +655,20 @@ module tb_harq_patch;
         link_flush = 1'b1;
         @(negedge clk);
         link_flush = 1'b0;
-        load_table(1 - bank);
+        load_table(!bank);
       end
     end
     repeat (20) @(posedge clk);
 
-    $display("tb_harq_patch: BUF_BYTES %0d IRS_DEPTH %0d seed %0d: %0d bursts (%0d RS249, %0d RS239, %0d RS223), %0d flushes",
-             BUF_BYTES, IRS_DEPTH, seed, total, n_mode[MODE_RS249], n_mode[MODE_RS239], n_mode[MODE_RS223], n_flush);
-    $display("tb_harq_patch: %0d corrections, %0d payload, %0d CRC field, %0d dropped, %0d merged into %0d beat patches, %0d done (%0d over held records)",
-             n_corr, n_payload, n_trailer, n_dropped, n_merged, n_ro, n_done, n_done_hit);
-    if ((n_payload == 0) || (n_trailer == 0) || (n_dropped == 0) || (n_merged == 0) || (n_done_hit == 0) ||
+    $display(
+        "tb_harq_patch: BUF_BYTES %0d IRS_DEPTH %0d seed %0d: %0d bursts (%0d RS249, %0d RS239, %0d RS223), %0d flushes",
+        BUF_BYTES, IRS_DEPTH, seed, total, n_mode[MODE_RS249], n_mode[MODE_RS239],
+        n_mode[MODE_RS223], n_flush);
+    $display(
+        "tb_harq_patch: %0d corrections, %0d payload, %0d CRC field, %0d dropped, %0d merged into %0d beat patches, %0d done (%0d over held records)",
+        n_corr, n_payload, n_trailer, n_dropped, n_merged, n_ro, n_done, n_done_hit);
+    if ((n_payload == 0) || (n_trailer == 0) || (n_dropped == 0) || (n_merged == 0) ||
+        (n_done_hit == 0) ||
         (n_done_hit == n_done)) begin
       $error("tb_harq_patch: a class of correction or done record was never seen");
       errors++;
