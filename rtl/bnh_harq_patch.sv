@@ -582,8 +582,10 @@ module bnh_harq_patch
   end
 
   // OUTPUTS AND BEAT MERGE
-  // A payload correction joins the open beat patch when it falls in the same record and beat;
-  // otherwise, and before every done record, the open patch goes to the reorder store first
+  // A payload correction joins the open beat patch when it falls in the same record and beat,
+  // otherwise the open patch goes to the reorder store first. A done record first sends the open
+  // patch, then waits until every request before it has been taken, so that the verdict logic
+  // never sees a done record ahead of a write into the records it names.
   logic                  crc_free;
   logic                  ro_free;
   logic                  done_free;
@@ -594,6 +596,7 @@ module bnh_harq_patch
   logic [    BEAT_W-1:0] open_xor_q;
   logic                  same_beat;
   logic                  flush_open;
+  logic                  send_open;
   logic [PAY_BEAT_W-1:0] beat_p5;
   logic [BEAT_W_LOG-1:0] byte_lane_p5;
 
@@ -605,12 +608,13 @@ module bnh_harq_patch
   assign same_beat = open_valid_q && (open_idx_q == idx_p5) && (open_beat_q == beat_p5);
   assign flush_open = open_valid_q &&
       ((kind_p5 == KIND_DONE) || ((kind_p5 == KIND_PAYLOAD) && !same_beat));
+  assign send_open = p5_valid_q && flush_open && ro_free && ((kind_p5 == KIND_DONE) || crc_free);
 
   always_comb begin
     unique case (kind_p5)
       KIND_PAYLOAD: out_take = p5_valid_q && crc_free && (!flush_open || ro_free);
       KIND_TRAILER: out_take = p5_valid_q && crc_free;
-      KIND_DONE:    out_take = p5_valid_q && done_free && (!flush_open || ro_free);
+      KIND_DONE:    out_take = p5_valid_q && done_free && crc_free && ro_free && !open_valid_q;
       default:      out_take = p5_valid_q;
     endcase
   end
@@ -631,14 +635,14 @@ module bnh_harq_patch
         patch_crc_valid <= out_take && ((kind_p5 == KIND_PAYLOAD) || (kind_p5 == KIND_TRAILER));
       end
       if (ro_free) begin
-        patch_ro_valid <= out_take && flush_open;
+        patch_ro_valid <= send_open;
       end
       if (done_free) begin
         patch_done_valid <= out_take && (kind_p5 == KIND_DONE);
       end
       if (out_take && (kind_p5 == KIND_PAYLOAD)) begin
         open_valid_q <= 1'b1;
-      end else if (out_take && (kind_p5 == KIND_DONE)) begin
+      end else if (send_open) begin
         open_valid_q <= 1'b0;
       end
     end
@@ -653,7 +657,7 @@ module bnh_harq_patch
       patch_crc_value   <= value_p5;
     end
 
-    if (out_take && flush_open) begin
+    if (send_open) begin
       patch_ro_idx  <= open_idx_q;
       patch_ro_beat <= open_beat_q;
       patch_ro_mask <= open_mask_q;

@@ -149,6 +149,23 @@ module bnh_harq_patch_chk
       merge_payload && merge_flush |-> (open_idx != merge_idx) || (open_beat != merge_beat))
   else $error("bnh_harq_patch: beat patch split within one record and beat");
 
+  // DONE AFTER ITS WRITES
+  // A new done record finds both request outputs empty, so every request of its codeword was taken
+  logic done_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_held_q <= 1'b0;
+    end else begin
+      done_held_q <= patch_done_valid && !done_patch_ready;
+    end
+  end
+
+  a_done_after_writes :
+  assert property (@(posedge clk) disable iff (in_reset)
+      patch_done_valid && !done_held_q |-> !patch_crc_valid && !patch_ro_valid)
+  else $error("bnh_harq_patch: done record ahead of a request of its codeword");
+
   // WINDOW COVER
   // With blocks in order, every held record that can hold a byte of the block is in the window
   // when a correction is compared, so no correction in a held record is dropped

@@ -264,10 +264,16 @@ module tb_harq_patch;
     logic [LANE_IDX_W-1:0] lane;
   } corr_t;
 
-  exp_crc_t    exp_crc    [$];
-  exp_ro_t     exp_ro     [$];
-  exp_done_t   exp_done   [$];
-  corr_t       drive_q    [$];
+  exp_crc_t    exp_crc      [$];
+  exp_ro_t     exp_ro       [$];
+  exp_done_t   exp_done     [$];
+  corr_t       drive_q      [$];
+  int unsigned done_need_crc[$];  // requests modelled before each done record
+  int unsigned done_need_ro [$];
+  int unsigned pushed_crc;
+  int unsigned pushed_ro;
+  int unsigned taken_crc;
+  int unsigned taken_ro;
   exp_ro_t     open_ro;
   bit          open_valid;
 
@@ -280,7 +286,7 @@ module tb_harq_patch;
   int unsigned n_done;
   int unsigned n_done_hit;
   int unsigned n_flush;
-  int unsigned n_mode     [4];
+  int unsigned n_mode       [4];
 
   function automatic void model_corr(bit bank, corr_t corr);
     int unsigned k;
@@ -297,7 +303,10 @@ module tb_harq_patch;
     base = corr.block * IRS_DEPTH * k;
     if (corr.done) begin
       if (open_valid) begin
-        exp_ro.push_back(open_ro);
+        begin
+          exp_ro.push_back(open_ro);
+          pushed_ro++;
+        end
         open_valid = 0;
       end
       first = base + dmap[int'(corr.lane)][1];
@@ -323,6 +332,8 @@ module tb_harq_patch;
         end
       end
       exp_done.push_back(done);
+      done_need_crc.push_back(pushed_crc);
+      done_need_ro.push_back(pushed_ro);
       return;
     end
     n_corr++;
@@ -339,6 +350,7 @@ module tb_harq_patch;
         hit = 1;
         rel = o - bursts[bank].recs[r].offset;
         n_payload++;
+        pushed_crc++;
         exp_crc.push_back('{idx: HELD_IDX_W'(bursts[bank].recs[r].idx),
                           len_m1: LEN_W'(bursts[bank].recs[r].len - 1), trailer: 0,
                           offset: LEN_W'(rel), value: corr.value});
@@ -349,7 +361,10 @@ module tb_harq_patch;
           n_merged++;
         end else begin
           if (open_valid) begin
-            exp_ro.push_back(open_ro);
+            begin
+              exp_ro.push_back(open_ro);
+              pushed_ro++;
+            end
           end
           open_valid = 1;
           open_ro = '{
@@ -364,6 +379,7 @@ module tb_harq_patch;
       end else if ((o >= crc_start) && (o < crc_start + CRC32_BYTES)) begin
         hit = 1;
         n_trailer++;
+        pushed_crc++;
         exp_crc.push_back('{idx: HELD_IDX_W'(bursts[bank].recs[r].idx),
                           len_m1: LEN_W'(bursts[bank].recs[r].len - 1), trailer: 1,
                           offset: LEN_W'(o - crc_start), value: corr.value});
@@ -509,12 +525,21 @@ module tb_harq_patch;
     exp_crc_t  want_crc;
     exp_ro_t   want_ro;
     exp_done_t want_done;
+    // A done record is shown only once every request modelled before it has been taken
+    if (rst_n && patch_done_valid && (done_need_crc.size() != 0) &&
+        ((taken_crc < done_need_crc[0]) || (taken_ro < done_need_ro[0]))) begin
+      $error(
+          "tb_harq_patch: done record shown with %0d CRC requests and %0d beat patches not taken",
+          done_need_crc[0] - taken_crc, done_need_ro[0] - taken_ro);
+      errors++;
+    end
     if (rst_n && patch_crc_valid && crc_patch_ready) begin
       if (exp_crc.size() == 0) begin
         $error("tb_harq_patch: unexpected CRC request for record %0d", patch_crc_idx);
         errors++;
       end else begin
         want_crc = exp_crc.pop_front();
+        taken_crc++;
         if (want_crc != {patch_crc_idx, patch_crc_len_m1, patch_crc_trailer, patch_crc_offset,
                          patch_crc_value}) begin
           $error(
@@ -532,6 +557,7 @@ module tb_harq_patch;
         errors++;
       end else begin
         want_ro = exp_ro.pop_front();
+        taken_ro++;
         if (want_ro != {patch_ro_idx, patch_ro_beat, patch_ro_mask, patch_ro_xor}) begin
           $error("tb_harq_patch: beat patch idx %0d beat %0d mask %016x, want %0d %0d %016x",
                  patch_ro_idx, patch_ro_beat, patch_ro_mask, want_ro.idx, want_ro.beat,
@@ -550,6 +576,8 @@ module tb_harq_patch;
         errors++;
       end else begin
         want_done = exp_done.pop_front();
+        void'(done_need_crc.pop_front());
+        void'(done_need_ro.pop_front());
         if (want_done != {patch_done_failed, patch_done_mode, patch_done_block, patch_done_lane,
                           patch_done_hit, patch_done_first, patch_done_last}) begin
           $error(
