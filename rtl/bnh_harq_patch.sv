@@ -153,10 +153,6 @@ module bnh_harq_patch
     return beat_base + lane_base + IDX_W'(pos);
   endfunction
 
-  function automatic logic [SYM_W-1:0] mode_last_slot(fec_mode_e mode);
-    return mode_k(mode);
-  endfunction
-
   // RECORD TABLE
   logic       [HELD_CNT_W-1:0] load_count_q  [2];
   logic                        load_take;
@@ -351,7 +347,7 @@ module bnh_harq_patch
   logic  [OFF_W-1:0] base_p1;
   logic  [OFF_W-1:0] size_p1;
 
-  assign slot_p1 = corr_p1.done ? mode_last_slot(corr_p1.mode) : corr_p1.slot;
+  assign slot_p1 = corr_p1.done ? mode_k(corr_p1.mode) : corr_p1.slot;
   assign data_p1 = corr_p1.done || ((corr_p1.slot != '0) && (corr_p1.slot <= mode_k(corr_p1.mode)));
 
   always_comb begin
