@@ -3,7 +3,8 @@ module bnh_irs_dec
   import bnh_pkg::*;
   import bnh_rs_pkg::*;
 #(
-    parameter int unsigned IRS_DEPTH = 16
+    parameter  int unsigned IRS_DEPTH = 16,
+    localparam int unsigned CW_CNT_W  = $clog2(IRS_DEPTH_MAX) + 1
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -13,14 +14,22 @@ module bnh_irs_dec
     input  logic                       hrx_dec_last,
     input  logic                       hrx_dec_trunc,
     input  fec_mode_e                  hrx_dec_mode,
+    input  logic                       hqr_dec_en,          // taken with each burst's first beat
+    input  logic      [KEEP_CNT_W-1:0] hqr_dec_limit,       // taken with each burst's first beat
     output logic                       dec_rxc_valid,
     output logic      [    BEAT_W-1:0] dec_rxc_data,
     output logic      [BEAT_BYTES-1:0] dec_rxc_fail,
+    output logic      [BEAT_BYTES-1:0] dec_rxc_suspect,
+    output logic                       dec_rxc_kept,
     output logic                       dec_rxc_first,
     output logic                       dec_rxc_last,
     output logic                       dec_la_stat_valid,
     output dec_stat_t                  dec_la_stat,
-    output cnt_inc_t                   dec_csr_cnt
+    output cnt_inc_t                   dec_csr_cnt,
+    output logic                       dec_hqr_valid,
+    output keep_cw_t                   dec_hqr_cw,
+    output logic      [  CW_CNT_W-1:0] dec_hqr_kept_inc,    // codewords kept, per block
+    output logic      [  CW_CNT_W-1:0] dec_hqr_notkept_inc  // failed codewords not kept, per block
 );
 
   localparam int unsigned D = IRS_DEPTH;
@@ -43,22 +52,29 @@ module bnh_irs_dec
   typedef logic [RS_T_MAX-1:0][SYM_W-1:0] om_t;
 
   typedef struct packed {
-    logic [RAM_AW-1:0]  base;    // buffer address of beat 0
-    fec_mode_e          mode;
-    logic               coded;
-    logic               trunc;   // every codeword reported failed
-    logic [NBEAT_W-1:0] beats;   // beats received
-    logic               rfirst;  // first block of the region
-    logic               rlast;   // last block of the region
+    logic [RAM_AW-1:0]     base;    // buffer address of beat 0
+    fec_mode_e             mode;
+    logic                  coded;
+    logic                  trunc;   // every codeword reported failed
+    logic [NBEAT_W-1:0]    beats;   // beats received
+    logic                  rfirst;  // first block of the region
+    logic                  rlast;   // last block of the region
+    logic                  harq;    // HARQ on for the region
+    logic [KEEP_CNT_W-1:0] limit;   // codewords the kept store takes in the region
+    logic [IRS_BLK_W-1:0]  index;   // block of the region
   } desc_t;
 
   // INPUT REGISTER
-  logic      in_valid_q;
-  beat_t     in_data_q;
-  logic      in_first_q;
-  logic      in_last_q;
-  logic      in_trunc_q;
-  fec_mode_e in_mode_q;
+  logic                       in_valid_q;
+  beat_t                      in_data_q;
+  logic                       in_first_q;
+  logic                       in_last_q;
+  logic                       in_trunc_q;
+  fec_mode_e                  in_mode_q;
+
+  // HARQ settings of the region of the registered beat
+  logic                       in_harq_q;
+  logic      [KEEP_CNT_W-1:0] in_limit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,6 +83,8 @@ module bnh_irs_dec
       in_last_q  <= 1'b0;
       in_trunc_q <= 1'b0;
       in_mode_q  <= MODE_OFF;
+      in_harq_q  <= 1'b0;
+      in_limit_q <= '0;
     end else begin
       in_valid_q <= hrx_dec_valid;
       if (hrx_dec_valid) begin
@@ -74,6 +92,10 @@ module bnh_irs_dec
         in_last_q  <= hrx_dec_last;
         in_trunc_q <= hrx_dec_trunc;
         in_mode_q  <= hrx_dec_mode;
+      end
+      if (hrx_dec_valid && hrx_dec_first) begin
+        in_harq_q  <= hqr_dec_en;
+        in_limit_q <= hqr_dec_limit;
       end
     end
   end
@@ -85,21 +107,24 @@ module bnh_irs_dec
   end
 
   // BLOCK TRACKING
-  fec_mode_e              region_mode_q;
-  logic      [BIDX_W-1:0] bidx_q;
-  logic      [RAM_AW-1:0] wr_ptr_q;
-  logic      [RAM_AW-1:0] blk_base_q;
-  logic                   region_head_q;  // next block is the region's first
-  fec_mode_e              blk_mode;
-  logic      [BIDX_W-1:0] blk_beat;
-  logic                   blk_coded;
-  logic                   blk_end;
-  logic                   blk_trunc;
-  beat_t                  wr_beat;
-  desc_t                  push_desc;
+  fec_mode_e                 region_mode_q;
+  logic      [   BIDX_W-1:0] bidx_q;
+  logic      [   RAM_AW-1:0] wr_ptr_q;
+  logic      [   RAM_AW-1:0] blk_base_q;
+  logic                      region_head_q;  // next block is the region's first
+  logic      [IRS_BLK_W-1:0] blk_index_q;
+  logic      [IRS_BLK_W-1:0] blk_index;
+  fec_mode_e                 blk_mode;
+  logic      [   BIDX_W-1:0] blk_beat;
+  logic                      blk_coded;
+  logic                      blk_end;
+  logic                      blk_trunc;
+  beat_t                     wr_beat;
+  desc_t                     push_desc;
 
   assign blk_mode = in_first_q ? in_mode_q : region_mode_q;
   assign blk_beat = in_first_q ? '0 : bidx_q;
+  assign blk_index = in_first_q ? '0 : blk_index_q;
   assign blk_coded = blk_mode != MODE_OFF;
   assign blk_end = in_valid_q && ((blk_beat == BIDX_W'(BLOCK_BEATS - 1)) || in_last_q);
   assign blk_trunc = blk_coded && in_last_q && (in_trunc_q || (blk_beat != BIDX_W'(BLOCK_BEATS - 1)));
@@ -121,12 +146,14 @@ module bnh_irs_dec
       wr_ptr_q      <= '0;
       blk_base_q    <= '0;
       region_head_q <= 1'b0;
+      blk_index_q   <= '0;
     end else if (in_valid_q) begin
       region_mode_q <= blk_mode;
       wr_ptr_q      <= wr_ptr_q + RAM_AW'(1);
       if (blk_beat == '0) begin
         blk_base_q <= wr_ptr_q;
       end
+      blk_index_q <= blk_end ? (blk_index + IRS_BLK_W'(1)) : blk_index;
       if (blk_end) begin
         bidx_q        <= '0;
         region_head_q <= 1'b0;
@@ -144,7 +171,10 @@ module bnh_irs_dec
           trunc: blk_trunc,
           beats: NBEAT_W'(blk_beat) + NBEAT_W'(1),
           rfirst: in_first_q || region_head_q,
-          rlast: in_last_q
+          rlast: in_last_q,
+          harq: in_harq_q,
+          limit: in_limit_q,
+          index: blk_index
       };
 
   // DELAY BUFFER
@@ -166,30 +196,34 @@ module bnh_irs_dec
   );
 
   // SYNDROMES AND BM
-  logic                                      bm_start_q;
-  logic                                      bm_busy_q;
-  logic                                      bm_done_q;  // result waits for the root count stage
-  logic                                      cnt_load;
-  logic      [  5:0]                         bm_iter_q;
-  logic      [  5:0]                         bm_roots;  // 2t of the running block
-  fec_mode_e                                 bm_mode_q;
+  logic bm_start_q;
+  logic bm_store_q;  // the block's syndromes go to the store
+  logic bm_busy_q;
+  logic bm_done_q;  // result waits for the root count stage
+  logic cnt_load;
+  logic [5:0] bm_iter_q;
+  logic [5:0] bm_roots;  // 2t of the running block
+  fec_mode_e bm_mode_q;
 
-  logic      [D-1:0][PAR_MAX-1:0][SYM_W-1:0] syn;
-  lam_t      [D-1:0]                         bm_lam;
-  om_t       [D-1:0]                         bm_om;
-  logic      [D-1:0][        5:0]            bm_len;
+  logic [D-1:0][HARQ_SYN_MAX-1:0][SYM_W-1:0] syn_all;
+  logic [D-1:0][PAR_MAX-1:0][SYM_W-1:0] syn;
+  lam_t [D-1:0] bm_lam;
+  om_t [D-1:0] bm_om;
+  logic [D-1:0][5:0] bm_len;
 
   assign bm_roots = mode_roots(bm_mode_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bm_start_q <= 1'b0;
+      bm_store_q <= 1'b0;
       bm_busy_q  <= 1'b0;
       bm_done_q  <= 1'b0;
       bm_iter_q  <= '0;
       bm_mode_q  <= MODE_OFF;
     end else begin
       bm_start_q <= blk_end && blk_coded && !blk_trunc;
+      bm_store_q <= blk_end && blk_coded && !blk_trunc && in_harq_q;
       if (blk_end && blk_coded && !blk_trunc) begin
         bm_mode_q <= blk_mode;
       end
@@ -217,16 +251,20 @@ module bnh_irs_dec
       assign lane_sym[m] = wr_beat[P*lane+m];
     end
 
+    // S_0 to S_47 in every mode; the BM takes the first 2t
     bnh_rs_syndrome #(
-        .P(P)
+        .P      (P),
+        .NUM_SYN(HARQ_SYN_MAX)
     ) u_syndrome (
         .clk        (clk),
         .rst_n      (rst_n),
         .beat_en    (in_valid_q && blk_coded),
         .block_start(blk_beat == '0),
         .sym        (lane_sym),
-        .syn        (syn[lane])
+        .syn        (syn_all[lane])
     );
+
+    assign syn[lane] = syn_all[lane][PAR_MAX-1:0];
 
     bnh_rs_bm u_bm (
         .clk   (clk),
@@ -388,16 +426,66 @@ module bnh_irs_dec
     end
   end
 
+  // KEEP DECISION
+  // A block's failed and suspect codewords are kept all or none, while the region's count stays
+  // within its limit
+  logic [         D-1:0] head_suspect;
+  logic [    LANE_W-1:0] head_flagged;
+  logic                  head_harq;
+  logic                  head_keep;
+  logic [KEEP_CNT_W-1:0] keep_base;
+  logic [  KEEP_CNT_W:0] keep_sum;
+  logic [KEEP_CNT_W-1:0] keep_total_q;
+
+  assign head_harq = head.harq && head.coded;
+
+  always_comb begin
+    head_flagged = '0;
+    for (int unsigned lane = 0; lane < D; lane++) begin
+      head_suspect[lane] = head_harq && !head.trunc && (head.mode == MODE_RS249) &&
+          !ready_fail_q[lane] && (ready_len_q[lane] == 6'(SUSPECT_T));
+      head_flagged += LANE_W'(ready_fail_q[lane] || head_suspect[lane]);
+    end
+    if (head.trunc) begin
+      head_flagged = LANE_W'(D);
+    end
+  end
+
+  assign keep_base = head.rfirst ? '0 : keep_total_q;
+  assign keep_sum = (KEEP_CNT_W + 1)'(keep_base) + (KEEP_CNT_W + 1)'(head_flagged);
+  assign head_keep = head_harq && !head.trunc && (head_flagged != '0) &&
+      (keep_sum <= (KEEP_CNT_W + 1)'(head.limit));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_total_q <= '0;
+    end else if (pop) begin
+      keep_total_q <= head_keep ? KEEP_CNT_W'(keep_sum) : keep_base;
+    end
+  end
+
   // OUTPUT SEQUENCER
   logic                    act_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The HARQ settings are read at the head of the queue only
   desc_t                   cur_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic       [BIDX_W-1:0] ob_q;
   logic       [     D-1:0] cur_fail_q;
+  logic       [     D-1:0] cur_suspect_q;
+  logic                    cur_keep_q;
+  logic                    cur_drop_q;  // failed or suspect codewords not kept
+  logic                    cur_stored_q;  // syndromes in the store
+  logic                    cur_capture_q;  // kept with a suspect codeword
   logic       [BIDX_W-1:0] cur_last_ob;
+  logic       [BIDX_W-1:0] cur_read_last;
   logic       [BIDX_W-1:0] cur_data_last;
   logic                    cur_part;
   logic                    head_ready;
   logic                    issue_last;
+  logic                    issue_data;
   slot_beat_e              issue_type;
 
   assign cur_data_last = BIDX_W'(mode_k(cur_q.mode) >> P_LOG);
@@ -409,7 +497,11 @@ module bnh_irs_dec
   assign cur_got_last = BIDX_W'(cur_q.beats - NBEAT_W'(1));
   assign cur_last_ob = !cur_q.coded ? cur_got_last :
       (cur_q.trunc && (cur_got_last < cur_data_last)) ? cur_got_last : cur_data_last;
-  assign issue_last = act_q && (ob_q == cur_last_ob);
+  // A kept suspect needs every slot searched, so its block also reads its parity beats. The added
+  // beats go through Chien and Forney and not to the packer.
+  assign cur_read_last = cur_capture_q ? BIDX_W'(BLOCK_BEATS - 1) : cur_last_ob;
+  assign issue_last = act_q && (ob_q == cur_read_last);
+  assign issue_data = act_q && (ob_q <= cur_last_ob);
 
   // A region's last block is never chained, so that a flush beat has a free output cycle
   assign head_ready = head_valid && (!head.coded || head.trunc || ready_valid_q);
@@ -418,15 +510,25 @@ module bnh_irs_dec
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_q      <= 1'b0;
-      ob_q       <= '0;
-      cur_fail_q <= '0;
-      cur_q      <= '0;
+      act_q         <= 1'b0;
+      ob_q          <= '0;
+      cur_fail_q    <= '0;
+      cur_q         <= '0;
+      cur_suspect_q <= '0;
+      cur_keep_q    <= 1'b0;
+      cur_drop_q    <= 1'b0;
+      cur_stored_q  <= 1'b0;
+      cur_capture_q <= 1'b0;
     end else if (pop) begin
-      act_q      <= 1'b1;
-      ob_q       <= '0;
-      cur_q      <= head;
-      cur_fail_q <= !head.coded ? '0 : head.trunc ? '1 : ready_fail_q;
+      act_q         <= 1'b1;
+      ob_q          <= '0;
+      cur_q         <= head;
+      cur_fail_q    <= !head.coded ? '0 : head.trunc ? '1 : ready_fail_q;
+      cur_suspect_q <= head_suspect;
+      cur_keep_q    <= head_keep;
+      cur_drop_q    <= head_harq && !head_keep && (head_flagged != '0);
+      cur_stored_q  <= head_harq && !head.trunc;
+      cur_capture_q <= head_keep && (head_suspect != '0);
     end else if (issue_last) begin
       act_q <= 1'b0;
     end else if (act_q) begin
@@ -446,7 +548,7 @@ module bnh_irs_dec
     end
   end
 
-  assign rd_en   = act_q;
+  assign rd_en   = issue_data;
   assign rd_addr = cur_q.base + RAM_AW'(ob_q);
 
   // BLOCK STATISTICS
@@ -472,12 +574,22 @@ module bnh_irs_dec
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_la_stat_valid <= 1'b0;
-      dec_la_stat       <= '0;
-      dec_csr_cnt       <= '0;
+      dec_la_stat_valid   <= 1'b0;
+      dec_la_stat         <= '0;
+      dec_csr_cnt         <= '0;
+      dec_hqr_kept_inc    <= '0;
+      dec_hqr_notkept_inc <= '0;
     end else begin
-      dec_la_stat_valid <= pop && head.coded;
-      dec_csr_cnt       <= '0;
+      dec_la_stat_valid   <= pop && head.coded;
+      dec_csr_cnt         <= '0;
+      dec_hqr_kept_inc    <= '0;
+      dec_hqr_notkept_inc <= '0;
+      if (pop && head_keep) begin
+        dec_hqr_kept_inc <= CW_CNT_W'(head_flagged);
+      end
+      if (pop && head_harq && !head_keep) begin
+        dec_hqr_notkept_inc <= head.trunc ? CW_CNT_W'(D) : CW_CNT_W'(stat_failed);
+      end
       if (pop && head.coded) begin
         dec_la_stat.codewords <= 5'(D);
         if (head.trunc) begin
@@ -515,12 +627,23 @@ module bnh_irs_dec
 
   // CORRECTION PIPELINE
   typedef struct packed {
-    logic         valid;
-    slot_beat_e   btype;
-    logic         rfirst;
-    logic         rlast;
-    logic         correct;  // coded and decoded, FEC off beats pass unchanged
-    logic [D-1:0] fail;
+    logic                 valid;    // data beat for the packer
+    slot_beat_e           btype;
+    logic                 rfirst;
+    logic                 rlast;
+    logic                 correct;  // coded and decoded, FEC off beats pass unchanged
+    logic [D-1:0]         fail;
+    logic [D-1:0]         suspect;
+    logic                 keep;
+    logic                 drop;
+    logic                 chien;    // any beat read, added parity beats included
+    logic                 first;
+    logic                 last;     // last beat read for the block
+    logic [BIDX_W-1:0]    beat;
+    logic                 stored;
+    logic                 capture;
+    fec_mode_e            mode;
+    logic [IRS_BLK_W-1:0] index;
   } tag_t;
 
   tag_t tag_q[3];
@@ -528,6 +651,7 @@ module bnh_irs_dec
   beat_t data_3_q;
   beat_t corrected;
   logic [BEAT_BYTES-1:0] byte_fail;
+  logic [BEAT_BYTES-1:0] byte_suspect;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -536,12 +660,23 @@ module bnh_irs_dec
       end
     end else begin
       tag_q[0] <= '{
-          valid: act_q,
+          valid: issue_data,
           btype: issue_type,
           rfirst: cur_q.rfirst && (ob_q == '0),
-          rlast: cur_q.rlast && issue_last,
+          rlast: cur_q.rlast && issue_data && (ob_q == cur_last_ob),
           correct: cur_q.coded,
-          fail: cur_fail_q
+          fail: cur_fail_q,
+          suspect: cur_suspect_q,
+          keep: cur_keep_q,
+          drop: cur_drop_q,
+          chien: act_q,
+          first: ob_q == '0,
+          last: issue_last,
+          beat: ob_q,
+          stored: cur_stored_q,
+          capture: cur_capture_q,
+          mode: cur_q.mode,
+          index: cur_q.index
       };
       tag_q[1] <= tag_q[0];
       tag_q[2] <= tag_q[1];
@@ -563,6 +698,7 @@ module bnh_irs_dec
         corrected[P*lane+m] = data_3_q[P*lane+m] ^
             ((tag_q[2].correct && !tag_q[2].fail[lane]) ? lane_err[lane][m] : '0);
         byte_fail[P*lane+m] = tag_q[2].fail[lane];
+        byte_suspect[P*lane+m] = tag_q[2].suspect[lane];
       end
     end
   end
@@ -570,19 +706,48 @@ module bnh_irs_dec
   bnh_irs_dec_pack #(
       .IRS_DEPTH(IRS_DEPTH)
   ) u_pack (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (tag_q[2].valid),
-      .in_type  (tag_q[2].btype),
-      .in_first (tag_q[2].rfirst),
-      .in_last  (tag_q[2].rlast),
-      .in_data  (corrected),
-      .in_fail  (byte_fail),
-      .out_valid(dec_rxc_valid),
-      .out_data (dec_rxc_data),
-      .out_fail (dec_rxc_fail),
-      .out_first(dec_rxc_first),
-      .out_last (dec_rxc_last)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (tag_q[2].valid),
+      .in_type    (tag_q[2].btype),
+      .in_first   (tag_q[2].rfirst),
+      .in_last    (tag_q[2].rlast),
+      .in_data    (corrected),
+      .in_fail    (byte_fail),
+      .in_suspect (byte_suspect),
+      .in_keep    (tag_q[2].keep),
+      .in_drop    (tag_q[2].drop),
+      .out_valid  (dec_rxc_valid),
+      .out_data   (dec_rxc_data),
+      .out_fail   (dec_rxc_fail),
+      .out_suspect(dec_rxc_suspect),
+      .out_kept   (dec_rxc_kept),
+      .out_first  (dec_rxc_first),
+      .out_last   (dec_rxc_last)
+  );
+
+  // KEPT CODEWORDS
+  bnh_irs_dec_keep #(
+      .IRS_DEPTH(IRS_DEPTH)
+  ) u_keep (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .snap_en      (bm_store_q),
+      .snap_syn     (syn_all),
+      .beat_valid   (tag_q[2].chien),
+      .beat_first   (tag_q[2].first),
+      .beat_last    (tag_q[2].last),
+      .beat_index   (tag_q[2].beat),
+      .beat_err     (lane_err),
+      .blk_stored   (tag_q[2].stored),
+      .blk_keep     (tag_q[2].keep),
+      .blk_capture  (tag_q[2].capture),
+      .blk_fail     (tag_q[2].fail),
+      .blk_suspect  (tag_q[2].suspect),
+      .blk_mode     (tag_q[2].mode),
+      .blk_index    (tag_q[2].index),
+      .dec_hqr_valid(dec_hqr_valid),
+      .dec_hqr_cw   (dec_hqr_cw)
   );
 
 endmodule

@@ -496,22 +496,33 @@ module bnh_top
   bnh_irs_dec #(
       .IRS_DEPTH(IRS_DEPTH)
   ) u_irs_dec (
-      .clk              (clk),
-      .rst_n            (rst_core_n),
-      .hrx_dec_valid    (hrx_dec_valid),
-      .hrx_dec_data     (hrx_dec_data),
-      .hrx_dec_first    (hrx_dec_first),
-      .hrx_dec_last     (hrx_dec_last),
-      .hrx_dec_trunc    (hrx_dec_trunc),
-      .hrx_dec_mode     (hrx_dec_mode),
-      .dec_rxc_valid    (dec_rxc_valid),
-      .dec_rxc_data     (dec_rxc_data),
-      .dec_rxc_fail     (dec_rxc_fail),
-      .dec_rxc_first    (dec_rxc_first),
-      .dec_rxc_last     (dec_rxc_last),
-      .dec_la_stat_valid(dec_la_stat_valid),
-      .dec_la_stat      (dec_la_stat),
-      .dec_csr_cnt      (dec_csr_cnt)
+      .clk                (clk),
+      .rst_n              (rst_core_n),
+      .hrx_dec_valid      (hrx_dec_valid),
+      .hrx_dec_data       (hrx_dec_data),
+      .hrx_dec_first      (hrx_dec_first),
+      .hrx_dec_last       (hrx_dec_last),
+      .hrx_dec_trunc      (hrx_dec_trunc),
+      .hrx_dec_mode       (hrx_dec_mode),
+      .hqr_dec_en         (1'b0),
+      .hqr_dec_limit      ('0),
+      .dec_rxc_valid      (dec_rxc_valid),
+      .dec_rxc_data       (dec_rxc_data),
+      .dec_rxc_fail       (dec_rxc_fail),
+      .dec_rxc_first      (dec_rxc_first),
+      .dec_rxc_last       (dec_rxc_last),
+      .dec_la_stat_valid  (dec_la_stat_valid),
+      .dec_la_stat        (dec_la_stat),
+      .dec_csr_cnt        (dec_csr_cnt),
+      // Kept-codeword outputs stay open until the kept store is added
+      /* verilator lint_off PINCONNECTEMPTY */
+      .dec_rxc_suspect    (),
+      .dec_rxc_kept       (),
+      .dec_hqr_valid      (),
+      .dec_hqr_cw         (),
+      .dec_hqr_kept_inc   (),
+      .dec_hqr_notkept_inc()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   bnh_rxchk #(
