@@ -92,6 +92,8 @@ class Burst:
         self.miscorrected = 0
         self.harq = 0
         self.limit = 0
+        self.fail_counts = set()  # error counts of the lanes made to fail
+        self.wrong_suspects = 0
         self.coded = self.encode()
 
     # slot positions that carry data, in stream order within a block
@@ -183,6 +185,7 @@ class Burst:
                 rx[s - 1] ^= v
             if not decode_lane(rx, self.k)[0]:
                 self.set_lane_errors(blk, lane, pattern)
+                self.fail_counts.add(count)
                 return
         sys.exit("no failing pattern found")
 
@@ -237,6 +240,8 @@ class Burst:
                     cw_corrected += nerr > 0
                     if cw != clean:
                         self.miscorrected += 1
+                        if self.harq and self.mode == "RS249" and nerr == SUSPECT_T:
+                            self.wrong_suspects += 1
                 status.append(ok)
                 lane_suspect.append(bool(self.harq) and self.mode == "RS249" and ok and
                                     nerr == SUSPECT_T)
@@ -385,9 +390,10 @@ def harq_bursts(depth, rng):
         t = (255 - MODES[mode][1]) // 2
         # t+1 to t+8 errors, errors in parity slots, then a block without errors
         b = harq_burst(depth, mode, 4 if mode == "RS249" else 3, rng)
+        step = depth // 8
         for lane in range(depth):
-            if lane % 2 == 0:
-                b.failing_errors(0, lane, t + 1 + (lane // 2) % 8)
+            if lane % step == 0:
+                b.failing_errors(0, lane, t + 1 + lane // step)
             else:
                 b.lane_errors(0, lane, rng.randint(0, t))
             if lane % 3 == 0:
@@ -489,9 +495,15 @@ def main():
                 n, sus = b.write(f)
                 offers += n
                 suspects += sus
+        for mode in ("RS249", "RS239", "RS223"):
+            t = (255 - MODES[mode][1]) // 2
+            counts = set().union(*(b.fail_counts for b in bursts if b.mode == mode))
+            if not set(range(t + 1, t + 9)) <= counts:
+                sys.exit("%s: no failed codeword with some of t+1 to t+8 errors" % mode)
         mis = sum(b.miscorrected for b in bursts)
-        print("%s: %d bursts, %d miscorrected codewords, %d offered codewords (%d suspect)" % (
-            path, len(bursts), mis, offers, suspects))
+        wrong = sum(b.wrong_suspects for b in bursts)
+        print("%s: %d bursts, %d miscorrected codewords, %d offered codewords (%d suspect), %d suspect"
+              " codewords corrected wrongly" % (path, len(bursts), mis, offers, suspects, wrong))
 
 
 if __name__ == "__main__":
