@@ -47,7 +47,11 @@ module bnh_irs_dec_chk
     input logic                       tag_chien,
     input logic                       tag_capture,
     input logic                       snap_en,
-    input logic                       snap_busy,
+    input logic      [           2:0] snap_slot,
+    input logic                       slot_free,           // read-out over, block not kept
+    input logic      [           2:0] free_slot,
+    input logic                       round_end,
+    input logic      [           2:0] round_slot,
     input logic                       round_start,
     input logic                       round_act_q,
     input logic                       store_rd_en,
@@ -155,8 +159,35 @@ module bnh_irs_dec_chk
   else $error("bnh_irs_dec: parity beat read for a block without a kept suspect");
 
   // SYNDROME STORE AND OFFERS
+  // A store slot is busy from its snapshot to the end of its block's read-out, or of its offers
+  logic [7:0] slot_busy_q;
+  logic [7:0] slot_set;
+  logic [7:0] slot_clr;
+
+  always_comb begin
+    slot_set = '0;
+    slot_clr = '0;
+    if (snap_en) begin
+      slot_set[snap_slot] = 1'b1;
+    end
+    if (slot_free) begin
+      slot_clr[free_slot] = 1'b1;
+    end
+    if (round_end) begin
+      slot_clr[round_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q <= '0;
+    end else begin
+      slot_busy_q <= (slot_busy_q & ~slot_clr) | slot_set;
+    end
+  end
+
   a_store_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_en |-> !snap_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) snap_en |-> !slot_busy_q[snap_slot])
   else $error("bnh_irs_dec: syndrome store slot overwritten before its block was offered");
 
   a_store_written :
@@ -243,57 +274,61 @@ endmodule
 bind bnh_irs_dec bnh_irs_dec_chk #(
     .IRS_DEPTH(IRS_DEPTH)
 ) u_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .in_valid_q         (in_valid_q),
-    .in_first_q         (in_first_q),
-    .blk_end            (blk_end),
-    .blk_beat_zero      (bidx_q == '0),
-    .bm_start_q         (bm_start_q),
-    .bm_busy_q          (bm_busy_q),
-    .bm_done_q          (bm_done_q),
-    .cnt_load           (cnt_load),
-    .pop                (pop),
-    .act_q              (act_q),
-    .desc_cnt_q         (desc_cnt_q),
-    .wr_ptr_q           (wr_ptr_q),
-    .cur_base           (cur_q.base),
-    .head_base          (head.base),
-    .ob_q               (6'(ob_q)),
-    .spill_valid_q      (u_pack.spill_valid_q),
-    .pack_emit          (u_pack.emit),
-    .dec_rxc_valid      (dec_rxc_valid),
-    .dec_rxc_first      (dec_rxc_first),
-    .dec_rxc_last       (dec_rxc_last),
-    .dec_la_stat_valid  (dec_la_stat_valid),
-    .stat_codewords     (dec_la_stat.codewords),
-    .stat_failed        (dec_la_stat.failed),
-    .head_harq          (head_harq),
-    .head_trunc         (head.trunc),
-    .head_mode          (head.mode),
-    .head_index         (head.index),
-    .head_limit         (head.limit),
-    .head_keep          (head_keep),
-    .head_any_suspect   (head_suspect != '0),
-    .head_flagged       (5'(head_flagged)),
-    .keep_total_q       (keep_total_q),
-    .tag_valid          (tag_q[2].valid),
-    .tag_first          (tag_q[2].first),
-    .tag_keep           (tag_q[2].keep),
-    .tag_drop           (tag_q[2].drop),
-    .tag_chien          (tag_q[2].chien),
-    .tag_capture        (tag_q[2].capture),
-    .snap_en            (u_keep.snap_en),
-    .snap_busy          (u_keep.busy_q[u_keep.snap_slot_q]),
-    .round_start        (u_keep.round_start),
-    .round_act_q        (u_keep.round_act_q),
-    .store_rd_en        (u_keep.rd_en),
-    .store_rd_drain     (u_keep.drain_act_q && (u_keep.bank_slot_q == u_keep.drain_slot_q)),
-    .dec_hqr_valid      (dec_hqr_valid),
-    .dec_hqr_block      (dec_hqr_cw.block),
-    .dec_hqr_suspect    (dec_hqr_cw.suspect),
-    .dec_hqr_mode       (dec_hqr_cw.mode),
-    .dec_hqr_kept_inc   (dec_hqr_kept_inc),
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid_q(in_valid_q),
+    .in_first_q(in_first_q),
+    .blk_end(blk_end),
+    .blk_beat_zero(bidx_q == '0),
+    .bm_start_q(bm_start_q),
+    .bm_busy_q(bm_busy_q),
+    .bm_done_q(bm_done_q),
+    .cnt_load(cnt_load),
+    .pop(pop),
+    .act_q(act_q),
+    .desc_cnt_q(desc_cnt_q),
+    .wr_ptr_q(wr_ptr_q),
+    .cur_base(cur_q.base),
+    .head_base(head.base),
+    .ob_q(6'(ob_q)),
+    .spill_valid_q(u_pack.spill_valid_q),
+    .pack_emit(u_pack.emit),
+    .dec_rxc_valid(dec_rxc_valid),
+    .dec_rxc_first(dec_rxc_first),
+    .dec_rxc_last(dec_rxc_last),
+    .dec_la_stat_valid(dec_la_stat_valid),
+    .stat_codewords(dec_la_stat.codewords),
+    .stat_failed(dec_la_stat.failed),
+    .head_harq(head_harq),
+    .head_trunc(head.trunc),
+    .head_mode(head.mode),
+    .head_index(head.index),
+    .head_limit(head.limit),
+    .head_keep(head_keep),
+    .head_any_suspect(head_suspect != '0),
+    .head_flagged(5'(head_flagged)),
+    .keep_total_q(keep_total_q),
+    .tag_valid(tag_q[2].valid),
+    .tag_first(tag_q[2].first),
+    .tag_keep(tag_q[2].keep),
+    .tag_drop(tag_q[2].drop),
+    .tag_chien(tag_q[2].chien),
+    .tag_capture(tag_q[2].capture),
+    .snap_en(u_keep.snap_en),
+    .snap_slot(3'(u_keep.snap_slot_q)),
+    .slot_free(u_keep.beat_valid && u_keep.beat_last && u_keep.blk_stored && !u_keep.blk_keep),
+    .free_slot(3'(u_keep.rd_slot_q)),
+    .round_end(u_keep.round_act_q && (u_keep.round_lane_q == '1)),
+    .round_slot(3'(u_keep.bank_slot_q)),
+    .round_start(u_keep.round_start),
+    .round_act_q(u_keep.round_act_q),
+    .store_rd_en(u_keep.rd_en),
+    .store_rd_drain(u_keep.drain_act_q && (u_keep.bank_slot_q == u_keep.drain_slot_q)),
+    .dec_hqr_valid(dec_hqr_valid),
+    .dec_hqr_block(dec_hqr_cw.block),
+    .dec_hqr_suspect(dec_hqr_cw.suspect),
+    .dec_hqr_mode(dec_hqr_cw.mode),
+    .dec_hqr_kept_inc(dec_hqr_kept_inc),
     .dec_hqr_notkept_inc(dec_hqr_notkept_inc)
 );
 `endif

@@ -172,33 +172,6 @@ module bnh_irs_dec_keep
   assign rd_en   = round_act_q && bank_offer_q[round_lane_q];
   assign rd_addr = {bank_slot_q, round_lane_q};
 
-  // Slots from snapshot to the end of their block's round, for the bound checker
-  logic [SYN_BLOCKS-1:0] busy_q;
-  logic [SYN_BLOCKS-1:0] busy_set;
-  logic [SYN_BLOCKS-1:0] busy_clr;
-
-  always_comb begin
-    busy_set = '0;
-    busy_clr = '0;
-    if (snap_en) begin
-      busy_set[snap_slot_q] = 1'b1;
-    end
-    if (beat_valid && beat_last && blk_stored && !blk_keep) begin
-      busy_clr[rd_slot_q] = 1'b1;
-    end
-    if (round_act_q && (round_lane_q == LANE_AW'(D - 1))) begin
-      busy_clr[bank_slot_q] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= '0;
-    end else begin
-      busy_q <= (busy_q & ~busy_clr) | busy_set;
-    end
-  end
-
   // OFFER OUTPUT
   logic                    offer_valid_q;
   logic      [LANE_AW-1:0] offer_lane_q;
