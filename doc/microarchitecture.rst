@@ -476,6 +476,20 @@ flag must travel with its bytes), and then corrects the block with P-parallel Ch
 as it leaves the codeword buffer. The buffer is one 256-beat by 512-bit 1R1W RAM used as a ring. The
 output packer removes pad and parity and emits the dense byte stream with a failure flag per byte.
 
+For HARQ the syndrome accumulators compute ``S_0`` to ``S_47`` of every lane (``NUM_SYN`` of
+``bnh_rs_syndrome``), and the decoder reads ``hqr_dec_en`` and ``hqr_dec_limit`` at each burst's
+first beat and holds them for the burst. ``bnh_irs_dec_keep`` copies a block's ``D x 48`` syndromes
+when the block closes, keeps them in a store of 64 words of 384 bits (four block slots at depth 16,
+eight at depth 8) until the block's verdicts are known, and captures a suspect's three corrections
+as the Chien search finds them. A block is kept when every failed and suspect codeword fits within
+the burst's limit. Its offers leave one a cycle after the block's output beats, up to about
+``D + 5`` cycles after its last beat. A truncated block is never kept, because its syndromes are
+incomplete. At depth 16 and RS(255,249), a kept block with a suspect reads one more beat (slots
+252 to 255) through Chien and Forney, so that corrections in parity slots are captured. The packer
+carries ``dec_rxc_suspect`` per byte, set for a suspect's bytes whether or not its block was kept,
+and ``dec_rxc_kept`` per beat, set when the beat holds bytes of a kept block and none of a block
+whose codewords were not kept.
+
 bnh_rxchk and bnh_ack
 ~~~~~~~~~~~~~~~~~~~~~
 
