@@ -5,6 +5,7 @@ SEED   ?= 1
 BER    ?=
 PARAMS ?= default
 SIM    ?= sim
+LIST   ?=
 
 BUILD  := build
 
@@ -106,9 +107,10 @@ lint-harq_patch:
 	done
 	@echo "lint: harq_patch clean"
 
-# Regression, or one test with TEST=name; PARAMS=name alone runs the rows of that set
+# Regression of CI's list, or of the full list with LIST=full, or one test with TEST=name; PARAMS=name
+# alone runs the rows of that set
 test:
-	@dv/scripts/regress.sh "$(TEST)" "$(SEED)" "$(BER)" "$(if $(filter command line,$(origin PARAMS)),$(PARAMS))"
+	@LIST="$(LIST)" dv/scripts/regress.sh "$(TEST)" "$(SEED)" "$(BER)" "$(if $(filter command line,$(origin PARAMS)),$(PARAMS))"
 
 # Testbench of the encoder's redundancy values at both depths, in the simulator or SIM=verilator
 irs-enc:

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Runs one test, or the regression list side by side, and fails on any failure not listed as a known issue.
 # Usage: dv/scripts/regress.sh TEST SEED BER PARAMS    (JOBS=n sets the runs at a time; without
-# TEST, a PARAMS name runs only the rows of that set)
+# TEST, a PARAMS name runs only the rows of that set; LIST=full runs the full list instead of CI's)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -10,7 +10,14 @@ seed="${2:-1}"
 ber="${3:-}"
 [ -z "$ber" ] && ber="-"
 params="${4:-}"
-list=${REGRESS_LIST:-dv/tests/regress.list}
+case "${LIST:-}" in
+  "" | ci) list=${REGRESS_LIST:-dv/tests/regress.list} ;;
+  full) list=dv/tests/regress_full.list ;;
+  *)
+    echo "regression: unknown LIST=$LIST (ci or full)"
+    exit 2
+    ;;
+esac
 known=doc/known_issues.rst
 jobs="${JOBS:-$(nproc)}"
 out=build/regress
@@ -49,14 +56,15 @@ run_one() {
     else
       SIM=tools SIM_CMD=tools/simulate IRS_DEPTH="${name#irs_d}" SEED="$s" dv/irs/run.sh > "$log" 2>&1
     fi
-  elif [ "$name" = harq_tx ]; then
-    # The HARQ sender's own testbench, at the buffer size and depth of the row's build
-    local sizes
+  elif [ -n "$(unit_bench "$name")" ]; then
+    # A HARQ unit's own testbench, at the buffer size and depth of the row's build
+    local sizes bench
+    bench=$(unit_bench "$name")
     sizes=$(sed -n "s/^PARAMS_$p *:= *//p" Makefile | tr ' ' '\n' | grep -E '^(BUF_BYTES|IRS_DEPTH)=')
     if [ "$sim" = verilator ]; then
-      env $sizes SIM=verilator SEED="$s" BUILD="$out" dv/harq/run.sh > "$log" 2>&1
+      env $sizes SIM=verilator SEED="$s" BUILD="$out/$name-$p" "$bench" > "$log" 2>&1
     else
-      env $sizes SIM=tools SIM_CMD=tools/simulate SEED="$s" dv/harq/run.sh > "$log" 2>&1
+      env $sizes SIM=tools SIM_CMD=tools/simulate SEED="$s" "$bench" > "$log" 2>&1
     fi
   else
     # A name may carry plusargs (adapt_goodput+FEC=0), which also tag the test's log
@@ -80,9 +88,20 @@ run_one() {
   echo "$rc $(( $(date +%s) - start )) $(tail -n 1 "$out/$tag.times" | sed 's/m/ /g; s/s//g' |
     awk '{ printf "%d", $1 * 60 + $2 + $3 * 60 + $4 }')" > "$out/$tag.result"
 }
+# Run script of a unit testbench row, empty for any other name
+unit_bench() {
+  case "$1" in
+    harq_tx) echo dv/harq/run.sh ;;
+    harq_crc) echo dv/harq/run_crc.sh ;;
+    harq_kept) echo dv/harq/run_kept.sh ;;
+    harq_patch) echo dv/harq/run_patch.sh ;;
+    harq_replay) echo dv/irs/run_replay.sh ;;
+    irs_enc) echo dv/irs/run_enc.sh ;;
+  esac
+}
 is_toplevel() {
   [[ "$1" != verilator_build && "$1" != reg_offsets && "$1" != golay_word && "$1" != irs_d* &&
-     "$1" != harq_tx ]]
+     -z "$(unit_bench "$1")" ]]
 }
 
 # Folder of a planted-fault baseline that ran this row in the simulator and passed since the whole
@@ -99,7 +118,7 @@ baseline_of() {
   done < <(awk -F'\t' -v n="$name" -v s="$s" -v b="$b" -v p="$p" \
     '$2 == n && $3 == s && $4 == b && $5 == p { print $6 }' dv/mutants/tests.tsv 2> /dev/null | sort -u)
 }
-export -f run_one is_toplevel baseline_of
+export -f run_one is_toplevel baseline_of unit_bench
 export out
 
 # Known failing tests: lines "- ``name`` ..." of the known-issues list. A line that names builds
@@ -146,7 +165,7 @@ by_time() {
 
 # Verilator models first, then the simulator's runs, then the Verilator runs, so that no run waits
 # for a model while others could go
-builds=$(echo "$entries" | awk '$5 == "verilator" && $1 !~ /^(irs_d|golay_word|harq_tx)/ { print $4 }' | sort -u |
+builds=$(echo "$entries" | awk '$5 == "verilator" && $1 !~ /^(irs_d|irs_enc|golay_word|harq_)/ { print $4 }' | sort -u |
   awk '{ print "verilator_build 1 - " $1 " verilator" }')
 order=$( { [ -n "$builds" ] && echo "$builds"; echo "$entries" | awk '$5 != "verilator"' | by_time;
   echo "$entries" | awk '$5 == "verilator"' | by_time; } )
