@@ -652,7 +652,8 @@ assertions.
      - irs_dec
      - data
      - sub_to_add
-     - killed by ``irs_d8`` seed 3 min
+     - line gone: the locator length now adds the replay decoder's eight extra symbols of
+       correction (``EXTRA / 2``), 0 in the decoder (killed by ``irs_d8`` seed 3 min before)
    * - m27
      - irs_dec
      - data
