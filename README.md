@@ -40,7 +40,8 @@ code rate to the measured errors and delivers each class in order through a 2 Mi
 
 ```
 make lint                      # Verilator -Wall and slang on each build
-make test                      # regression list
+make test                      # CI's regression list: every test once, every build at least once
+make test LIST=full            # the full regression list, outside CI, run whole before a release
 make test TEST=ack_loss SEED=7 BER=1e-4
 make test PARAMS=min           # the regression rows of one build
 make elab                      # elaboration rules: no latch, loop, undriven or multiply driven net
@@ -52,6 +53,11 @@ make coverage                  # Verilator line and branch coverage, and the cov
 make synth                     # full-size chip synthesis and timing, outside CI
 make pnr                       # unit layouts at the sign-off build, both corners, equivalence, outside CI
 make gl                        # sign-off netlist (gl-netlist), reset test and smoke test (gl-sim), outside CI
+make irs-enc                   # testbench of the encoder's HARQ redundancy values, both depths
+make harq-crc                  # testbenches of the HARQ receive-side parts at two builds each
+make harq-kept
+make harq-patch
+make test TEST=harq_replay     # testbench of the HARQ replay decoder (also harq_tx, irs_enc, harq_crc, ...)
 ```
 
 The builds are `min` (64 KiB, depth 8, one class), `default` and `max` (2 MiB, depth 16, four
@@ -90,10 +96,22 @@ requests and link-down, the hold limit on received bursts, adaptation of the mod
 length from the measured errors, in-order delivery per class through the 2 MiB reorder store, APB
 registers with 64-bit counters and interrupts, and reset of either clock domain alone.
 
+Incremental-redundancy HARQ is specified (`doc/interface.rst`) and model-checked (`make model`),
+and part of it is built and tested at the units' own ports: the encoder's redundancy values, the
+decoder's syndromes up to alpha^47 with its suspect and kept-codeword offers, the sender
+`bnh_harq_tx`, and on the receive side the kept store with its IR combine, the replay decoder, the
+patch mapper and the held-record CRC table. In `bnh_top` the new encoder and decoder inputs are tied
+low and the other parts are not instantiated, so HARQ is not active and the block behaves as
+release 1.0. The receive check, reorder store, transmit store, planner, header and register changes
+that HARQ needs are not built yet (`doc/known_issues.rst`).
+
 ## Measured results
 
 Every figure was measured in the simulator or the named tool, with the make target given, on the
-current RTL unless its row says otherwise. The regression runs each test at the seeds of `dv/tests/regress.list`.
+current RTL unless its row says otherwise. The rows of synthesis, layout and gate level were
+measured on the release 1.0 RTL. Since then the encoder and decoder have gained their HARQ parts
+(tied off in the top), adaptation counts a late section failure for its own burst, and the ACK
+parser and planner have new register names, so those rows are not on the current RTL. The regression runs each test at the seeds of `dv/tests/regress.list`.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
@@ -101,17 +119,18 @@ current RTL unless its row says otherwise. The regression runs each test at the 
 | The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | 102.06 Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
 | Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | 98.3 %, 97.3 %, 97.9 %, 97.4 % (adaptive 109.21, 106.42, 109.03, 104.24 Gbps against 111.08 for FEC off, 109.37 and 111.35 for RS(255,249), 107.06 for RS(255,239)), every fixed mode measured at every BER in one run | `make adapt` |
 | Mode after a step from 1e-6 to 1e-3, and goodput over bursts 5 to 12 after it | settled within 4 bursts on the best fixed mode at 1e-3 (RS(255,239)), at least 95 % of its goodput | settled from the third burst, 105.43 against 107.93 Gbps (97.7 %); the minimum build (seed 2) settles from the second burst, 15.89 against 16.12 Gbps (98.6 %) | `make test TEST=adapt_step SEED=1` |
-| Codeword failures and corrected symbols against the binomial law, each mode at 1e-4, 1e-3 and the highest BER it is counted at | within five standard deviations | every point within (table in the test plan) | `make test TEST=cw_fail_rate` (rows of the regression list) |
+| Codeword failures and corrected symbols against the binomial law, each mode at 1e-4, 1e-3 and the highest BER it is counted at | within five standard deviations | every point within (table in the test plan) | `make test LIST=full` (the `cw_fail_rate` rows; CI runs seed 4 at 1e-3) |
 | ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | 272 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_256 SEED=1` |
 | The same with 1 KiB fragments | at most 384 cycles | 163 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_1k SEED=1` |
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
 | DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled, a pick within 4 cycles of a request | 18 of 18 bursts filled, shares 0.143, 0.286, 0.571 for quanta 1:2:4; the pick bound is asserted in every run | `make test TEST=drr_min_quantum SEED=1` |
-| Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 270 ps to spare by the layout estimate, 1,178,744 cells; the sign-off build meets it with 174 ps (`make gl-netlist`) | `make synth` |
-| Unit layouts at the sign-off build, both corners, equivalence | every unit passes | 17 layouts pass every check, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros); the tightest at WC are burst (+95.8 ps) and ingress (+147.8 ps) | `make pnr` |
-| Gate level, sign-off netlist | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
+| Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner (release 1.0 RTL) | 2,604 ps | met with 270 ps to spare by the layout estimate, 1,178,744 cells; the sign-off build meets it with 174 ps (`make gl-netlist`) | `make synth` |
+| Unit layouts at the sign-off build, both corners, equivalence (release 1.0 RTL) | every unit passes | 17 layouts pass every check, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros); the tightest at WC are burst (+95.8 ps) and ingress (+147.8 ps) | `make pnr` |
+| Gate level, sign-off netlist (release 1.0 RTL) | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
 | Line and branch coverage of the RTL | at least 90 % of each, every cover point of the test plan | 93.0 % of lines (2,570 of 2,763) and 94.7 % of branches (1,583 of 1,672), exclusions listed by the target; all 25 cover points hit, merged in CI over the coverage runs, the regression and the proofs (the ACK builder's bitmap read meeting a receive-side access by the cover task of the proof `rxchk_bitmap` alone) | `make coverage` |
 | Planted faults | every row killed, at most two waived | 35 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32) | `make mutants` |
 | Proofs | every task decided and passing | every task passes; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
+| HARQ replay rate, patch side always ready | one kept codeword per 64 cycles or better | 64.00 cycles per codeword, asserted by the replay decoder's own testbench (63.99 to 64.07 with the patch side ready half the time) | `make test TEST=harq_replay` |
 | Regression | no unexpected failure | 159 rows, no unexpected failure and no listed failing test (8-core CI run above) | `make test` |
 
 ## Release
