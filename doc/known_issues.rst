@@ -15,15 +15,27 @@ Targets and checks not yet met or not yet run
 ---------------------------------------------
 
 - Incremental-redundancy HARQ (interface specification, section "Incremental-redundancy HARQ") is
-  not built yet. The package holds its formats and transactions, and the burst header its fields,
-  which are sent as zero. ``FEC.HARQ`` reads as zero and ignores writes, ``STATUS.HARQ`` is zero,
-  counters 36 to 44 do not exist yet, and a header with ``req_len``, ``ir_count`` or ``harq`` set
-  fails as with any spare bit, which is the specification's behaviour with HARQ inactive except for
-  ``harq`` in SETUP and SETUP_ACK. The sender, ``bnh_harq_tx``, is built, linted, checked against
-  the elaboration rules and tested with its own testbench (``make test TEST=harq_tx``), but it is
-  not wired into ``bnh_top``, and the units around it do not drive its ports yet. Its testbench has
-  no line or branch coverage and its planted bugs are not rows of ``make mutants``.
-
+  not built end to end. Built, linted, checked against the elaboration rules and tested at their own
+  ports are the encoder's redundancy values, the decoder's syndromes up to alpha^47 with its suspect
+  and kept-codeword offers (both tied off in ``bnh_top``), the sender ``bnh_harq_tx``, and the
+  receive-side parts ``bnh_harq_kept``, ``bnh_harq_replay``, ``bnh_harq_patch`` and
+  ``bnh_harq_crc``, which no top instantiates yet. Not built: the unit ``bnh_harq_rx`` that joins
+  the receive-side parts with the held queue and the request section, and the HARQ changes of
+  ``bnh_rxchk``, ``bnh_reorder``, ``bnh_txbuf``, ``bnh_burst``, ``bnh_hdr`` and ``bnh_csr``. So
+  ``FEC.HARQ`` reads as zero and ignores writes, ``STATUS.HARQ`` is zero, counters 36 to 44 do not
+  exist yet, and a header with ``req_len``, ``ir_count`` or ``harq`` set fails as with any spare
+  bit, which is the specification's behaviour with HARQ inactive except for ``harq`` in SETUP and
+  SETUP_ACK. No top-level HARQ test exists, the HARQ targets are not measured but for the replay
+  rate, and the HARQ parts have no proof, planted-fault rows, layout or line coverage of their own
+  (the decoder's are counted through its testbench rows in ``make coverage``).
+- The planted-fault table has 29 rows with their line, one fewer than the 30 the requirements ask:
+  m26's line in the Berlekamp-Massey solver changed when the solver gained the replay decoder's
+  extra correction. New rows are to be drawn on the HARQ units' lines.
+- The synthesis, layout and gate-level figures of the README are those of the release 1.0 RTL. The
+  encoder grew by about 38 % in area with its evaluators (synthesis estimate of the unit alone at
+  depth 16, clock met with 132 ps to spare), and the decoder at depth 8 from 297,559 to 331,566
+  cells (met with 136 ps). Neither ``make synth``, ``make pnr`` nor ``make gl`` was run on the
+  current RTL.
 - CI is not shown to finish within 100 minutes on two cores. A run of ``.ci/run`` pinned to two
   cores (``taskset -c 0,1``, ``nproc`` 2, a clean clone, an empty HOME), with nothing else on the
   machine but for a single-thread gate-level run in its first 12 minutes, was stopped after 47
@@ -41,6 +53,21 @@ Targets and checks not yet met or not yet run
 
 Weaknesses found in the design
 ------------------------------
+
+- Elaboration at ``mid_three`` (256 KiB, depth 8, three classes) warns that reads of two flop
+  tables of 48 and 10 entries behind ``bnh_ram_1r1w`` can address past their end, where simulation
+  gives unknown values and a netlist any value. The elaboration target passed every build at the
+  default parameters until it was corrected to pass each build's own, so this warning was not seen
+  before. Whether the logic can form such an address has not been analysed.
+- The decoder's HARQ store assumes that a block's offers leave before its slot is needed again
+  (four block slots at depth 16, eight at depth 8, asserted in the decoder's checker), and the kept
+  store assumes that no burst starts within about seven cycles of an IR end pulse while a bank
+  waits for its IR (asserted). The patch mapper assumes blocks in increasing order within a burst,
+  a replay started only while its pipeline is empty, no record loaded into the bank being
+  replayed, and at most 15 records over one block (all asserted, not handled). A done record of
+  the patch mapper names every record over the lane's first-to-last byte span, so a record shorter
+  than a beat can be named by a lane that holds none of its bytes and, if that codeword fails, be
+  released when it need not be.
 
 - The peer-held list of the largest requests is in place later than the transmit store's scan is
   meant to wait. The sweep writes one list word a cycle, so a list of 1,024 ranges (the 2 MiB
