@@ -804,6 +804,20 @@ bench binds the unit's checker and runs in the simulator and in Verilator.
        corrections each (same record back to back, interleaved records, trailer bytes), against a
        CRC-32 of the corrected payload recomputed in the bench and 12 records from
        ``gen_harq_crc_vectors.py`` (zlib).
+   * - ``tb_irs`` (``make test TEST=irs_d8``, ``irs_d16``)
+     - ``bnh_irs_dec``
+     - The decoder's own testbench, with HARQ vectors from ``gen_irs_vectors.py`` (galois and
+       reedsolo) beside the earlier ones: every mode at both depths with failed words of each of
+       t+1 to t+8 errors, errors in parity slots, RS(255,249) words with 4 to 8 errors that decode
+       wrongly in exactly three symbols and right three-error words, limits of 5, 2 and 0, a
+       truncated burst and FEC off with HARQ on. Every offer's syndromes, suspect flag and fix
+       positions and values, the all-or-none rule, the kept and suspect flags of the output beats
+       and the counts are checked, and with HARQ off the earlier bursts give the earlier outputs.
+   * - ``tb_harq_patch`` (``make harq-patch``, 64 KiB depth 8 and 2 MiB depth 16)
+     - ``bnh_harq_patch``
+     - Random regions of held and unheld fragments laid out by the slot rules in every mode, with
+       random corrections and backpressure on both outputs. Every CRC-table request, merged beat
+       patch and done record is checked against offsets computed the plain way in the bench.
    * - ``tb_harq_kept`` (``make harq-kept``, 64 KiB depth 8 and 2 MiB depth 16)
      - ``bnh_harq_kept``
      - Bursts of kept codewords whose syndromes come from the replay vectors, split into the
@@ -825,6 +839,11 @@ Results of the runs made for this note, all passing:
    * - ``SIM=tools SIM_CMD=tools/simulate SEED=3 dv/irs/run_replay.sh``
      - pass: 13,514 corrections and 830 done records (64 failed, 47 suspects), 64.00 cycles per
        codeword always ready, 63.99 at ready 50 %
+   * - ``make test TEST=irs_d8 SEED=3 PARAMS=min``, ``TEST=irs_d16 SEED=1``
+     - both pass; 103 and 174 kept-store offers checked
+   * - ``make harq-patch SEED=3``
+     - both sizes pass; at 2 MiB 4,754 corrections, 2,002 in payloads and 16 in CRC fields, 493
+       merged into 1,509 beat patches, 576 done records
    * - ``make harq-kept SEED=2``
      - both sizes pass; at 2 MiB 5,367 corrections and 712 done records (271 without an entry), 500
        entries accepted and 347 rejected as the model expects
