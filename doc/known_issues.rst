@@ -28,9 +28,6 @@ Targets and checks not yet met or not yet run
   SETUP_ACK. No top-level HARQ test exists, the HARQ targets are not measured but for the replay
   rate, and the HARQ parts have no proof, planted-fault rows, layout or line coverage of their own
   (the decoder's are counted through its testbench rows in ``make coverage``).
-- The planted-fault table has 29 rows with their line, one fewer than the 30 the requirements ask:
-  m26's line in the Berlekamp-Massey solver changed when the solver gained the replay decoder's
-  extra correction. New rows are to be drawn on the HARQ units' lines.
 - The synthesis, layout and gate-level figures of the README are those of the release 1.0 RTL. The
   encoder grew by about 38 % in area with its evaluators (synthesis estimate of the unit alone at
   depth 16, clock met with 132 ps to spare), and the decoder at depth 8 from 297,559 to 331,566

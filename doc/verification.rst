@@ -506,6 +506,11 @@ rewritten later, and ``draw.sh --add 1 dv/mutants/draw3.rand`` (phrase
 rows that have their line, 17 are in control logic and 13 in data, because
 the five rows lost (two control, three data) were replaced through the
 script's unit shares, which do not look at the class of the rows lost.
+The line of m26 changed when the Berlekamp-Massey solver gained the replay decoder's extra
+correction, and ``draw.sh --add 1 dv/mutants/draw4.rand`` (phrase "bonham harq draw four") added
+m36, in the top unit. It was run once before it was committed: it survived ``smoke`` seed 2 at
+``min``, which does not read the counters its fault merges, and its test was then set to
+``mut_counters``, which kills it.
 
 The table below gives the results of the last ``make mutants`` run on the
 current RTL, which ``dv/mutants/mutants.tsv`` records in its status column.
@@ -699,6 +704,11 @@ assertions.
      - control
      - or_to_and
      - killed by ``smoke`` seed 2 min within 60000 cycles
+   * - m36
+     - top
+     - control
+     - or_to_and
+     - killed by ``mut_counters`` seed 1 min within 50000 cycles (survived ``smoke`` seed 2 min)
 
 - m08 changes the refusal of an access in flight from "clk or the
   handshake is in reset" to "both are in reset". Both signals fall together
