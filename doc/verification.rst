@@ -510,7 +510,8 @@ The line of m26 changed when the Berlekamp-Massey solver gained the replay decod
 correction, and ``draw.sh --add 1 dv/mutants/draw4.rand`` (phrase "bonham harq draw four") added
 m36, in the top unit. It was run once before it was committed: it survived ``smoke`` seed 2 at
 ``min``, which does not read the counters its fault merges, and its test was then set to
-``mut_counters``, which kills it.
+``mut_counters``, which kills it. Of the 30 rows that now have their line, 18 are in control
+logic and 12 in data.
 
 The table below gives the results of the last ``make mutants`` run on the
 current RTL, which ``dv/mutants/mutants.tsv`` records in its status column.
