@@ -33,15 +33,16 @@ Targets and checks not yet met or not yet run
   depth 16, clock met with 132 ps to spare), and the decoder at depth 8 from 297,559 to 331,566
   cells (met with 136 ps). Neither ``make synth``, ``make pnr`` nor ``make gl`` was run on the
   current RTL.
-- CI is not shown to finish within 100 minutes on two cores. A run of ``.ci/run`` pinned to two
-  cores (``taskset -c 0,1``, ``nproc`` 2, a clean clone, an empty HOME), with nothing else on the
-  machine but for a single-thread gate-level run in its first 12 minutes, was stopped after 47
-  minutes with lint (288 s wall, 345 CPU seconds), elab (37 s, 11), the proofs (1,101 s, 514) and
-  the four coverage models (the top-level ones built in 1,676 and 1,960 s) done, the planted faults
-  at their baselines and one regression row finished. The regression, at a lower priority, waits
-  for the cores that coverage and the planted faults leave, so most of its rows were still to run.
-  The coverage models and the long rows at the default build (``adapt_goodput``,
-  ``relink_traffic``, ``bitmap_read_meet``, ``hdr_own_section``) are the largest costs.
+- CI is not shown to finish within 100 minutes on two cores. CI's regression list is now every test
+  once and every build at least once (95 rows, against 178 in the full list), but the coverage step
+  is unchanged. A run of ``.ci/run`` pinned to two cores (``taskset -c 0,1``, ``nproc`` 2, a clean
+  clone, an empty HOME, nothing else on the machine) was stopped after 40 minutes: lint (287 s
+  wall, 366 CPU seconds), elab (31 s, 9), the proofs (941 s, 425) and the planted faults (1,992 s,
+  986; they failed then on a table with 29 rows that had their line, since mended) had finished,
+  the four coverage models were built (391, 566, 1,473 and 1,697 s, the last two the top-level
+  ones) and their runs had begun, and the regression, at a lower priority, had finished 2 of its
+  95 rows. The coverage models' builds remain the largest cost, and the regression waits for the
+  cores they take.
 - ``make pnr`` lays out every unit whole, the decoder ``bnh_irs_dec`` flat at ``IRS_DEPTH=8``, and
   every row passes. The top ``bnh_top`` holds only the packing and OR logic between the units and is
   not laid out on its own.
