@@ -503,7 +503,7 @@ and top units, three in control logic and one in data, because every
 candidate line of the top unit is control logic. The line of m27 was
 rewritten later, and ``draw.sh --add 1 dv/mutants/draw3.rand`` (phrase
 "bonham-dll mutants third draw") added m35, again in the top unit. Of the 30
-rows that have their line, 17 are in control logic and 13 in data, because
+rows that had their line then, 17 were in control logic and 13 in data, because
 the five rows lost (two control, three data) were replaced through the
 script's unit shares, which do not look at the class of the rows lost.
 The line of m26 changed when the Berlekamp-Massey solver gained the replay decoder's extra
