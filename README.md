@@ -68,21 +68,23 @@ classes) and `mid_three` (256 KiB, depth 8, three classes). The sign-off build o
 CI runs `.ci/run`: the proofs beside `make lint` and `make elab`, then `make coverage`, `make
 mutants` and `make test` side by side, and a last step that merges the cover points of the coverage
 runs, the regression and the proofs. Each step prints its wall and CPU seconds. CI must finish
-within 100 minutes on two cores and aims at 30 minutes on eight. Both runs below were made on a
-clean clone of the current RTL and tests with an empty HOME. The 8-core run had nothing else on the
-machine. The 2-core run had a single-thread job beside it for its first 12 minutes and was stopped
-after 47 minutes, before its coverage runs and most of its regression rows (listed).
+within 100 minutes on two cores and aims at 30 minutes on eight. `make test` in CI runs CI's list
+(95 rows: every test once, every build at least once); the full list (178 rows) runs with `make
+test LIST=full` outside CI. Both runs below were made on a clean clone of the current RTL and tests
+with an empty HOME and nothing else on the machine. The 8-core run passed. The 2-core run, of the
+tree before mutant m36 was drawn, was stopped after 40 minutes (known issues), so the 2-core time
+is not shown.
 
 | Step | 8 cores (`bash .ci/run`, `nproc` 8): wall, CPU seconds | 2 cores (`taskset -c 0,1 bash .ci/run`, `nproc` 2): wall, CPU seconds |
 |---|---|---|
-| `make lint` (five builds) | 131, 338 | 288, 345 |
-| `make elab` | 12, 11 | 37, 11 |
-| `make formal` (beside lint and elab) | 439, 549 | 1,101, 514 |
-| `make mutants` | 753, 1,478 | baselines run, stopped |
-| `make coverage` | 2,428, 7,048 | four models built (1,676 s and 1,960 s for the top-level ones), stopped |
-| `make test` (159 rows) | 2,525, 10,633 | one row done, stopped |
-| cover points merged | 1, 0 | not reached |
-| whole run | 2,657 s (44 minutes), passed | stopped after 47 minutes |
+| `make lint` (five builds and the HARQ units) | 118, 327 | 287, 366 |
+| `make elab` | 9, 8 | 31, 9 |
+| `make formal` (beside lint and elab) | 249, 348 | 941, 425 |
+| `make mutants` | 487, 942 | 1,992, 986 (failed then: 29 rows with their line, since mended) |
+| `make coverage` | 1,463, 4,659 | four models built (the top-level ones in 1,473 and 1,697 s), stopped |
+| `make test` (95 rows) | 1,076, 3,085 | 2 rows done, stopped |
+| cover points merged | 0, 0 | not reached |
+| whole run | 1,581 s (26 minutes), passed | stopped after 40 minutes |
 
 ## Features that work
 
@@ -127,20 +129,21 @@ parser and planner have new register names, so those rows are not on the current
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner (release 1.0 RTL) | 2,604 ps | met with 270 ps to spare by the layout estimate, 1,178,744 cells; the sign-off build meets it with 174 ps (`make gl-netlist`) | `make synth` |
 | Unit layouts at the sign-off build, both corners, equivalence (release 1.0 RTL) | every unit passes | 17 layouts pass every check, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros); the tightest at WC are burst (+95.8 ps) and ingress (+147.8 ps) | `make pnr` |
 | Gate level, sign-off netlist (release 1.0 RTL) | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
-| Line and branch coverage of the RTL | at least 90 % of each, every cover point of the test plan | 93.0 % of lines (2,570 of 2,763) and 94.7 % of branches (1,583 of 1,672), exclusions listed by the target; all 25 cover points hit, merged in CI over the coverage runs, the regression and the proofs (the ACK builder's bitmap read meeting a receive-side access by the cover task of the proof `rxchk_bitmap` alone) | `make coverage` |
-| Planted faults | every row killed, at most two waived | 35 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32) | `make mutants` |
+| Line and branch coverage of the RTL | at least 90 % of each, every cover point of the test plan | 92.3 % of lines (2,663 of 2,885) and 94.5 % of branches (1,660 of 1,756) in the 8-core CI run above, exclusions listed by the target; all 25 cover points hit, merged in CI over the coverage runs, the regression and the proofs (the ACK builder's bitmap read meeting a receive-side access by the cover task of the proof `rxchk_bitmap` alone) | `make coverage` |
+| Planted faults | every row killed, at most two waived | 36 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32) | `make mutants` |
 | Proofs | every task decided and passing | every task passes; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
 | HARQ replay rate, patch side always ready | one kept codeword per 64 cycles or better | 64.00 cycles per codeword, asserted by the replay decoder's own testbench (63.99 to 64.07 with the patch side ready half the time) | `make test TEST=harq_replay` |
-| Regression | no unexpected failure | 159 rows, no unexpected failure and no listed failing test (8-core CI run above) | `make test` |
+| Regression | no unexpected failure | CI's list, 95 rows, no unexpected failure and no listed failing test (8-core CI run above); the full list was not run whole on the current RTL | `make test`, `make test LIST=full` |
 
 ## Release
 
-Version 1.0 is declared (tag `v1.0`). It holds every feature of the requirements. At the default
-build every target of the requirements is met, the regression has no failing test, every row of
-`make pnr` and both tests of `make gl` pass on the current RTL, and the known-issues list holds no
-data corruption or hang. That list still holds the CI time on two cores, which is not shown within
-100 minutes, the top's own glue logic, which is not laid out on its own, one planted fault waived by
-reading, and the weaknesses found, each with its figures.
+Version 1.0 is declared (tag `v1.0`). It holds every feature of the requirements, and at release
+every target of the requirements was met at the default build, the regression had no failing test,
+every row of `make pnr` and both tests of `make gl` passed, and the known-issues list held no data
+corruption or hang. Since then the main branch carries the first part of incremental-redundancy
+HARQ, inactive, and the adaptation fix for a late section failure. Version 1.1 (HARQ) is not
+declared: HARQ is not built end to end, and synthesis, layout and gate level have not been rerun on
+the current RTL.
 
 ## Known issues
 
