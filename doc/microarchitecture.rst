@@ -309,6 +309,68 @@ is. The table fixes the connections that the units on either side rely on.
      - The taken entries in request order, one 64-byte entry a beat (the half-0 code block in bytes
        0 to 31), valid/ready, ``hqt_bst_ir_last`` with the last one. A link-down or HARQ going
        inactive ends the stream at once.
+   * - ``bst_all_harq``
+     - HARQ active on the link. bnh_burst raises it with ``bst_all_linkup`` when ``FEC.HARQ`` and the
+       ``harq`` bits of the SETUP exchange allow it (see the interface specification), and drops it
+       with ``bst_all_linkdown``. Every HARQ unit is idle while it is low. ``bst_hqt_en`` is this
+       signal.
+   * - ``bst_hrx_harq``
+     - The same level for the header front end. While it is high, a DATA or ACK_REQ header may carry
+       a non-zero ``req_len`` and ``ir_count``.
+   * - ``hrx_hqr_start``, ``hrx_hqr_hdr``
+     - Pulse with the header of every burst whose header decoded and whose region goes to the
+       decoder, at least one cycle before that region's ``hrx_dec_first``, so that
+       ``hqr_dec_limit`` is steady when the decoder takes it.
+   * - ``dec_hqr_kept_inc``, ``dec_hqr_notkept_inc``
+     - Codewords kept and failed codewords not kept, per block. bnh_harq_rx puts them in counters 36
+       and 37.
+   * - ``rxc_hqr_hold_valid``, ``rxc_hqr_hold`` (``hold_rec_t``)
+     - Event: a fragment is held. It comes in the cycle of the fragment's verdict to bnh_reorder
+       (``rxc_ror_verdict_hold``), in region order, and only while ``hqr_rxc_hold_room`` is high.
+   * - ``hqr_rxc_hold_room``
+     - The held queue takes a record now. It falls in the cycle after the hold that fills the
+       queue, and the receive check holds at most one fragment in two cycles. It is low while the
+       burst being received has no kept-store bank.
+   * - ``rxc_hqr_ir_valid``, ``rxc_hqr_ir_entry``
+     - One IR entry of the region a cycle, realigned so that the entry's byte 0 is byte 0 of the
+       data, in section order. Entries of a region that ended early stop there.
+   * - ``rxc_hqr_ir_end``
+     - Pulse at the end of every burst heard whose burst header decoded, after the last IR entry of
+       its region. It ends the wait for IR of the kept bank that waits.
+   * - ``hqr_rxc_held_rd_*``, ``rxc_hqr_held_rd_*``
+     - Read port of the held bitmap, with the word layout and grant rules of the receive bitmap's
+       port to bnh_ack. A bit is set while its seq is held and not resolved by a SKIP.
+   * - ``rxc_hqr_ack_done`` (``rxc_ack_done``), ``rxc_ack_base``, ``rxc_ack_end``
+     - The request section for the burst just heard is built from this pulse on, in parallel with the
+       ACK section, from the held bitmap in ``[base, end)`` and the kept codewords of that burst.
+   * - ``hqr_bst_req_valid``, ``hqr_bst_req_len``, ``bst_hqr_req_rd_*``, ``hqr_bst_req_rd_data``,
+       ``bst_hqr_req_taken``
+     - The request section, with the rules of the ACK section's port: ``valid`` rises for each
+       ``rxc_ack_done`` once the section is built (length zero when nothing is held), the planner reads
+       it by beat (byte 0 in byte 0 of beat 0) after its ACK section, and ``taken`` pulses when it has
+       copied both. The planner waits for both sections before it decides a burst.
+   * - ``hqr_rxc_verdict_valid``, ``hqr_rxc_verdict`` (``harq_verdict_t``), ``rxc_hqr_verdict_ready``
+     - The late verdict on a held seq, valid/ready, recovered (``deliver``) or released, exactly one for
+       every held record that the flush does not end, and only after every patch write of its
+       payload was taken by bnh_reorder. bnh_rxchk sets the bitmap bit of a recovered seq that is
+       still held, clears the held bit, counts the verdict unless a SKIP resolved the seq first, and
+       passes it on to bnh_reorder.
+   * - ``rxc_ror_verdict_hold``
+     - With ``rxc_ror_verdict_valid``: the fragment is held. Its slot keeps its blocks and stays a hole
+       until its late verdict. ``rxc_ror_verdict_ok`` is low with it.
+   * - ``rxc_ror_late_valid``, ``rxc_ror_late`` (``harq_verdict_t``), ``ror_rxc_late_ready``
+     - The late verdict on a held slot, valid/ready: deliver it in order, or free its blocks and leave
+       the hole, so that a copy sent again can take the slot.
+       A held slot that a SKIP marked skipped is freed and passed whatever the verdict.
+   * - ``hqr_ror_patch_valid``, ``hqr_ror_patch_addr`` (``patch_addr_t``), ``hqr_ror_patch_mask``,
+       ``hqr_ror_patch_xor``, ``ror_hqr_patch_ready``
+     - XOR ``hqr_ror_patch_xor`` into the bytes of ``hqr_ror_patch_mask`` in one beat of a held
+       payload, valid/ready. bnh_reorder reads the beat (sharing the read port with delivery round
+       robin), merges and writes it back (after receive writes). A write lands before any late
+       verdict taken after it. Every accepted and unwritten patch is dropped in the cycle of the
+       link-down flush. A patch is only sent for a slot that is held.
+   * - ``hqr_csr_cnt``
+     - Counters 36, 37, 42, 43 and 44. bnh_rxchk counts 38 to 40 and bnh_burst 41.
 
 Units
 -----

@@ -158,6 +158,7 @@ module bnh_csr
           cfg_q.fec_adaptive <= acc_wdata[0];
           cfg_q.fec_fixed    <= fec_mode_e'(acc_wdata[3:2]);
           cfg_q.fec_initial  <= fec_mode_e'(acc_wdata[5:4]);
+          cfg_q.fec_harq     <= acc_wdata[6];
         end
         hit(acc_addr, ADDR_CLASSES):       cfg_q.class_en <= acc_wdata[NUM_CLASSES_MAX-1:0];
         hit(acc_addr, ADDR_LIFETIME):      cfg_q.lifetime_us <= acc_wdata[TIME_US_W-1:0];
@@ -385,7 +386,8 @@ module bnh_csr
 
   assign params_value = {13'd0, 3'(NUM_CLASSES), 3'd0, 5'(IRS_DEPTH), 3'd0, 5'($clog2(BUF_BYTES))};
   assign status_value = {
-    4'd0,
+    3'd0,
+    all_csr_status.harq,
     all_csr_status.tx_frag_units_m1,
     2'd0,
     all_csr_status.req_mode,
@@ -430,7 +432,9 @@ module bnh_csr
             hit(
                 acc_addr, ADDR_FEC
             ): begin
-              rd_value_q <= {26'd0, cfg_q.fec_initial, cfg_q.fec_fixed, 1'b0, cfg_q.fec_adaptive};
+              rd_value_q <= {
+                25'd0, cfg_q.fec_harq, cfg_q.fec_initial, cfg_q.fec_fixed, 1'b0, cfg_q.fec_adaptive
+              };
             end
             hit(acc_addr, ADDR_CLASSES): rd_value_q <= 32'(cfg_q.class_en);
             hit(acc_addr, ADDR_LIFETIME): rd_value_q <= 32'(cfg_q.lifetime_us);

@@ -397,6 +397,7 @@ package bnh_pkg;
     logic                                      fec_adaptive;
     fec_mode_e                                 fec_fixed;
     fec_mode_e                                 fec_initial;
+    logic                                      fec_harq;        // HARQ offered at the next link-up
     logic [NUM_CLASSES_MAX-1:0]                class_en;
     logic [NUM_CLASSES_MAX-1:0][15:0]          drr_quantum;
     logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] tx_limit;
@@ -419,7 +420,7 @@ package bnh_pkg;
   } cfg_t;
 
   // Counter increments, one lane per counter (see CNT_* below)
-  localparam int unsigned NUM_CNT = 36;
+  localparam int unsigned NUM_CNT = 45;
   localparam int unsigned CNT_INC_W = 16;
 
   typedef enum logic [5:0] {
@@ -458,7 +459,16 @@ package bnh_pkg;
     CNT_LDN_DROP_C0    = 6'd32,  // per-class sent fragments dropped at a link-down
     CNT_LDN_DROP_C1    = 6'd33,
     CNT_LDN_DROP_C2    = 6'd34,
-    CNT_LDN_DROP_C3    = 6'd35
+    CNT_LDN_DROP_C3    = 6'd35,
+    CNT_CW_KEPT        = 6'd36,
+    CNT_CW_NOT_KEPT    = 6'd37,  // failed codewords not kept
+    CNT_FRAG_HELD      = 6'd38,
+    CNT_HELD_RECOVERED = 6'd39,
+    CNT_HELD_RELEASED  = 6'd40,
+    CNT_IR_SENT        = 6'd41,
+    CNT_IR_ACCEPTED    = 6'd42,
+    CNT_IR_REJECTED    = 6'd43,
+    CNT_CW_FAILED_AGAIN = 6'd44   // kept codewords that failed again at the replay
   } cnt_id_e;
 
   typedef logic [NUM_CNT-1:0][CNT_INC_W-1:0] cnt_inc_t;
@@ -485,6 +495,7 @@ package bnh_pkg;
     logic [FRAG_UNITS_W-1:0] tx_frag_units_m1;
     logic [15:0]             ack_lat_last;
     logic                    ack_lat_valid;     // ack_lat_last updated this cycle
+    logic                    harq;              // HARQ active on the link
   } status_t;
 
   // SEQUENCE ARITHMETIC

@@ -50,6 +50,7 @@
 #define BNH_STATUS_RX_MODE(v)   (((v) >> 18) & 0x3u)
 #define BNH_STATUS_REQ_MODE(v)  (((v) >> 20) & 0x3u)
 #define BNH_STATUS_TX_FRAG(v)   (((v) >> 24) & 0xFu)
+#define BNH_STATUS_HARQ(v)      (((v) >> 28) & 0x1u)
 #define BNH_LINK_DOWN           0u
 #define BNH_LINK_SETUP          1u
 #define BNH_LINK_UP             2u
@@ -58,6 +59,7 @@
 #define BNH_FEC_ADAPTIVE        (1u << 0)
 #define BNH_FEC_FIXED(m)        (((m) & 0x3u) << 2)
 #define BNH_FEC_INITIAL(m)      (((m) & 0x3u) << 4)
+#define BNH_FEC_HARQ            (1u << 6)
 #define BNH_MODE_OFF            0u
 #define BNH_MODE_RS249          1u
 #define BNH_MODE_RS239          2u
@@ -94,6 +96,16 @@
 #define BNH_CNT_SETUP_TX        30u
 #define BNH_CNT_RESTART         31u
 #define BNH_CNT_LDN_DROP(c)     (32u + (c))
+#define BNH_CNT_CW_KEPT         36u
+#define BNH_CNT_CW_NOT_KEPT     37u
+#define BNH_CNT_FRAG_HELD       38u
+#define BNH_CNT_HELD_RECOVERED  39u
+#define BNH_CNT_HELD_RELEASED   40u
+#define BNH_CNT_IR_SENT         41u
+#define BNH_CNT_IR_ACCEPTED     42u
+#define BNH_CNT_IR_REJECTED     43u
+#define BNH_CNT_CW_FAILED_AGAIN 44u
+#define BNH_NUM_CNT             45u
 
 /* Interrupt sources */
 #define BNH_IRQ_LINK_UP         (1u << 0)
