@@ -17,4 +17,5 @@ rtl/bnh_csr_chk.sv
 -f rtl/burst.f
 -f rtl/rxack.f
 -f rtl/reorder.f
+-f rtl/harq.f
 rtl/bnh_top.sv

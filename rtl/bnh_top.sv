@@ -1,4 +1,4 @@
-// Bonham-DLL top level: eleven units between the client ports and the baseband.
+// Bonham-DLL top level: thirteen units between the client ports and the baseband.
 module bnh_top
   import bnh_pkg::*;
 #(
@@ -73,6 +73,7 @@ module bnh_top
   cnt_inc_t                       rxc_csr_cnt;
   cnt_inc_t                       ror_csr_cnt;
   cnt_inc_t                       ack_csr_cnt;
+  cnt_inc_t                       hqr_csr_cnt;
   logic        [   TIME_US_W-1:0] csr_all_now_us;
   logic                           ack_csr_lat_valid;
   logic        [            15:0] ack_csr_lat;
@@ -87,7 +88,7 @@ module bnh_top
 
   // Each counter lane has exactly one source unit
   assign cnt_inc = ing_csr_cnt | buf_csr_cnt | bst_csr_cnt | hrx_csr_cnt |
-                   dec_csr_cnt | rxc_csr_cnt | ror_csr_cnt | ack_csr_cnt;
+                   dec_csr_cnt | rxc_csr_cnt | ror_csr_cnt | ack_csr_cnt | hqr_csr_cnt;
 
   always_comb begin
     status                  = '0;
@@ -99,6 +100,7 @@ module bnh_top
     status.tx_frag_units_m1 = bst_ing_frag_units_m1;
     status.ack_lat_last     = ack_csr_lat;
     status.ack_lat_valid    = ack_csr_lat_valid;
+    status.harq             = bst_all_harq;
   end
 
   // LINK EVENTS
@@ -106,6 +108,7 @@ module bnh_top
   logic bst_all_linkdown;  // pulse, sent state dropped
   logic bst_all_linked;
   logic [EPOCH_W-1:0] bst_all_epoch;
+  logic bst_all_harq;  // HARQ active on the link
 
   // INGRESS TO TRANSMIT STORE
   logic buf_ing_free_valid;
@@ -243,6 +246,67 @@ module bnh_top
   logic buf_ack_scan_busy;
   logic ack_la_fail;
 
+  // HARQ SENDER
+  logic bst_hrx_harq;
+  logic hqt_enc_en;
+  logic enc_hqt_valid;
+  ir_values_t enc_hqt_values;
+  logic bst_hqt_burst_sent;
+  logic [BURST_NUM_W-1:0] bst_hqt_sent_num;
+  logic [EPOCH_W-1:0] bst_hqt_sent_epoch;
+  logic hqt_buf_list_ready;
+  logic buf_hqt_held_rd_en;
+  logic [6:0] buf_hqt_held_rd_addr;
+  logic [63:0] hqt_buf_held_rd_data;
+  logic hqt_bst_ir_count_valid;
+  logic [IR_CNT_W-1:0] hqt_bst_ir_count;
+  logic bst_hqt_ir_take;
+  logic [IR_CNT_W-1:0] bst_hqt_ir_take_count;
+  logic hqt_bst_ir_valid;
+  logic [BEAT_W-1:0] hqt_bst_ir_data;
+  logic hqt_bst_ir_last;
+  logic bst_hqt_ir_ready;
+
+  // HARQ RECEIVER
+  logic hrx_hqr_start;
+  burst_hdr_t hrx_hqr_hdr;
+  logic hqr_dec_en;
+  logic [KEEP_CNT_W-1:0] hqr_dec_limit;
+  logic [BEAT_BYTES-1:0] dec_rxc_suspect;
+  logic dec_rxc_kept;
+  logic dec_hqr_valid;
+  keep_cw_t dec_hqr_cw;
+  logic [CW_CNT_W-1:0] dec_hqr_kept_inc;
+  logic [CW_CNT_W-1:0] dec_hqr_notkept_inc;
+  logic rxc_hqr_hold_valid;
+  hold_rec_t rxc_hqr_hold;
+  logic hqr_rxc_hold_room;
+  logic rxc_hqr_ir_valid;
+  logic [IR_ENTRY_BYTES*8-1:0] rxc_hqr_ir_entry;
+  logic rxc_hqr_ir_end;
+  logic hqr_rxc_held_rd_en;
+  logic [7:0] hqr_rxc_held_rd_addr;
+  logic rxc_hqr_held_rd_gnt;
+  logic [63:0] rxc_hqr_held_rd_data;
+  logic hqr_bst_req_valid;
+  logic [15:0] hqr_bst_req_len;
+  logic bst_hqr_req_rd_en;
+  logic [6:0] bst_hqr_req_rd_addr;
+  logic [BEAT_W-1:0] hqr_bst_req_rd_data;
+  logic bst_hqr_req_taken;
+  logic hqr_rxc_verdict_valid;
+  harq_verdict_t hqr_rxc_verdict;
+  logic rxc_hqr_verdict_ready;
+  logic rxc_ror_verdict_hold;
+  logic rxc_ror_late_valid;
+  harq_verdict_t rxc_ror_late;
+  logic ror_rxc_late_ready;
+  logic hqr_ror_patch_valid;
+  patch_addr_t hqr_ror_patch_addr;
+  logic [BEAT_BYTES-1:0] hqr_ror_patch_mask;
+  logic [BEAT_W-1:0] hqr_ror_patch_xor;
+  logic ror_hqr_patch_ready;
+
   // UNITS
   bnh_csr #(
       .BUF_BYTES  (BUF_BYTES),
@@ -319,127 +383,150 @@ module bnh_top
       .BUF_BYTES  (BUF_BYTES),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_txbuf (
-      .clk                (clk),
-      .rst_n              (rst_core_n),
-      .cfg                (cfg),
-      .now_us             (csr_all_now_us),
-      .buf_ing_free_valid (buf_ing_free_valid),
-      .buf_ing_free_blk   (buf_ing_free_blk),
-      .ing_buf_free_pop   (ing_buf_free_pop),
-      .ing_buf_wr_valid   (ing_buf_wr_valid),
-      .ing_buf_wr_addr    (ing_buf_wr_addr),
-      .ing_buf_wr_data    (ing_buf_wr_data),
-      .buf_ing_wr_ready   (buf_ing_wr_ready),
-      .ing_buf_link_valid (ing_buf_link_valid),
-      .ing_buf_link_from  (ing_buf_link_from),
-      .ing_buf_link_to    (ing_buf_link_to),
-      .buf_ing_link_ready (buf_ing_link_ready),
-      .ing_buf_desc_valid (ing_buf_desc_valid),
-      .ing_buf_desc       (ing_buf_desc),
-      .buf_ing_desc_ready (buf_ing_desc_ready),
-      .ing_buf_drop_valid (ing_buf_drop_valid),
-      .ing_buf_drop_handle(ing_buf_drop_handle),
-      .buf_ing_drop_ready (buf_ing_drop_ready),
-      .buf_ing_freed_valid(buf_ing_freed_valid),
-      .buf_ing_freed_cls  (buf_ing_freed_cls),
-      .buf_ing_freed_nblk (buf_ing_freed_nblk),
-      .bst_buf_bind_valid (bst_buf_bind_valid),
-      .bst_buf_bind       (bst_buf_bind),
-      .buf_bst_rtx_valid  (buf_bst_rtx_valid),
-      .buf_bst_rtx_idle   (buf_bst_rtx_idle),
-      .buf_bst_scan_start (buf_bst_scan_start),
-      .buf_bst_rtx        (buf_bst_rtx),
-      .bst_buf_rtx_take   (bst_buf_rtx_take),
-      .bst_buf_burst_start(bst_buf_burst_start),
-      .bst_buf_fetch_valid(bst_buf_fetch_valid),
-      .bst_buf_fetch      (bst_buf_fetch),
-      .buf_bst_fetch_ready(buf_bst_fetch_ready),
-      .buf_bst_data_valid (buf_bst_data_valid),
-      .buf_bst_data       (buf_bst_data),
-      .buf_bst_data_last  (buf_bst_data_last),
-      .bst_buf_data_ready (bst_buf_data_ready),
-      .buf_bst_oldest_seq (buf_bst_oldest_seq),
-      .buf_bst_drain      (buf_bst_drain),
-      .bst_buf_next_seq   (bst_buf_next_seq),
-      .bst_buf_linkdown   (bst_all_linkdown),
-      .ack_buf_peer_valid (ack_buf_peer_valid),
-      .ack_buf_peer       (ack_buf_peer),
-      .buf_ack_pbm_rd_en  (buf_ack_pbm_rd_en),
-      .buf_ack_pbm_rd_addr(buf_ack_pbm_rd_addr),
-      .ack_buf_pbm_rd_data(ack_buf_pbm_rd_data),
-      .buf_ack_scan_busy  (buf_ack_scan_busy),
-      .buf_csr_cnt        (buf_csr_cnt)
+      .clk                 (clk),
+      .rst_n               (rst_core_n),
+      .cfg                 (cfg),
+      .now_us              (csr_all_now_us),
+      .buf_ing_free_valid  (buf_ing_free_valid),
+      .buf_ing_free_blk    (buf_ing_free_blk),
+      .ing_buf_free_pop    (ing_buf_free_pop),
+      .ing_buf_wr_valid    (ing_buf_wr_valid),
+      .ing_buf_wr_addr     (ing_buf_wr_addr),
+      .ing_buf_wr_data     (ing_buf_wr_data),
+      .buf_ing_wr_ready    (buf_ing_wr_ready),
+      .ing_buf_link_valid  (ing_buf_link_valid),
+      .ing_buf_link_from   (ing_buf_link_from),
+      .ing_buf_link_to     (ing_buf_link_to),
+      .buf_ing_link_ready  (buf_ing_link_ready),
+      .ing_buf_desc_valid  (ing_buf_desc_valid),
+      .ing_buf_desc        (ing_buf_desc),
+      .buf_ing_desc_ready  (buf_ing_desc_ready),
+      .ing_buf_drop_valid  (ing_buf_drop_valid),
+      .ing_buf_drop_handle (ing_buf_drop_handle),
+      .buf_ing_drop_ready  (buf_ing_drop_ready),
+      .buf_ing_freed_valid (buf_ing_freed_valid),
+      .buf_ing_freed_cls   (buf_ing_freed_cls),
+      .buf_ing_freed_nblk  (buf_ing_freed_nblk),
+      .bst_buf_bind_valid  (bst_buf_bind_valid),
+      .bst_buf_bind        (bst_buf_bind),
+      .buf_bst_rtx_valid   (buf_bst_rtx_valid),
+      .buf_bst_rtx_idle    (buf_bst_rtx_idle),
+      .buf_bst_scan_start  (buf_bst_scan_start),
+      .buf_bst_rtx         (buf_bst_rtx),
+      .bst_buf_rtx_take    (bst_buf_rtx_take),
+      .bst_buf_burst_start (bst_buf_burst_start),
+      .bst_buf_fetch_valid (bst_buf_fetch_valid),
+      .bst_buf_fetch       (bst_buf_fetch),
+      .buf_bst_fetch_ready (buf_bst_fetch_ready),
+      .buf_bst_data_valid  (buf_bst_data_valid),
+      .buf_bst_data        (buf_bst_data),
+      .buf_bst_data_last   (buf_bst_data_last),
+      .bst_buf_data_ready  (bst_buf_data_ready),
+      .buf_bst_oldest_seq  (buf_bst_oldest_seq),
+      .buf_bst_drain       (buf_bst_drain),
+      .bst_buf_next_seq    (bst_buf_next_seq),
+      .bst_buf_linkdown    (bst_all_linkdown),
+      .ack_buf_peer_valid  (ack_buf_peer_valid),
+      .ack_buf_peer        (ack_buf_peer),
+      .buf_ack_pbm_rd_en   (buf_ack_pbm_rd_en),
+      .buf_ack_pbm_rd_addr (buf_ack_pbm_rd_addr),
+      .ack_buf_pbm_rd_data (ack_buf_pbm_rd_data),
+      .buf_ack_scan_busy   (buf_ack_scan_busy),
+      .hqt_buf_list_ready  (hqt_buf_list_ready),
+      .buf_hqt_held_rd_en  (buf_hqt_held_rd_en),
+      .buf_hqt_held_rd_addr(buf_hqt_held_rd_addr),
+      .hqt_buf_held_rd_data(hqt_buf_held_rd_data),
+      .buf_csr_cnt         (buf_csr_cnt)
   );
 
   bnh_burst #(
       .BUF_BYTES  (BUF_BYTES),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_burst (
-      .clk                  (clk),
-      .rst_n                (rst_core_n),
-      .cfg                  (cfg),
-      .bst_csr_link_state   (bst_csr_link_state),
-      .bst_csr_epoch        (bst_csr_epoch),
-      .bst_csr_tx_mode      (bst_csr_tx_mode),
-      .bst_csr_mode_change  (bst_csr_mode_change),
-      .bst_all_linkup       (bst_all_linkup),
-      .bst_all_linkdown     (bst_all_linkdown),
-      .bst_all_linked       (bst_all_linked),
-      .bst_all_epoch        (bst_all_epoch),
-      .ing_bst_head_valid   (ing_bst_head_valid),
-      .ing_bst_head_nblk    (ing_bst_head_nblk),
-      .bst_ing_class_ok     (bst_ing_class_ok),
-      .ing_bst_new_valid    (ing_bst_new_valid),
-      .ing_bst_new          (ing_bst_new),
-      .bst_ing_new_take     (bst_ing_new_take),
-      .bst_ing_flush        (bst_ing_flush),
-      .bst_ing_frag_units_m1(bst_ing_frag_units_m1),
-      .bst_buf_bind_valid   (bst_buf_bind_valid),
-      .bst_buf_bind         (bst_buf_bind),
-      .buf_bst_rtx_valid    (buf_bst_rtx_valid),
-      .buf_bst_rtx_idle     (buf_bst_rtx_idle),
-      .buf_bst_scan_start   (buf_bst_scan_start),
-      .buf_bst_rtx          (buf_bst_rtx),
-      .bst_buf_rtx_take     (bst_buf_rtx_take),
-      .bst_buf_burst_start  (bst_buf_burst_start),
-      .bst_buf_fetch_valid  (bst_buf_fetch_valid),
-      .bst_buf_fetch        (bst_buf_fetch),
-      .buf_bst_fetch_ready  (buf_bst_fetch_ready),
-      .buf_bst_data_valid   (buf_bst_data_valid),
-      .buf_bst_data         (buf_bst_data),
-      .buf_bst_data_last    (buf_bst_data_last),
-      .bst_buf_data_ready   (bst_buf_data_ready),
-      .buf_bst_oldest_seq   (buf_bst_oldest_seq),
-      .buf_bst_drain        (buf_bst_drain),
-      .bst_buf_next_seq     (bst_buf_next_seq),
-      .ack_bst_sec_valid    (ack_bst_sec_valid),
-      .ack_bst_sec_len      (ack_bst_sec_len),
-      .bst_ack_sec_rd_en    (bst_ack_sec_rd_en),
-      .bst_ack_sec_rd_addr  (bst_ack_sec_rd_addr),
-      .ack_bst_sec_rd_data  (ack_bst_sec_rd_data),
-      .bst_ack_sec_taken    (bst_ack_sec_taken),
-      .ack_bst_peer_done    (ack_bst_peer_done),
-      .ack_bst_peer_ok      (ack_bst_peer_ok),
-      .ack_bst_peer_type    (ack_bst_peer_type),
-      .ack_bst_peer_epoch   (ack_bst_peer_epoch),
-      .ack_bst_peer_freed   (ack_bst_peer_freed),
-      .ack_bst_peer_caps    (ack_bst_peer_caps),
-      .hrx_bst_hdr_valid    (hrx_hdr_valid),
-      .hrx_bst_hdr_ok       (hrx_hdr_ok),
-      .hrx_bst_hdr          (hrx_hdr),
-      .hrx_bst_rx_active    (hrx_rx_active),
-      .hrx_bst_rx_end       (hrx_rx_end),
-      .la_bst_req_mode      (la_bst_req_mode),
-      .la_bst_req_frag      (la_bst_req_frag),
-      .bst_enc_valid        (bst_enc_valid),
-      .enc_bst_ready        (enc_bst_ready),
-      .bst_enc_data         (bst_enc_data),
-      .bst_enc_first        (bst_enc_first),
-      .bst_enc_last         (bst_enc_last),
-      .bst_enc_last_bytes   (bst_enc_last_bytes),
-      .bst_enc_mode         (bst_enc_mode),
-      .enc_bst_tx_end       (enc_bst_tx_end),
-      .bst_csr_cnt          (bst_csr_cnt)
+      .clk                   (clk),
+      .rst_n                 (rst_core_n),
+      .cfg                   (cfg),
+      .bst_csr_link_state    (bst_csr_link_state),
+      .bst_csr_epoch         (bst_csr_epoch),
+      .bst_csr_tx_mode       (bst_csr_tx_mode),
+      .bst_csr_mode_change   (bst_csr_mode_change),
+      .bst_all_linkup        (bst_all_linkup),
+      .bst_all_linkdown      (bst_all_linkdown),
+      .bst_all_linked        (bst_all_linked),
+      .bst_all_epoch         (bst_all_epoch),
+      .bst_all_harq          (bst_all_harq),
+      .bst_hrx_harq          (bst_hrx_harq),
+      .ing_bst_head_valid    (ing_bst_head_valid),
+      .ing_bst_head_nblk     (ing_bst_head_nblk),
+      .bst_ing_class_ok      (bst_ing_class_ok),
+      .ing_bst_new_valid     (ing_bst_new_valid),
+      .ing_bst_new           (ing_bst_new),
+      .bst_ing_new_take      (bst_ing_new_take),
+      .bst_ing_flush         (bst_ing_flush),
+      .bst_ing_frag_units_m1 (bst_ing_frag_units_m1),
+      .bst_buf_bind_valid    (bst_buf_bind_valid),
+      .bst_buf_bind          (bst_buf_bind),
+      .buf_bst_rtx_valid     (buf_bst_rtx_valid),
+      .buf_bst_rtx_idle      (buf_bst_rtx_idle),
+      .buf_bst_scan_start    (buf_bst_scan_start),
+      .buf_bst_rtx           (buf_bst_rtx),
+      .bst_buf_rtx_take      (bst_buf_rtx_take),
+      .bst_buf_burst_start   (bst_buf_burst_start),
+      .bst_buf_fetch_valid   (bst_buf_fetch_valid),
+      .bst_buf_fetch         (bst_buf_fetch),
+      .buf_bst_fetch_ready   (buf_bst_fetch_ready),
+      .buf_bst_data_valid    (buf_bst_data_valid),
+      .buf_bst_data          (buf_bst_data),
+      .buf_bst_data_last     (buf_bst_data_last),
+      .bst_buf_data_ready    (bst_buf_data_ready),
+      .buf_bst_oldest_seq    (buf_bst_oldest_seq),
+      .buf_bst_drain         (buf_bst_drain),
+      .bst_buf_next_seq      (bst_buf_next_seq),
+      .ack_bst_sec_valid     (ack_bst_sec_valid),
+      .ack_bst_sec_len       (ack_bst_sec_len),
+      .bst_ack_sec_rd_en     (bst_ack_sec_rd_en),
+      .bst_ack_sec_rd_addr   (bst_ack_sec_rd_addr),
+      .ack_bst_sec_rd_data   (ack_bst_sec_rd_data),
+      .bst_ack_sec_taken     (bst_ack_sec_taken),
+      .ack_bst_peer_done     (ack_bst_peer_done),
+      .ack_bst_peer_ok       (ack_bst_peer_ok),
+      .ack_bst_peer_type     (ack_bst_peer_type),
+      .ack_bst_peer_epoch    (ack_bst_peer_epoch),
+      .ack_bst_peer_freed    (ack_bst_peer_freed),
+      .ack_bst_peer_caps     (ack_bst_peer_caps),
+      .hrx_bst_hdr_valid     (hrx_hdr_valid),
+      .hrx_bst_hdr_ok        (hrx_hdr_ok),
+      .hrx_bst_hdr           (hrx_hdr),
+      .hrx_bst_rx_active     (hrx_rx_active),
+      .hrx_bst_rx_end        (hrx_rx_end),
+      .la_bst_req_mode       (la_bst_req_mode),
+      .la_bst_req_frag       (la_bst_req_frag),
+      .bst_enc_valid         (bst_enc_valid),
+      .enc_bst_ready         (enc_bst_ready),
+      .bst_enc_data          (bst_enc_data),
+      .bst_enc_first         (bst_enc_first),
+      .bst_enc_last          (bst_enc_last),
+      .bst_enc_last_bytes    (bst_enc_last_bytes),
+      .bst_enc_mode          (bst_enc_mode),
+      .enc_bst_tx_end        (enc_bst_tx_end),
+      .bst_hqt_burst_sent    (bst_hqt_burst_sent),
+      .bst_hqt_sent_num      (bst_hqt_sent_num),
+      .bst_hqt_sent_epoch    (bst_hqt_sent_epoch),
+      .hqt_bst_ir_count_valid(hqt_bst_ir_count_valid),
+      .hqt_bst_ir_count      (hqt_bst_ir_count),
+      .bst_hqt_ir_take       (bst_hqt_ir_take),
+      .bst_hqt_ir_take_count (bst_hqt_ir_take_count),
+      .hqt_bst_ir_valid      (hqt_bst_ir_valid),
+      .hqt_bst_ir_data       (hqt_bst_ir_data),
+      .hqt_bst_ir_last       (hqt_bst_ir_last),
+      .bst_hqt_ir_ready      (bst_hqt_ir_ready),
+      .hqr_bst_req_valid     (hqr_bst_req_valid),
+      .hqr_bst_req_len       (hqr_bst_req_len),
+      .bst_hqr_req_rd_en     (bst_hqr_req_rd_en),
+      .bst_hqr_req_rd_addr   (bst_hqr_req_rd_addr),
+      .hqr_bst_req_rd_data   (hqr_bst_req_rd_data),
+      .bst_hqr_req_taken     (bst_hqr_req_taken),
+      .bst_csr_cnt           (bst_csr_cnt)
   );
 
   bnh_irs_enc #(
@@ -459,11 +546,9 @@ module bnh_top
       .bb_tx_data        (bb_tx_data),
       .bb_tx_first       (bb_tx_first),
       .bb_tx_last        (bb_tx_last),
-      .hqt_enc_en        (1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */  // no redundancy store yet
-      .enc_hqt_valid     (),
-      .enc_hqt_values    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .hqt_enc_en        (hqt_enc_en),
+      .enc_hqt_valid     (enc_hqt_valid),
+      .enc_hqt_values    (enc_hqt_values)
   );
 
   assign enc_bst_tx_end = bb_tx_valid & bb_tx_ready & bb_tx_last;
@@ -495,6 +580,9 @@ module bnh_top
       .hrx_region_valid (hrx_region_valid),
       .hrx_region_hdr   (hrx_region_hdr),
       .hrx_csr_rx_mode  (hrx_csr_rx_mode),
+      .bst_hrx_harq     (bst_hrx_harq),
+      .hrx_hqr_start    (hrx_hqr_start),
+      .hrx_hqr_hdr      (hrx_hqr_hdr),
       .hrx_csr_cnt      (hrx_csr_cnt)
   );
 
@@ -509,8 +597,8 @@ module bnh_top
       .hrx_dec_last       (hrx_dec_last),
       .hrx_dec_trunc      (hrx_dec_trunc),
       .hrx_dec_mode       (hrx_dec_mode),
-      .hqr_dec_en         (1'b0),
-      .hqr_dec_limit      ('0),
+      .hqr_dec_en         (hqr_dec_en),
+      .hqr_dec_limit      (hqr_dec_limit),
       .dec_rxc_valid      (dec_rxc_valid),
       .dec_rxc_data       (dec_rxc_data),
       .dec_rxc_fail       (dec_rxc_fail),
@@ -519,15 +607,12 @@ module bnh_top
       .dec_la_stat_valid  (dec_la_stat_valid),
       .dec_la_stat        (dec_la_stat),
       .dec_csr_cnt        (dec_csr_cnt),
-      // Kept-codeword outputs stay open until the kept store is added
-      /* verilator lint_off PINCONNECTEMPTY */
-      .dec_rxc_suspect    (),
-      .dec_rxc_kept       (),
-      .dec_hqr_valid      (),
-      .dec_hqr_cw         (),
-      .dec_hqr_kept_inc   (),
-      .dec_hqr_notkept_inc()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .dec_rxc_suspect    (dec_rxc_suspect),
+      .dec_rxc_kept       (dec_rxc_kept),
+      .dec_hqr_valid      (dec_hqr_valid),
+      .dec_hqr_cw         (dec_hqr_cw),
+      .dec_hqr_kept_inc   (dec_hqr_kept_inc),
+      .dec_hqr_notkept_inc(dec_hqr_notkept_inc)
   );
 
   bnh_rxchk #(
@@ -553,6 +638,26 @@ module bnh_top
       .dec_rxc_fail         (dec_rxc_fail),
       .dec_rxc_first        (dec_rxc_first),
       .dec_rxc_last         (dec_rxc_last),
+      .dec_rxc_kept         (dec_rxc_kept),
+      .dec_rxc_suspect      (dec_rxc_suspect),
+      .bst_all_harq         (bst_all_harq),
+      .rxc_hqr_hold_valid   (rxc_hqr_hold_valid),
+      .rxc_hqr_hold         (rxc_hqr_hold),
+      .hqr_rxc_hold_room    (hqr_rxc_hold_room),
+      .rxc_hqr_ir_valid     (rxc_hqr_ir_valid),
+      .rxc_hqr_ir_entry     (rxc_hqr_ir_entry),
+      .rxc_hqr_ir_end       (rxc_hqr_ir_end),
+      .hqr_rxc_held_rd_en   (hqr_rxc_held_rd_en),
+      .hqr_rxc_held_rd_addr (hqr_rxc_held_rd_addr),
+      .rxc_hqr_held_rd_gnt  (rxc_hqr_held_rd_gnt),
+      .rxc_hqr_held_rd_data (rxc_hqr_held_rd_data),
+      .hqr_rxc_verdict_valid(hqr_rxc_verdict_valid),
+      .hqr_rxc_verdict      (hqr_rxc_verdict),
+      .rxc_hqr_verdict_ready(rxc_hqr_verdict_ready),
+      .rxc_ror_verdict_hold (rxc_ror_verdict_hold),
+      .rxc_ror_late_valid   (rxc_ror_late_valid),
+      .rxc_ror_late         (rxc_ror_late),
+      .ror_rxc_late_ready   (ror_rxc_late_ready),
       .rxc_ror_frag_valid   (rxc_ror_frag_valid),
       .rxc_ror_frag         (rxc_ror_frag),
       .rxc_ror_data_valid   (rxc_ror_data_valid),
@@ -595,6 +700,15 @@ module bnh_top
       .rxc_ror_data_last    (rxc_ror_data_last),
       .rxc_ror_verdict_valid(rxc_ror_verdict_valid),
       .rxc_ror_verdict_ok   (rxc_ror_verdict_ok),
+      .rxc_ror_verdict_hold (rxc_ror_verdict_hold),
+      .rxc_ror_late_valid   (rxc_ror_late_valid),
+      .rxc_ror_late         (rxc_ror_late),
+      .ror_rxc_late_ready   (ror_rxc_late_ready),
+      .hqr_ror_patch_valid  (hqr_ror_patch_valid),
+      .hqr_ror_patch_addr   (hqr_ror_patch_addr),
+      .hqr_ror_patch_mask   (hqr_ror_patch_mask),
+      .hqr_ror_patch_xor    (hqr_ror_patch_xor),
+      .ror_hqr_patch_ready  (ror_hqr_patch_ready),
       .rxc_ror_skip_valid   (rxc_ror_skip_valid),
       .rxc_ror_skip         (rxc_ror_skip),
       .ror_rxc_free_blks    (ror_rxc_free_blks),
@@ -656,6 +770,88 @@ module bnh_top
       .ack_csr_lat_valid  (ack_csr_lat_valid),
       .ack_csr_lat        (ack_csr_lat),
       .ack_csr_cnt        (ack_csr_cnt)
+  );
+
+  bnh_harq_tx #(
+      .BUF_BYTES(BUF_BYTES),
+      .IRS_DEPTH(IRS_DEPTH)
+  ) u_harq_tx (
+      .clk                   (clk),
+      .rst_n                 (rst_core_n),
+      .bst_hqt_en            (bst_all_harq),
+      .bst_all_linkdown      (bst_all_linkdown),
+      .bst_all_epoch         (bst_all_epoch),
+      .hqt_enc_en            (hqt_enc_en),
+      .bst_hqt_burst_sent    (bst_hqt_burst_sent),
+      .bst_hqt_sent_num      (bst_hqt_sent_num),
+      .bst_hqt_sent_epoch    (bst_hqt_sent_epoch),
+      .enc_hqt_valid         (enc_hqt_valid),
+      .enc_hqt_values        (enc_hqt_values),
+      .hrx_hqt_region_hdr    (hrx_region_hdr),
+      .dec_hqt_valid         (dec_rxc_valid),
+      .dec_hqt_data          (dec_rxc_data),
+      .dec_hqt_fail          (dec_rxc_fail),
+      .dec_hqt_first         (dec_rxc_first),
+      .dec_hqt_last          (dec_rxc_last),
+      .hqt_buf_list_ready    (hqt_buf_list_ready),
+      .buf_hqt_held_rd_en    (buf_hqt_held_rd_en),
+      .buf_hqt_held_rd_addr  (buf_hqt_held_rd_addr),
+      .hqt_buf_held_rd_data  (hqt_buf_held_rd_data),
+      .hqt_bst_ir_count_valid(hqt_bst_ir_count_valid),
+      .hqt_bst_ir_count      (hqt_bst_ir_count),
+      .bst_hqt_ir_take       (bst_hqt_ir_take),
+      .bst_hqt_ir_take_count (bst_hqt_ir_take_count),
+      .hqt_bst_ir_valid      (hqt_bst_ir_valid),
+      .hqt_bst_ir_data       (hqt_bst_ir_data),
+      .hqt_bst_ir_last       (hqt_bst_ir_last),
+      .bst_hqt_ir_ready      (bst_hqt_ir_ready)
+  );
+
+  bnh_harq_rx #(
+      .BUF_BYTES  (BUF_BYTES),
+      .IRS_DEPTH  (IRS_DEPTH),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_harq_rx (
+      .clk                  (clk),
+      .rst_n                (rst_core_n),
+      .bst_all_harq         (bst_all_harq),
+      .bst_all_linkdown     (bst_all_linkdown),
+      .hrx_hqr_start        (hrx_hqr_start),
+      .hrx_hqr_hdr          (hrx_hqr_hdr),
+      .hqr_dec_en           (hqr_dec_en),
+      .hqr_dec_limit        (hqr_dec_limit),
+      .dec_hqr_valid        (dec_hqr_valid),
+      .dec_hqr_cw           (dec_hqr_cw),
+      .dec_hqr_kept_inc     (dec_hqr_kept_inc),
+      .dec_hqr_notkept_inc  (dec_hqr_notkept_inc),
+      .rxc_hqr_hold_valid   (rxc_hqr_hold_valid),
+      .rxc_hqr_hold         (rxc_hqr_hold),
+      .hqr_rxc_hold_room    (hqr_rxc_hold_room),
+      .rxc_hqr_ir_valid     (rxc_hqr_ir_valid),
+      .rxc_hqr_ir_entry     (rxc_hqr_ir_entry),
+      .rxc_hqr_ir_end       (rxc_hqr_ir_end),
+      .rxc_hqr_ack_done     (rxc_ack_done),
+      .rxc_hqr_ack_base     (rxc_ack_base),
+      .rxc_hqr_ack_end      (rxc_ack_end),
+      .hqr_rxc_held_rd_en   (hqr_rxc_held_rd_en),
+      .hqr_rxc_held_rd_addr (hqr_rxc_held_rd_addr),
+      .rxc_hqr_held_rd_gnt  (rxc_hqr_held_rd_gnt),
+      .rxc_hqr_held_rd_data (rxc_hqr_held_rd_data),
+      .hqr_bst_req_valid    (hqr_bst_req_valid),
+      .hqr_bst_req_len      (hqr_bst_req_len),
+      .bst_hqr_req_rd_en    (bst_hqr_req_rd_en),
+      .bst_hqr_req_rd_addr  (bst_hqr_req_rd_addr),
+      .hqr_bst_req_rd_data  (hqr_bst_req_rd_data),
+      .bst_hqr_req_taken    (bst_hqr_req_taken),
+      .hqr_rxc_verdict_valid(hqr_rxc_verdict_valid),
+      .hqr_rxc_verdict      (hqr_rxc_verdict),
+      .rxc_hqr_verdict_ready(rxc_hqr_verdict_ready),
+      .hqr_ror_patch_valid  (hqr_ror_patch_valid),
+      .hqr_ror_patch_addr   (hqr_ror_patch_addr),
+      .hqr_ror_patch_mask   (hqr_ror_patch_mask),
+      .hqr_ror_patch_xor    (hqr_ror_patch_xor),
+      .ror_hqr_patch_ready  (ror_hqr_patch_ready),
+      .hqr_csr_cnt          (hqr_csr_cnt)
   );
 
   bnh_la u_la (
