@@ -87,8 +87,8 @@ module bnh_top
   logic        [FRAG_UNITS_W-1:0] bst_ing_frag_units_m1;
 
   // Each counter lane has exactly one source unit
-  assign cnt_inc = ing_csr_cnt | buf_csr_cnt | bst_csr_cnt | hrx_csr_cnt | hqr_csr_cnt |
-                   dec_csr_cnt | rxc_csr_cnt | ror_csr_cnt | ack_csr_cnt;
+  assign cnt_inc = ing_csr_cnt | buf_csr_cnt | bst_csr_cnt | hrx_csr_cnt |
+                   dec_csr_cnt | rxc_csr_cnt | ror_csr_cnt | ack_csr_cnt | hqr_csr_cnt;
 
   always_comb begin
     status                  = '0;
