@@ -16,9 +16,11 @@ module bnh_rxchk
     input logic               bst_rxc_linkdown,
     input logic               bst_rxc_linked,
     input logic [EPOCH_W-1:0] bst_rxc_epoch,
+    input logic               bst_all_harq,
 
     // Burst ends and the header of the region leaving the decoder
     input logic             hrx_rxc_hdr_valid,     // every burst header decision
+    input logic             hrx_rxc_hdr_ok,        // with hdr_valid: the header decoded
     input logic             hrx_rxc_region_valid,
     input burst_hdr_t       hrx_rxc_region_hdr,
     input logic             hrx_rxc_rx_end,
@@ -30,20 +32,41 @@ module bnh_rxchk
     input logic                  dec_rxc_valid,
     input logic [    BEAT_W-1:0] dec_rxc_data,
     input logic [BEAT_BYTES-1:0] dec_rxc_fail,
+    input logic [BEAT_BYTES-1:0] dec_rxc_suspect,
+    input logic                  dec_rxc_kept,
     input logic                  dec_rxc_first,
     input logic                  dec_rxc_last,
 
     // To bnh_reorder
-    output logic                                          rxc_ror_frag_valid,
-    output rx_frag_t                                      rxc_ror_frag,
-    output logic                                          rxc_ror_data_valid,
-    output logic     [         BEAT_W-1:0]                rxc_ror_data,
-    output logic                                          rxc_ror_data_last,
-    output logic                                          rxc_ror_verdict_valid,
-    output logic                                          rxc_ror_verdict_ok,
-    output logic                                          rxc_ror_skip_valid,
-    output rx_skip_t                                      rxc_ror_skip,
-    input  logic     [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ror_rxc_free_blks,
+    output logic                                               rxc_ror_frag_valid,
+    output rx_frag_t                                           rxc_ror_frag,
+    output logic                                               rxc_ror_data_valid,
+    output logic          [         BEAT_W-1:0]                rxc_ror_data,
+    output logic                                               rxc_ror_data_last,
+    output logic                                               rxc_ror_verdict_valid,
+    output logic                                               rxc_ror_verdict_ok,
+    output logic                                               rxc_ror_verdict_hold,
+    output logic                                               rxc_ror_skip_valid,
+    output rx_skip_t                                           rxc_ror_skip,
+    input  logic          [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ror_rxc_free_blks,
+    output logic                                               rxc_ror_late_valid,
+    output harq_verdict_t                                      rxc_ror_late,
+    input  logic                                               ror_rxc_late_ready,
+
+    // To bnh_harq_rx
+    input  logic                                 hqr_rxc_hold_room,
+    output logic                                 rxc_hqr_hold_valid,
+    output hold_rec_t                            rxc_hqr_hold,
+    output logic                                 rxc_hqr_ir_valid,
+    output logic          [IR_ENTRY_BYTES*8-1:0] rxc_hqr_ir_entry,
+    output logic                                 rxc_hqr_ir_end,
+    input  logic                                 hqr_rxc_held_rd_en,
+    input  logic          [                 7:0] hqr_rxc_held_rd_addr,
+    output logic                                 rxc_hqr_held_rd_gnt,
+    output logic          [                63:0] rxc_hqr_held_rd_data,
+    input  logic                                 hqr_rxc_verdict_valid,
+    input  harq_verdict_t                        hqr_rxc_verdict,
+    output logic                                 rxc_hqr_verdict_ready,
 
     // Bitmap and ACK
     input  logic             ack_rxc_bm_rd_en,
@@ -104,6 +127,7 @@ module bnh_rxchk
       .clk         (clk),
       .rst_n       (rst_n),
       .abort       (clear),
+      .harq        (bst_all_harq),
       .linked      (bst_rxc_linked),
       .epoch       (bst_rxc_epoch),
       .region_valid(hrx_rxc_region_valid),
@@ -118,6 +142,8 @@ module bnh_rxchk
       .fh          (fh),
       .fh_off      (fh_off),
       .fh_stream   (fh_stream),
+      .ir_valid    (rxc_hqr_ir_valid),
+      .ir_entry    (rxc_hqr_ir_entry),
       .busy        (parse_busy)
   );
 
@@ -143,8 +169,14 @@ module bnh_rxchk
   logic             hres_nospace;
   logic             vop_valid;
   logic             vop_ok;
+  logic             vop_hold;
   logic [SEQ_W-1:0] vop_seq;
   logic             bitmap_busy;
+  logic             late_slot;
+  logic             lop_valid;
+  logic             lres_valid;
+  logic             lres_held;
+  logic             lres_deliver;
 
   bnh_rxchk_bitmap #(
       .WINDOW    (WINDOW),
@@ -153,6 +185,7 @@ module bnh_rxchk
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (clear),
+      .harq        (bst_all_harq),
       .hop_valid   (fh_data || fh_skip),
       .hop_skip    (fh_skip),
       .hop_room    (fh_room),
@@ -163,27 +196,41 @@ module bnh_rxchk
       .hres_nospace(hres_nospace),
       .vop_valid   (vop_valid),
       .vop_ok      (vop_ok),
+      .vop_hold    (vop_hold),
       .vop_seq     (vop_seq),
+      .late_slot   (late_slot),
+      .lop_valid   (lop_valid),
+      .lop_seq     (hqr_rxc_verdict.seq),
+      .lop_deliver (hqr_rxc_verdict.deliver),
+      .lres_valid  (lres_valid),
+      .lres_held   (lres_held),
+      .lres_deliver(lres_deliver),
       .ack_rd_en   (ack_rxc_bm_rd_en),
       .ack_rd_addr (ack_rxc_bm_rd_addr),
       .ack_rd_gnt  (rxc_ack_bm_rd_gnt),
       .ack_rd_data (rxc_ack_bm_rd_data),
+      .held_rd_en  (hqr_rxc_held_rd_en),
+      .held_rd_addr(hqr_rxc_held_rd_addr),
+      .held_rd_gnt (rxc_hqr_held_rd_gnt),
+      .held_rd_data(rxc_hqr_held_rd_data),
       .base        (rxc_ack_base),
       .end_seq     (rxc_ack_end),
       .busy        (bitmap_busy)
   );
 
   // HEADER DETAILS WAITING FOR THE CHECK
-  logic                 p1_valid;
-  logic                 p2_valid;
-  rx_frag_t             p1_frag;
-  rx_frag_t             p2_frag;
-  logic     [SEQ_W-1:0] p1_seq;
-  logic     [SEQ_W-1:0] p2_seq;
-  logic     [PAY_W-1:0] p1_pay;
-  logic     [PAY_W-1:0] p2_pay;
-  logic     [ABS_W-1:0] p1_stream;
-  logic     [ABS_W-1:0] p2_stream;
+  logic                      p1_valid;
+  logic                      p2_valid;
+  rx_frag_t                  p1_frag;
+  rx_frag_t                  p2_frag;
+  logic     [     SEQ_W-1:0] p1_seq;
+  logic     [     SEQ_W-1:0] p2_seq;
+  logic     [     PAY_W-1:0] p1_pay;
+  logic     [     PAY_W-1:0] p2_pay;
+  logic     [     ABS_W-1:0] p1_stream;
+  logic     [     ABS_W-1:0] p2_stream;
+  logic     [BYTE_CNT_W-1:0] p1_off;  // region offset of payload byte 0
+  logic     [BYTE_CNT_W-1:0] p2_off;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,12 +255,14 @@ module bnh_rxchk
       p1_seq <= fh.seq;
       p1_pay <= {fh_stream, 6'b0} + PAY_W'(fh_off) + PAY_W'(CODE_BLOCK_BYTES);
       p1_stream <= fh_stream;
+      p1_off <= fh_off + BYTE_CNT_W'(CODE_BLOCK_BYTES);
     end
     if (p1_valid) begin
       p2_frag   <= p1_frag;
       p2_seq    <= p1_seq;
       p2_pay    <= p1_pay;
       p2_stream <= p1_stream;
+      p2_off    <= p1_off;
     end
   end
 
@@ -250,9 +299,12 @@ module bnh_rxchk
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (clear),
+      .harq         (bst_all_harq),
       .in_valid     (dec_rxc_valid),
       .in_data      (dec_rxc_data),
       .in_fail      (dec_rxc_fail),
+      .in_suspect   (dec_rxc_suspect),
+      .in_kept      (dec_rxc_kept),
       .in_first     (dec_rxc_first),
       .in_last      (dec_rxc_last),
       .in_abs       (abs_beat),
@@ -262,6 +314,7 @@ module bnh_rxchk
       .desc_len_m1  (p2_frag.len_m1),
       .desc_frag    (p2_frag),
       .desc_seq     (p2_seq),
+      .desc_offset  (p2_off),
       .frag_valid   (rxc_ror_frag_valid),
       .frag         (rxc_ror_frag),
       .frag_void    (frag_void),
@@ -270,11 +323,38 @@ module bnh_rxchk
       .data_last    (rxc_ror_data_last),
       .verdict_valid(rxc_ror_verdict_valid),
       .verdict_ok   (rxc_ror_verdict_ok),
+      .verdict_hold (rxc_ror_verdict_hold),
+      .hold_room    (hqr_rxc_hold_room),
+      .hold         (rxc_hqr_hold),
       .vop_valid    (vop_valid),
       .vop_ok       (vop_ok),
+      .vop_hold     (vop_hold),
       .vop_seq      (vop_seq),
       .busy         (data_busy)
   );
+
+  assign rxc_hqr_hold_valid = rxc_ror_verdict_hold;
+
+  // LATE VERDICTS
+  // A verdict is taken when the bitmap's port is free for it and the one before it has left for
+  // the reorder store
+  assign rxc_hqr_verdict_ready = bst_all_harq && late_slot && !clear &&
+                                 (!rxc_ror_late_valid || ror_rxc_late_ready);
+  assign lop_valid = hqr_rxc_verdict_valid && rxc_hqr_verdict_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxc_ror_late_valid <= 1'b0;
+      rxc_ror_late       <= '0;
+    end else if (clear) begin
+      rxc_ror_late_valid <= 1'b0;
+    end else if (lop_valid) begin
+      rxc_ror_late_valid <= 1'b1;
+      rxc_ror_late       <= hqr_rxc_verdict;
+    end else if (ror_rxc_late_ready) begin
+      rxc_ror_late_valid <= 1'b0;
+    end
+  end
 
   // BLOCKS IN FLIGHT TO THE REORDER STORE
   // The store's free count shows a fragment two cycles after its frag event, so
@@ -317,6 +397,8 @@ module bnh_rxchk
   // link-up, in which case adaptation drops it.
   logic [END_DEPTH-1:0] end_needs;  // a decoded region follows
   logic [END_DEPTH-1:0] end_stale;
+  logic [END_DEPTH-1:0] end_decoded;  // the burst header decoded
+  logic                 open_ok;  // the last header decided decoded
   logic                 hdr_open;  // a header decided, its end not yet queued
   logic                 open_stale;  // and that header came before the last link-up
   logic [   END_AW-1:0] end_head;
@@ -341,7 +423,13 @@ module bnh_rxchk
     if (!rst_n) begin
       hdr_open   <= 1'b0;
       open_stale <= 1'b0;
+      open_ok    <= 1'b0;
     end else begin
+      if (hrx_rxc_rx_end) begin
+        open_ok <= 1'b0;
+      end else if (hrx_rxc_hdr_valid) begin
+        open_ok <= hrx_rxc_hdr_ok;
+      end
       if (hrx_rxc_rx_end) begin
         hdr_open <= 1'b0;
       end else if (hrx_rxc_hdr_valid) begin
@@ -369,6 +457,7 @@ module bnh_rxchk
     if (!rst_n) begin
       end_needs     <= '0;
       end_stale     <= '0;
+      end_decoded   <= '0;
       end_head      <= '0;
       end_tail      <= '0;
       end_count     <= '0;
@@ -380,7 +469,10 @@ module bnh_rxchk
       if (hrx_rxc_rx_end) begin
         end_needs[end_tail] <= hrx_rxc_rx_region;
         end_stale[end_tail] <= open_stale || bst_rxc_linkup;
-        end_tail            <= end_tail + END_AW'(1);
+        // A header decided in the cycle of the end is that burst's own
+        end_decoded[end_tail] <= hrx_rxc_rx_region ||
+                                 (hrx_rxc_hdr_valid ? hrx_rxc_hdr_ok : open_ok);
+        end_tail <= end_tail + END_AW'(1);
       end
       if (done_fire) begin
         end_head <= end_head + END_AW'(1);
@@ -403,6 +495,7 @@ module bnh_rxchk
       burst_frags         <= '0;
       burst_failed        <= '0;
       rxc_ack_done        <= 1'b0;
+      rxc_hqr_ir_end      <= 1'b0;
       rxc_la_valid        <= 1'b0;
       rxc_la_hdr_ok       <= 1'b0;
       rxc_la_mode         <= MODE_RS223;
@@ -410,8 +503,9 @@ module bnh_rxchk
       rxc_la_frags        <= '0;
       rxc_la_frags_failed <= '0;
     end else begin
-      rxc_ack_done <= done_fire;
-      rxc_la_valid <= done_fire;
+      rxc_ack_done   <= done_fire;
+      rxc_hqr_ir_end <= done_fire && end_decoded[end_head] && bst_all_harq;
+      rxc_la_valid   <= done_fire;
       if (done_fire) begin
         rxc_la_hdr_ok       <= head_needs && !end_stale[end_head] && !bst_rxc_linkup;
         rxc_la_mode         <= end_mode[end_head];
@@ -442,6 +536,9 @@ module bnh_rxchk
                                                 !hres_nospace);
       rxc_csr_cnt[CNT_RX_NOSPACE] <= CNT_INC_W'(hres_valid && !hres_skip && hres_nospace);
       rxc_csr_cnt[CNT_SKIP_RCVD] <= CNT_INC_W'(hres_valid && hres_skip);
+      rxc_csr_cnt[CNT_FRAG_HELD] <= CNT_INC_W'(rxc_ror_verdict_hold);
+      rxc_csr_cnt[CNT_HELD_RECOVERED] <= CNT_INC_W'(lres_valid && lres_held && lres_deliver);
+      rxc_csr_cnt[CNT_HELD_RELEASED] <= CNT_INC_W'(lres_valid && lres_held && !lres_deliver);
     end
   end
 

@@ -8,6 +8,7 @@ module bnh_rxchk_bitmap
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic harq,
 
     // Header check, answered two cycles later
     input  logic             hop_valid,
@@ -22,7 +23,17 @@ module bnh_rxchk_bitmap
     // Verdicts of accepted fragments, in order
     input logic             vop_valid,
     input logic             vop_ok,
+    input logic             vop_hold,   // held: set its held bit
     input logic [SEQ_W-1:0] vop_seq,
+
+    // Late verdicts on held seqs, taken only while late_slot is high
+    output logic             late_slot,
+    input  logic             lop_valid,
+    input  logic [SEQ_W-1:0] lop_seq,
+    input  logic             lop_deliver,
+    output logic             lres_valid,
+    output logic             lres_held,    // the seq was still held
+    output logic             lres_deliver,
 
     // Read port for the ACK builder, asked again until granted
     input  logic        ack_rd_en,
@@ -31,6 +42,14 @@ module bnh_rxchk_bitmap
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        ack_rd_gnt,
     output logic [63:0] ack_rd_data,
+
+    // Read port of the held bitmap, with the same rules
+    input  logic        held_rd_en,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ 7:0] held_rd_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        held_rd_gnt,
+    output logic [63:0] held_rd_data,
 
     output logic [SEQ_W-1:0] base,
     output logic [SEQ_W-1:0] end_seq,
@@ -46,11 +65,12 @@ module bnh_rxchk_bitmap
   localparam int unsigned PEND_AW = $clog2(PEND_DEPTH);
   localparam int unsigned CHUNK = (WORDS < 64) ? WORDS : 64;
 
-  typedef enum logic [1:0] {
-    OP_CHK  = 2'd0,
-    OP_SKP  = 2'd1,
-    OP_VER  = 2'd2,
-    OP_BASE = 2'd3
+  typedef enum logic [2:0] {
+    OP_CHK  = 3'd0,
+    OP_SKP  = 3'd1,
+    OP_VER  = 3'd2,
+    OP_BASE = 3'd3,
+    OP_LATE = 3'd4
   } op_e;
 
   typedef logic [WORD_AW-1:0] word_t;
@@ -113,15 +133,15 @@ module bnh_rxchk_bitmap
   assign base_off  = base_q[5:0];
 
   // VERDICT QUEUE
-  logic [VQ_DEPTH-1:0][SEQ_W:0] vq_data;
-  logic [   VQ_AW-1:0]          vq_head;
-  logic [   VQ_AW-1:0]          vq_tail;
-  logic [     VQ_AW:0]          vq_count;
-  logic                         vq_pop;
+  logic [VQ_DEPTH-1:0][SEQ_W+1:0] vq_data;
+  logic [   VQ_AW-1:0]            vq_head;
+  logic [   VQ_AW-1:0]            vq_tail;
+  logic [     VQ_AW:0]            vq_count;
+  logic                           vq_pop;
 
   always_ff @(posedge clk) begin
     if (vop_valid) begin
-      vq_data[vq_tail] <= {vop_ok, vop_seq};
+      vq_data[vq_tail] <= {vop_hold, vop_ok, vop_seq};
     end
   end
 
@@ -153,20 +173,28 @@ module bnh_rxchk_bitmap
   op_e               r_kind;
   logic  [SEQ_W-1:0] r_seq;
   logic              r_ok;
+  logic              r_hold;
   word_t             r_addr;
 
+  assign late_slot = !hop_valid && (vq_count == '0);
   assign vq_pop    = !hop_valid && (vq_count != '0);
-  assign base_take = !hop_valid && (vq_count == '0) && base_req;
-  assign r_valid   = hop_valid || (vq_count != '0) || base_req;
+  assign base_take = late_slot && !lop_valid && base_req;
+  assign r_valid   = hop_valid || (vq_count != '0) || lop_valid || base_req;
 
   always_comb begin
-    r_ok = vq_data[vq_head][SEQ_W];
+    r_ok   = vq_data[vq_head][SEQ_W];
+    r_hold = vq_data[vq_head][SEQ_W+1];
     if (hop_valid) begin
       r_kind = hop_skip ? OP_SKP : OP_CHK;
       r_seq  = hop_seq;
     end else if (vq_count != '0) begin
       r_kind = OP_VER;
       r_seq  = vq_data[vq_head][SEQ_W-1:0];
+    end else if (lop_valid) begin
+      r_kind = OP_LATE;
+      r_seq  = lop_seq;
+      r_ok   = lop_deliver;
+      r_hold = 1'b0;
     end else begin
       r_kind = OP_BASE;
       r_seq  = '0;
@@ -195,6 +223,34 @@ module bnh_rxchk_bitmap
       .rd_en  (r_valid || ack_rd_en),
       .rd_addr(r_valid ? r_addr : ack_addr),
       .rd_data(ram_rd_data)
+  );
+
+  // HELD BITMAP RAM
+  // Held bits are cleared by their own verdicts and SKIPs, so a word is empty by the time base
+  // passes it, and its live flag is cleared only at link events
+  logic          held_wr_en;
+  word_t         held_wr_addr;
+  logic   [63:0] held_wr_data;
+  logic   [63:0] held_ram_rd_data;
+  word_t         held_addr;
+  words_t        held_live;
+  logic          held_rd_take;
+
+  assign held_addr    = held_rd_addr[WORD_AW-1:0];
+  assign held_rd_gnt  = harq && !r_valid;
+  assign held_rd_take = harq && held_rd_en;
+
+  bnh_ram_1r1w #(
+      .DEPTH(WORDS),
+      .WIDTH(64)
+  ) u_held (
+      .clk    (clk),
+      .wr_en  (held_wr_en),
+      .wr_addr(held_wr_addr),
+      .wr_data(held_wr_data),
+      .rd_en  (r_valid || held_rd_take),
+      .rd_addr(r_valid ? r_addr : held_addr),
+      .rd_data(held_ram_rd_data)
   );
 
   // BUILDER READ
@@ -233,6 +289,15 @@ module bnh_rxchk_bitmap
   logic  [          63:0]            fwd_data;
   logic  [          63:0]            m_word;
   logic                              m_bit;
+  logic                              m_hold;
+  logic                              hfwd_valid;
+  word_t                             hfwd_addr;
+  logic  [          63:0]            hfwd_data;
+  logic  [          63:0]            m_held_word;
+  logic                              m_held;
+  logic                              m_open;
+  logic                              ver_hold;
+  logic                              late_held;
   logic                              m_in_window;
   logic                              m_pending;
   logic                              m_fresh;
@@ -256,6 +321,7 @@ module bnh_rxchk_bitmap
       m_seq   <= '0;
       m_ok    <= 1'b0;
       m_room  <= 1'b0;
+      m_hold  <= 1'b0;
       m_addr  <= '0;
     end else begin
       m_valid <= r_valid && !clear;
@@ -264,6 +330,7 @@ module bnh_rxchk_bitmap
         m_seq  <= r_seq;
         m_ok   <= r_ok;
         m_room <= hop_room;
+        m_hold <= r_hold;
         m_addr <= r_addr;
       end
     end
@@ -272,6 +339,9 @@ module bnh_rxchk_bitmap
   assign m_word = (fwd_valid && (fwd_addr == m_addr)) ? fwd_data :
                   (live[m_addr] ? ram_rd_data : '0);
   assign m_bit = m_word[m_seq[5:0]];
+  assign m_held_word = (hfwd_valid && (hfwd_addr == m_addr)) ? hfwd_data :
+                       (held_live[m_addr] ? held_ram_rd_data : '0);
+  assign m_held = m_held_word[m_seq[5:0]];
 
   assign m_in_window = SEQ_W'(m_seq - base_q) < SEQ_W'(WINDOW);
 
@@ -283,16 +353,25 @@ module bnh_rxchk_bitmap
   end
 
   // A full pending table refuses like a full store, so nothing is overwritten
-  assign pend_full   = &pend_valid;
-  assign m_fresh     = m_in_window && !m_bit && !m_pending;
-  assign chk_accept  = m_valid && (m_kind == OP_CHK) && m_fresh && m_room && !pend_full;
+  // A held seq counts as pending for a fragment, but a SKIP resolves it
+  assign pend_full = &pend_valid;
+  assign m_open = m_in_window && !m_bit && !m_pending;
+  assign m_fresh = m_open && !m_held;
+  assign chk_accept = m_valid && (m_kind == OP_CHK) && m_fresh && m_room && !pend_full;
   assign chk_nospace = m_valid && (m_kind == OP_CHK) && m_fresh && (!m_room || pend_full);
-  assign skp_accept  = m_valid && (m_kind == OP_SKP) && m_fresh;
-  assign ram_wr_en   = !clear && (skp_accept || (m_valid && (m_kind == OP_VER) && m_ok));
+  assign skp_accept = m_valid && (m_kind == OP_SKP) && m_open;
+  assign ver_hold = m_valid && (m_kind == OP_VER) && m_hold;
+  assign late_held = m_valid && (m_kind == OP_LATE) && m_held;
+  assign ram_wr_en   = !clear && (skp_accept || (m_valid && (m_kind == OP_VER) && m_ok) ||
+                                  (late_held && m_ok));
   assign ram_wr_addr = m_addr;
   assign ram_wr_data = m_word | (64'd1 << m_seq[5:0]);
-  assign pend_push   = chk_accept && !clear;
-  assign pend_pop    = m_valid && (m_kind == OP_VER) && !clear;
+  assign held_wr_en = !clear && (ver_hold || late_held || (skp_accept && m_held));
+  assign held_wr_addr = m_addr;
+  assign held_wr_data = ver_hold ? (m_held_word | (64'd1 << m_seq[5:0])) :
+                                   (m_held_word & ~(64'd1 << m_seq[5:0]));
+  assign pend_push = chk_accept && !clear;
+  assign pend_pop = m_valid && (m_kind == OP_VER) && !clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,6 +382,69 @@ module bnh_rxchk_bitmap
       fwd_valid <= ram_wr_en;
       fwd_addr  <= ram_wr_addr;
       fwd_data  <= ram_wr_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hfwd_valid <= 1'b0;
+      hfwd_addr  <= '0;
+      hfwd_data  <= '0;
+    end else begin
+      hfwd_valid <= held_wr_en;
+      hfwd_addr  <= held_wr_addr;
+      hfwd_data  <= held_wr_data;
+    end
+  end
+
+  // HELD BITMAP READ
+  logic held_live_q;
+  logic held_byp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_live_q <= 1'b0;
+      held_byp_q  <= 1'b0;
+    end else if (held_rd_take) begin
+      held_live_q <= held_live[held_addr];
+      held_byp_q  <= held_wr_en && (held_wr_addr == held_addr);
+    end
+  end
+
+  always_comb begin
+    if (held_byp_q) begin
+      held_rd_data = hfwd_data;
+    end else if (held_live_q) begin
+      held_rd_data = held_ram_rd_data;
+    end else begin
+      held_rd_data = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_live <= '0;
+    end else if (clear) begin
+      held_live <= '0;
+    end else begin
+      for (int w = 0; w < WORDS; w++) begin
+        if (held_wr_en && (held_wr_addr == word_t'(w))) begin
+          held_live[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // LATE VERDICT RESULT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lres_valid   <= 1'b0;
+      lres_held    <= 1'b0;
+      lres_deliver <= 1'b0;
+    end else begin
+      lres_valid   <= m_valid && (m_kind == OP_LATE) && !clear;
+      lres_held    <= m_held;
+      lres_deliver <= m_ok;
     end
   end
 
@@ -462,7 +604,8 @@ module bnh_rxchk_bitmap
       live   <= '0;
       full   <= '0;
     end else begin
-      if (ram_wr_en && !seq_lt(m_seq, end_q)) begin
+      // A held seq is unresolved but inside [base, end), so the request section can name it
+      if ((ram_wr_en || ver_hold) && !seq_lt(m_seq, end_q)) begin
         end_q <= m_seq + SEQ_W'(1);
       end
       if (b_move) begin

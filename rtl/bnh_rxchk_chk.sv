@@ -7,58 +7,79 @@ module bnh_rxchk_chk
     parameter  int unsigned WIN_DEPTH  = 128,
     localparam int unsigned PEND_AW    = $clog2(PEND_DEPTH)
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      frag_valid,
-    input logic                      data_valid,
-    input logic                      data_last,
-    input logic                      verdict_valid,
-    input logic                      done,
-    input logic                      la_valid,
-    input logic     [     SEQ_W-1:0] base,
-    input logic     [     SEQ_W-1:0] end_seq,
-    input cnt_inc_t                  cnt,
-    input logic     [PEND_DEPTH-1:0] pend_valid,
-    input logic                      pend_check,
-    input logic                      search_valid,
-    input logic                      search_found,      // a fresh fragment meets the pending table
-    input logic     [     PEND_AW:0] vq_count,
-    input logic                      clear,
-    input logic                      ack_rd_en,
-    input logic     [           7:0] ack_rd_addr,
-    input logic                      ack_rd_gnt,
-    input logic                      ram_rd_en,
-    input logic     [           7:0] ram_rd_addr,
-    input logic                      ram_wr_en,
-    input logic     [           7:0] ram_wr_addr,
-    input logic     [          63:0] ram_wr_data,
-    input logic                      hop_valid,         // duplicate check of a header
-    input logic                      base_req,          // base step waiting for the port
-    input logic     [          63:0] ack_rd_data,
-    input logic                      vop_valid,
-    input logic     [     PEND_AW:0] dq_count,
-    input logic                      desc_valid,
-    input logic                      step,
-    input logic                      beat0_virtual,
-    input logic     [          15:0] beat0_abs,
-    input logic     [          15:0] wr_next,
-    input logic                      seek,
-    input logic                      header_missed,
-    input logic     [           2:0] end_count,
-    input logic                      region_first,
-    input logic                      region_hdr_valid,
-    input logic                      rx_end
+    input logic clk,
+    input logic rst_n,
+    input logic frag_valid,
+    input logic data_valid,
+    input logic data_last,
+    input logic verdict_valid,
+    input logic done,
+    input logic la_valid,
+    input logic [SEQ_W-1:0] base,
+    input logic [SEQ_W-1:0] end_seq,
+    input cnt_inc_t cnt,
+    input logic [PEND_DEPTH-1:0] pend_valid,
+    input logic pend_check,
+    input logic search_valid,
+    input logic search_found,  // a fresh fragment meets the pending table
+    input logic [PEND_AW:0] vq_count,
+    input logic clear,
+    input logic ack_rd_en,
+    input logic [7:0] ack_rd_addr,
+    input logic ack_rd_gnt,
+    input logic ram_rd_en,
+    input logic [7:0] ram_rd_addr,
+    input logic ram_wr_en,
+    input logic [7:0] ram_wr_addr,
+    input logic [63:0] ram_wr_data,
+    input logic hop_valid,  // duplicate check of a header
+    input logic base_req,  // base step waiting for the port
+    input logic [63:0] ack_rd_data,
+    input logic vop_valid,
+    input logic [PEND_AW:0] dq_count,
+    input logic desc_valid,
+    input logic step,
+    input logic beat0_virtual,
+    input logic [15:0] beat0_abs,
+    input logic [15:0] wr_next,
+    input logic seek,
+    input logic header_missed,
+    input logic [2:0] end_count,
+    input logic region_first,
+    input logic region_hdr_valid,
+    input logic rx_end,
+    // HARQ
+    input logic harq,
+    input logic hold_room,
+    input logic hold_valid,
+    input logic verdict_hold,
+    input logic verdict_ok,
+    input logic late_in,  // late verdict taken
+    input harq_verdict_t late_in_verdict,
+    input logic late_out_valid,
+    input harq_verdict_t late_out,
+    input logic late_out_ready,
+    input logic ir_valid,
+    input logic ir_end,
+    input logic held_rd_gnt,
+    input logic verdict_ready,
+    input logic bitmap_op,  // the bitmap's modify stage acts
+    input logic [63:0] received_word,  // a word after that stage's writes
+    input logic [63:0] held_word  // the held word after them
 );
 
   function automatic cnt_inc_t own_lanes();
     cnt_inc_t lanes;
-    lanes                 = '0;
-    lanes[CNT_FHDR_FAIL]  = '1;
-    lanes[CNT_CRC_FAIL]   = '1;
-    lanes[CNT_DUP_DROP]   = '1;
-    lanes[CNT_FRAG_RCVD]  = '1;
-    lanes[CNT_SKIP_RCVD]  = '1;
-    lanes[CNT_RX_NOSPACE] = '1;
+    lanes                     = '0;
+    lanes[CNT_FHDR_FAIL]      = '1;
+    lanes[CNT_CRC_FAIL]       = '1;
+    lanes[CNT_DUP_DROP]       = '1;
+    lanes[CNT_FRAG_RCVD]      = '1;
+    lanes[CNT_SKIP_RCVD]      = '1;
+    lanes[CNT_RX_NOSPACE]     = '1;
+    lanes[CNT_FRAG_HELD]      = '1;
+    lanes[CNT_HELD_RECOVERED] = '1;
+    lanes[CNT_HELD_RELEASED]  = '1;
     return lanes;
   endfunction
 
@@ -198,6 +219,54 @@ module bnh_rxchk_chk
   header_never_late :
   assert property (@(posedge clk) disable iff (!rst_n) seek |-> !header_missed);
 
+  // HARQ
+  held_never_received :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bitmap_op |-> ((received_word & held_word) == '0));
+
+  // The room is sampled a cycle before the hold, and it falls only after the hold that fills
+  // the queue, so holds are two cycles apart
+  hold_only_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> $past(hold_room && harq));
+
+  holds_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |=> !hold_valid);
+
+  hold_with_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_hold |-> (verdict_valid && !verdict_ok && hold_valid));
+
+  // Every late verdict taken is shown once to the reorder store and held there until taken,
+  // unless a link event drops it with everything else
+  late_not_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      late_in |-> (!late_out_valid || late_out_ready));
+
+  late_passed_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      late_in |=> late_out_valid && (late_out == $past(
+      late_in_verdict
+  )));
+
+  late_held_until_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      late_out_valid && !late_out_ready && !clear |=> late_out_valid && $stable(
+      late_out
+  ));
+
+  late_passed_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      late_out_valid && late_out_ready && !late_in |=> !late_out_valid);
+
+  ir_only_with_harq :
+  assert property (@(posedge clk) disable iff (!rst_n) (ir_valid || ir_end) |-> $past(harq));
+
+  harq_outputs_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !harq && !$past(
+      harq
+  ) |-> !(hold_valid || verdict_hold || ir_valid || ir_end || held_rd_gnt || verdict_ready ||
+          late_out_valid));
+
   // COUNTERS
   own_counter_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) (cnt & ~OWN_LANES) == '0);
@@ -224,7 +293,7 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .pend_valid      (u_bitmap.pend_valid),
     .search_valid    (u_bitmap.s1_valid),
     .search_found    (u_bitmap.s1_found),
-    .pend_check      (u_bitmap.m_valid && (u_bitmap.m_kind == 2'd0) && u_bitmap.m_fresh),
+    .pend_check      (u_bitmap.m_valid && (u_bitmap.m_kind == 3'd0) && u_bitmap.m_fresh),
     .vq_count        (u_bitmap.vq_count),
     .clear           (clear),
     .ack_rd_en       (ack_rxc_bm_rd_en),
@@ -250,6 +319,23 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .end_count       (end_count),
     .region_first    (dec_rxc_valid && dec_rxc_first),
     .region_hdr_valid(hrx_rxc_region_valid),
-    .rx_end          (hrx_rxc_rx_end)
+    .rx_end          (hrx_rxc_rx_end),
+    .harq            (bst_all_harq),
+    .hold_room       (hqr_rxc_hold_room),
+    .hold_valid      (rxc_hqr_hold_valid),
+    .verdict_hold    (rxc_ror_verdict_hold),
+    .verdict_ok      (rxc_ror_verdict_ok),
+    .late_in         (lop_valid),
+    .late_in_verdict (hqr_rxc_verdict),
+    .late_out_valid  (rxc_ror_late_valid),
+    .late_out        (rxc_ror_late),
+    .late_out_ready  (ror_rxc_late_ready),
+    .ir_valid        (rxc_hqr_ir_valid),
+    .ir_end          (rxc_hqr_ir_end),
+    .held_rd_gnt     (rxc_hqr_held_rd_gnt),
+    .verdict_ready   (rxc_hqr_verdict_ready),
+    .bitmap_op       (u_bitmap.m_valid && !clear),
+    .received_word   (u_bitmap.ram_wr_en ? u_bitmap.ram_wr_data : u_bitmap.m_word),
+    .held_word       (u_bitmap.held_wr_en ? u_bitmap.held_wr_data : u_bitmap.m_held_word)
 );
 `endif

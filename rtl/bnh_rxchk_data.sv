@@ -9,22 +9,26 @@ module bnh_rxchk_data
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic harq,
 
     // Decoded region
     input logic                  in_valid,
     input logic [    BEAT_W-1:0] in_data,
     input logic [BEAT_BYTES-1:0] in_fail,
+    input logic [BEAT_BYTES-1:0] in_suspect,
+    input logic                  in_kept,
     input logic                  in_first,
     input logic                  in_last,
     input logic [     ABS_W-1:0] in_abs,
 
     // Accepted fragments
-    input logic                   desc_valid,
-    input logic     [  ABS_W-1:0] desc_stream,  // running beat number of region byte 0
-    input logic     [ABS_W+6-1:0] desc_pay,     // running byte number of payload byte 0
-    input logic     [  LEN_W-1:0] desc_len_m1,
-    input rx_frag_t               desc_frag,
-    input logic     [  SEQ_W-1:0] desc_seq,
+    input logic                      desc_valid,
+    input logic     [     ABS_W-1:0] desc_stream,  // running beat number of region byte 0
+    input logic     [   ABS_W+6-1:0] desc_pay,     // running byte number of payload byte 0
+    input logic     [     LEN_W-1:0] desc_len_m1,
+    input rx_frag_t                  desc_frag,
+    input logic     [     SEQ_W-1:0] desc_seq,
+    input logic     [BYTE_CNT_W-1:0] desc_offset,  // region offset of payload byte 0
 
     // To bnh_reorder
     output logic                  frag_valid,
@@ -35,26 +39,33 @@ module bnh_rxchk_data
     output logic                  data_last,
     output logic                  verdict_valid,
     output logic                  verdict_ok,
+    output logic                  verdict_hold,
+
+    // Held fragments
+    input  logic      hold_room,
+    output hold_rec_t hold,
 
     // Verdict for the bitmap
     output logic             vop_valid,
     output logic             vop_ok,
+    output logic             vop_hold,
     output logic [SEQ_W-1:0] vop_seq,
 
     output logic busy
 );
 
   localparam int unsigned WIN_AW = $clog2(WIN_DEPTH);
-  localparam int unsigned CELL_W = ABS_W + BEAT_BYTES + BEAT_W;
+  localparam int unsigned CELL_W = ABS_W + 1 + 2 * BEAT_BYTES + BEAT_W;
   localparam int unsigned DESC_AW = $clog2(DESC_DEPTH);
   localparam int unsigned PAY_W = ABS_W + 6;
 
   typedef struct packed {
-    logic [ABS_W-1:0] stream;
-    logic [PAY_W-1:0] pay;
-    logic [LEN_W-1:0] len_m1;
-    rx_frag_t         frag;
-    logic [SEQ_W-1:0] seq;
+    logic [ABS_W-1:0]      stream;
+    logic [PAY_W-1:0]      pay;
+    logic [LEN_W-1:0]      len_m1;
+    rx_frag_t              frag;
+    logic [SEQ_W-1:0]      seq;
+    logic [BYTE_CNT_W-1:0] offset;
   } desc_t;
 
   function automatic logic abs_before(logic [ABS_W-1:0] a, logic [ABS_W-1:0] b);
@@ -84,6 +95,17 @@ module bnh_rxchk_data
   end
 
   // BEAT WINDOW, TWO READ COPIES
+  // Cell fields from the top: region start, kept, suspect bytes, failed bytes, data
+  localparam int unsigned FAIL_LSB = BEAT_W;
+  localparam int unsigned SUSPECT_LSB = FAIL_LSB + BEAT_BYTES;
+  localparam int unsigned KEPT_BIT = SUSPECT_LSB + BEAT_BYTES;
+
+  logic [    CELL_W-1:0] wr_cell;
+  logic [BEAT_BYTES-1:0] in_suspect_harq;
+
+  assign in_suspect_harq = harq ? in_suspect : '0;
+  assign wr_cell = {in_start, in_kept && harq, in_suspect_harq, in_fail, in_data};
+
   logic [CELL_W-1:0] rd_cell0;
   logic [CELL_W-1:0] rd_cell1;
   logic              step;
@@ -97,7 +119,7 @@ module bnh_rxchk_data
       .clk    (clk),
       .wr_en  (in_valid),
       .wr_addr(in_abs[WIN_AW-1:0]),
-      .wr_data({in_start, in_fail, in_data}),
+      .wr_data(wr_cell),
       .rd_en  (step),
       .rd_addr(beat0_abs[WIN_AW-1:0]),
       .rd_data(rd_cell0)
@@ -110,7 +132,7 @@ module bnh_rxchk_data
       .clk    (clk),
       .wr_en  (in_valid),
       .wr_addr(in_abs[WIN_AW-1:0]),
-      .wr_data({in_start, in_fail, in_data}),
+      .wr_data(wr_cell),
       .rd_en  (step),
       .rd_addr(beat1_abs[WIN_AW-1:0]),
       .rd_data(rd_cell1)
@@ -130,7 +152,8 @@ module bnh_rxchk_data
           pay: desc_pay,
           len_m1: desc_len_m1,
           frag: desc_frag,
-          seq: desc_seq
+          seq: desc_seq,
+          offset: desc_offset
       };
     end
   end
@@ -214,19 +237,20 @@ module bnh_rxchk_data
   end
 
   // REALIGN
-  logic                 s1_valid;
-  logic                 s1_first;
-  logic                 s1_last;
-  logic                 s1_virtual0;
-  logic                 s1_virtual1;
-  logic                 s1_stale0;
-  logic                 s1_stale1;
-  logic     [      5:0] s1_shift;
-  logic     [      5:0] s1_len_low;
-  rx_frag_t             s1_frag;
-  logic     [SEQ_W-1:0] s1_seq;
-  logic     [ABS_W-1:0] s1_stream;
-  logic                 s1_void;
+  logic                      s1_valid;
+  logic                      s1_first;
+  logic                      s1_last;
+  logic                      s1_virtual0;
+  logic                      s1_virtual1;
+  logic                      s1_stale0;
+  logic                      s1_stale1;
+  logic     [           5:0] s1_shift;
+  logic     [           5:0] s1_len_low;
+  rx_frag_t                  s1_frag;
+  logic     [     SEQ_W-1:0] s1_seq;
+  logic     [     ABS_W-1:0] s1_stream;
+  logic                      s1_void;
+  logic     [BYTE_CNT_W-1:0] s1_offset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,6 +275,7 @@ module bnh_rxchk_data
       s1_frag     <= act.frag;
       s1_seq      <= act.seq;
       s1_stream   <= act.stream;
+      s1_offset   <= act.offset;
     end
   end
 
@@ -263,6 +288,10 @@ module bnh_rxchk_data
   logic [             6:0] s1_trailer_off;
   logic [            31:0] s1_trailer;
   logic [             3:0] s1_trailer_fail;
+  logic [  BEAT_BYTES-1:0] s1_kept;
+  logic [  BEAT_BYTES-1:0] s1_suspect;
+  logic [             3:0] s1_trailer_kept;
+  logic [             3:0] s1_trailer_suspect;
 
   logic                    s1_past0;
   logic                    s1_past1;
@@ -275,6 +304,20 @@ module bnh_rxchk_data
   assign pair_fail[2*BEAT_BYTES-1:BEAT_BYTES] = (s1_past1 || s1_stale1) ? '1 :
                                                 rd_cell1[BEAT_W+:BEAT_BYTES];
 
+  // Kept and suspect marks, none on a beat read as failed
+  logic [2*BEAT_BYTES-1:0] pair_kept;
+  logic [2*BEAT_BYTES-1:0] pair_suspect;
+  logic                    s1_gone0;
+  logic                    s1_gone1;
+
+  assign s1_gone0 = s1_past0 || s1_stale0;
+  assign s1_gone1 = s1_past1 || s1_stale1;
+  assign pair_kept[BEAT_BYTES-1:0] = {BEAT_BYTES{!s1_gone0 && rd_cell0[KEPT_BIT]}};
+  assign pair_kept[2*BEAT_BYTES-1:BEAT_BYTES] = {BEAT_BYTES{!s1_gone1 && rd_cell1[KEPT_BIT]}};
+  assign pair_suspect[BEAT_BYTES-1:0] = s1_gone0 ? '0 : rd_cell0[SUSPECT_LSB+:BEAT_BYTES];
+  assign pair_suspect[2*BEAT_BYTES-1:BEAT_BYTES] = s1_gone1 ? '0 :
+                                                   rd_cell1[SUSPECT_LSB+:BEAT_BYTES];
+
   assign s1_data = BEAT_W'(pair_data >> {s1_shift, 3'b000});
   assign s1_fail = BEAT_BYTES'(pair_fail >> s1_shift);
   assign s1_bytes = s1_last ? ({1'b0, s1_len_low} + 7'd1) : 7'd64;
@@ -285,20 +328,39 @@ module bnh_rxchk_data
   assign s1_trailer = 32'(pair_data >> {s1_trailer_off, 3'b000});
   assign s1_trailer_fail = 4'(pair_fail >> s1_trailer_off);
 
+  assign s1_kept = BEAT_BYTES'(pair_kept >> s1_shift);
+  assign s1_suspect = BEAT_BYTES'(pair_suspect >> s1_shift);
+  assign s1_trailer_kept = 4'(pair_kept >> s1_trailer_off);
+  assign s1_trailer_suspect = 4'(pair_suspect >> s1_trailer_off);
+
   // CRC AND FAIL FLAGS
-  logic                  s2_valid;
-  logic                  s2_first;
-  logic                  s2_last;
-  logic     [BEAT_W-1:0] s2_data;
-  logic     [       6:0] s2_bytes;
-  logic                  s2_step_fail;
-  logic     [      31:0] s2_trailer;
-  logic                  s2_trailer_fail;
-  rx_frag_t              s2_frag;
-  logic     [ SEQ_W-1:0] s2_seq;
-  logic                  s2_void;
-  logic                  fail_acc;
-  logic                  s2_fail_total;
+  logic                      s2_valid;
+  logic                      s2_first;
+  logic                      s2_last;
+  logic     [    BEAT_W-1:0] s2_data;
+  logic     [           6:0] s2_bytes;
+  logic                      s2_step_fail;
+  logic     [          31:0] s2_trailer;
+  logic                      s2_trailer_fail;
+  rx_frag_t                  s2_frag;
+  logic     [     SEQ_W-1:0] s2_seq;
+  logic                      s2_void;
+  logic                      fail_acc;
+  logic                      s2_fail_total;
+  logic     [BYTE_CNT_W-1:0] s2_offset;
+
+  // HARQ marks of the step and of the CRC field: a failed byte outside a kept beat, a suspect
+  // byte, and a suspect byte outside a kept beat
+  typedef struct packed {
+    logic unkept;
+    logic suspect;
+    logic suspect_unkept;
+  } marks_t;
+
+  marks_t s2_step_marks;
+  marks_t s2_trailer_marks;
+  marks_t marks_acc;
+  marks_t s2_marks_total;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,25 +374,40 @@ module bnh_rxchk_data
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_first        <= s1_first;
-      s2_last         <= s1_last;
-      s2_data         <= s1_data;
-      s2_bytes        <= s1_bytes;
-      s2_step_fail    <= |(s1_fail & s1_byte_mask);
-      s2_trailer      <= s1_trailer;
+      s2_first <= s1_first;
+      s2_last <= s1_last;
+      s2_data <= s1_data;
+      s2_bytes <= s1_bytes;
+      s2_step_fail <= |(s1_fail & s1_byte_mask);
+      s2_trailer <= s1_trailer;
       s2_trailer_fail <= |s1_trailer_fail;
-      s2_frag         <= s1_frag;
-      s2_seq          <= s1_seq;
+      s2_frag <= s1_frag;
+      s2_seq <= s1_seq;
+      s2_offset <= s1_offset;
+      s2_step_marks <= '{
+          unkept: |(s1_fail & ~s1_kept & s1_byte_mask),
+          suspect: |(s1_suspect & s1_byte_mask),
+          suspect_unkept: |(s1_suspect & ~s1_kept & s1_byte_mask)
+      };
+      s2_trailer_marks <= '{
+          unkept: |(s1_trailer_fail & ~s1_trailer_kept),
+          suspect: |s1_trailer_suspect,
+          suspect_unkept: |(s1_trailer_suspect & ~s1_trailer_kept)
+      };
     end
   end
 
-  assign s2_fail_total = (!s2_first && fail_acc) || s2_step_fail || s2_trailer_fail;
+  assign s2_fail_total  = (!s2_first && fail_acc) || s2_step_fail || s2_trailer_fail;
+
+  assign s2_marks_total = (s2_first ? '0 : marks_acc) | s2_step_marks | s2_trailer_marks;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fail_acc <= 1'b0;
+      fail_acc  <= 1'b0;
+      marks_acc <= '0;
     end else if (s2_valid) begin
-      fail_acc <= (!s2_first && fail_acc) || s2_step_fail;
+      fail_acc  <= (!s2_first && fail_acc) || s2_step_fail;
+      marks_acc <= (s2_first ? '0 : marks_acc) | s2_step_marks;
     end
   end
 
@@ -350,11 +427,16 @@ module bnh_rxchk_data
   );
 
   // OUTPUT BEATS
-  logic             s3_last_step;
-  logic             s3_fail;
-  logic [     31:0] s3_trailer;
-  logic [SEQ_W-1:0] s3_seq;
-  logic             s3_void;
+  logic                    s3_last_step;
+  logic                    s3_fail;
+  logic   [          31:0] s3_trailer;
+  logic   [     SEQ_W-1:0] s3_seq;
+  logic                    s3_void;
+  marks_t                  s3_marks;
+  logic   [   CLASS_W-1:0] s3_cls;
+  logic   [     SEQ_W-1:0] s3_class_seq;
+  logic   [     LEN_W-1:0] s3_len_m1;
+  logic   [BYTE_CNT_W-1:0] s3_offset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,30 +458,66 @@ module bnh_rxchk_data
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      data       <= s2_data;
-      frag       <= s2_frag;
-      s3_fail    <= s2_fail_total;
-      s3_trailer <= s2_trailer;
-      s3_seq     <= s2_seq;
+      data         <= s2_data;
+      frag         <= s2_frag;
+      s3_fail      <= s2_fail_total;
+      s3_trailer   <= s2_trailer;
+      s3_seq       <= s2_seq;
+      s3_marks     <= s2_marks_total;
+      s3_cls       <= s2_frag.cls;
+      s3_class_seq <= s2_frag.class_seq;
+      s3_len_m1    <= s2_frag.len_m1;
+      s3_offset    <= s2_offset;
     end
   end
+
+  // HOLD DECISION
+  // The held queue's room falls only in the cycle after the hold that fills it, so no fragment is
+  // held in the cycle after a hold
+  logic crc_good;
+  logic hold_now;
+
+  assign crc_good = crc_valid && (crc_value == s3_trailer);
+  assign hold_now = s3_last_step && harq && hold_room && !verdict_hold && !s3_void && !clear &&
+                    !s3_marks.unkept &&
+                    (s3_fail || (!crc_good && s3_marks.suspect && !s3_marks.suspect_unkept));
 
   // VERDICT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verdict_valid <= 1'b0;
       verdict_ok    <= 1'b0;
+      verdict_hold  <= 1'b0;
       vop_valid     <= 1'b0;
       vop_ok        <= 1'b0;
+      vop_hold      <= 1'b0;
       vop_seq       <= '0;
     end else begin
       verdict_valid <= s3_last_step;
-      verdict_ok    <= crc_valid && (crc_value == s3_trailer) && !s3_fail && !s3_void && !clear;
+      verdict_ok    <= crc_good && !s3_fail && !s3_void && !clear;
+      verdict_hold  <= hold_now;
       vop_valid     <= s3_last_step && !s3_void && !clear;
       if (s3_last_step) begin
-        vop_ok  <= crc_valid && (crc_value == s3_trailer) && !s3_fail;
-        vop_seq <= s3_seq;
+        vop_ok   <= crc_good && !s3_fail;
+        vop_hold <= hold_now;
+        vop_seq  <= s3_seq;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold <= '0;
+    end else if (hold_now) begin
+      hold <= '{
+          cls: s3_cls,
+          seq: s3_seq,
+          class_seq: s3_class_seq,
+          offset: s3_offset,
+          len_m1: s3_len_m1,
+          trailer: s3_trailer,
+          crc: crc_value
+      };
     end
   end
 

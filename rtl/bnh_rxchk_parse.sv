@@ -8,6 +8,7 @@ module bnh_rxchk_parse
     input logic clk,
     input logic rst_n,
     input logic abort,
+    input logic harq,   // HARQ active: request and IR sections precede the slots
 
     // Burst context, and the header of the region now arriving
     input logic                     linked,
@@ -31,6 +32,10 @@ module bnh_rxchk_parse
     output logic      [BYTE_CNT_W-1:0] fh_off,    // header offset in the region
     output logic      [     ABS_W-1:0] fh_stream, // running beat number of region byte 0
 
+    // IR entries, byte 0 of the entry in bits 7:0
+    output logic                        ir_valid,
+    output logic [IR_ENTRY_BYTES*8-1:0] ir_entry,
+
     output logic busy
 );
 
@@ -38,6 +43,7 @@ module bnh_rxchk_parse
   localparam int unsigned WIN_WORDS = 2 * BEAT_BYTES / 4;
   localparam int unsigned BLK_WORDS = CODE_BLOCK_BYTES / 4;
   localparam logic [BYTE_CNT_W-1:0] SKIP_SLOT = BYTE_CNT_W'(SLOT_MIN_BYTES);
+  localparam int unsigned IR_WORDS = IR_ENTRY_BYTES / 4;
 
   typedef enum logic [1:0] {
     ST_IDLE = 2'd0,
@@ -114,7 +120,15 @@ module bnh_rxchk_parse
 
   assign start_parse = region_valid && linked && (region_hdr.epoch == epoch) &&
                        ((region_hdr.btype == BURST_DATA) || (region_hdr.btype == BURST_ACK_REQ)) &&
-                       (region_hdr.ack_len[1:0] == 2'b00);
+                       (region_hdr.ack_len[1:0] == 2'b00) &&
+                       (!harq || (region_hdr.req_len[1:0] == 2'b00));
+
+  // SECTION OFFSETS
+  logic [BYTE_CNT_W-1:0] ir_start;
+  logic [BYTE_CNT_W-1:0] slots_start;
+
+  assign ir_start = BYTE_CNT_W'(region_hdr.ack_len) + (harq ? BYTE_CNT_W'(region_hdr.req_len) : '0);
+  assign slots_start = ir_start + (harq ? {(BYTE_CNT_W - 6)'(region_hdr.ir_count), 6'b0} : '0);
 
   // EXTRACTION
   logic [WIN_WORDS-1:0][31:0] win_words;
@@ -195,7 +209,7 @@ module bnh_rxchk_parse
       state <= ST_IDLE;
     end else if (new_region) begin
       state      <= start_parse ? ST_SEEK : ST_IDLE;
-      hdr_off    <= BYTE_CNT_W'(region_hdr.ack_len);
+      hdr_off    <= slots_start;
       stream_abs <= in_abs;
     end else begin
       case (state)
@@ -239,8 +253,66 @@ module bnh_rxchk_parse
     end
   end
 
+  // IR SECTION WALK
+  // Entries are back to back, so each beat of the section completes at most one
+  logic                         ir_active;
+  logic [       BYTE_CNT_W-1:0] ir_off;
+  logic [         IR_CNT_W-1:0] ir_left;
+  logic                         ir_spans;
+  logic [            IDX_W-1:0] ir_end_idx;
+  logic                         ir_extract;
+  logic                         ir_cut;
+  logic [$clog2(WIN_WORDS)-1:0] ir_sel;
+  logic [ IR_ENTRY_BYTES*8-1:0] ir_words;
+
+  assign ir_spans   = ir_off[5:0] != 6'd0;
+  assign ir_end_idx = ir_off[BYTE_CNT_W-1:6] + IDX_W'(ir_spans);
+  assign ir_extract = ir_active && w0_valid && (w0_idx == ir_end_idx);
+  assign ir_cut     = ir_active && w0_valid && w0_last && (w0_idx < ir_end_idx);
+  assign ir_sel     = {!ir_spans, ir_off[5:2]};
+
   always_comb begin
-    busy = (state != ST_IDLE) || fh_valid;
+    for (int i = 0; i < IR_WORDS; i++) begin
+      ir_words[32*i+:32] = win_words[(32'(ir_sel)+i)%WIN_WORDS];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ir_active <= 1'b0;
+      ir_off    <= '0;
+      ir_left   <= '0;
+    end else if (abort) begin
+      ir_active <= 1'b0;
+    end else if (new_region) begin
+      ir_active <= start_parse && harq && (region_hdr.ir_count != '0);
+      ir_off    <= ir_start;
+      ir_left   <= region_hdr.ir_count;
+    end else if (ir_extract) begin
+      ir_active <= ir_left != IR_CNT_W'(1);
+      ir_off    <= ir_off + BYTE_CNT_W'(IR_ENTRY_BYTES);
+      ir_left   <= ir_left - IR_CNT_W'(1);
+    end else if (ir_cut) begin
+      ir_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ir_valid <= 1'b0;
+    end else begin
+      ir_valid <= ir_extract && !abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ir_extract) begin
+      ir_entry <= ir_words;
+    end
+  end
+
+  always_comb begin
+    busy = (state != ST_IDLE) || fh_valid || ir_active || ir_valid;
     for (int i = 0; i < HDR_DEC_LAT; i++) begin
       busy = busy || dec_tag[i].live;
     end
