@@ -1,0 +1,1012 @@
+// Testbench of the receive check with HARQ: holds, IR entries, held bitmap and late verdicts.
+module tb_rxchk_harq;
+  import bnh_pkg::*;
+
+  parameter int unsigned BUF_BYTES = BUF_BYTES_MAX;
+  parameter int unsigned IRS_DEPTH = IRS_DEPTH_MAX;  // taken for the row's build, unused here
+
+  localparam int unsigned NUM_CLASSES = 4;
+  localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
+  localparam int unsigned WIN_W = $clog2(WINDOW);
+  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned WAIT_LIMIT = 4000;
+  localparam logic [EPOCH_W-1:0] EPOCH = 8'h35;
+
+  `include "bnh_tb_codec.svh"
+
+  // CLOCK, RESET, COUNTERS
+  logic        clk;
+  logic        rst_n;
+  int unsigned cyc;
+  int unsigned errors;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG) begin
+      $fatal(1, "tb_rxchk_harq: watchdog at cycle %0d", cyc);
+    end
+  end
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors < 60) begin
+      $display("ERROR at cycle %0d: %s", cyc, what);
+    end
+  endfunction
+
+  // DUT
+  cfg_t                                                cfg;
+  logic                                                linkup;
+  logic                                                linkdown;
+  logic                                                linked;
+  logic                                                harq;
+  logic                                                hdr_valid;
+  logic                                                hdr_ok;
+  logic                                                region_valid;
+  burst_hdr_t                                          region_hdr;
+  logic                                                rx_end;
+  logic                                                rx_region;
+  logic                                                dec_valid;
+  logic          [          BEAT_W-1:0]                dec_data;
+  logic          [      BEAT_BYTES-1:0]                dec_fail;
+  logic          [      BEAT_BYTES-1:0]                dec_suspect;
+  logic                                                dec_kept;
+  logic                                                dec_first;
+  logic                                                dec_last;
+  logic                                                frag_valid;
+  rx_frag_t                                            frag;
+  logic                                                data_valid;
+  logic          [          BEAT_W-1:0]                data;
+  logic                                                data_last;
+  logic                                                verdict_valid;
+  logic                                                verdict_ok;
+  logic                                                verdict_hold;
+  logic                                                skip_valid;
+  rx_skip_t                                            skip;
+  logic          [ NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] free_blks;
+  logic                                                late_valid;
+  harq_verdict_t                                       late;
+  logic                                                late_ready;
+  logic                                                hold_room;
+  logic                                                hold_valid;
+  hold_rec_t                                           hold;
+  logic                                                ir_valid;
+  logic          [IR_ENTRY_BYTES*8-1:0]                ir_entry;
+  logic                                                ir_end;
+  logic                                                held_rd_en;
+  logic          [                 7:0]                held_rd_addr;
+  logic                                                held_rd_gnt;
+  logic          [                63:0]                held_rd_data;
+  logic                                                hqr_verdict_valid;
+  harq_verdict_t                                       hqr_verdict;
+  logic                                                hqr_verdict_ready;
+  logic                                                bm_rd_en;
+  logic          [                 7:0]                bm_rd_addr;
+  logic                                                bm_rd_gnt;
+  logic          [                63:0]                bm_rd_data;
+  logic          [           SEQ_W-1:0]                ack_base;
+  logic          [           SEQ_W-1:0]                ack_end;
+  logic                                                ack_done;
+  logic                                                la_valid;
+  logic                                                la_hdr_ok;
+  fec_mode_e                                           la_mode;
+  logic          [                 5:0]                la_hdr_bits;
+  logic          [                15:0]                la_frags;
+  logic          [                15:0]                la_frags_failed;
+  cnt_inc_t                                            cnt;
+
+  bnh_rxchk #(
+      .BUF_BYTES  (BUF_BYTES),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .bst_rxc_linkup       (linkup),
+      .bst_rxc_linkdown     (linkdown),
+      .bst_rxc_linked       (linked),
+      .bst_rxc_epoch        (EPOCH),
+      .bst_all_harq         (harq),
+      .hrx_rxc_hdr_valid    (hdr_valid),
+      .hrx_rxc_hdr_ok       (hdr_ok),
+      .hrx_rxc_region_valid (region_valid),
+      .hrx_rxc_region_hdr   (region_hdr),
+      .hrx_rxc_rx_end       (rx_end),
+      .hrx_rxc_rx_region    (rx_region),
+      .hrx_rxc_rx_mode      (MODE_RS239),
+      .hrx_rxc_rx_bits      (6'd0),
+      .dec_rxc_valid        (dec_valid),
+      .dec_rxc_data         (dec_data),
+      .dec_rxc_fail         (dec_fail),
+      .dec_rxc_suspect      (dec_suspect),
+      .dec_rxc_kept         (dec_kept),
+      .dec_rxc_first        (dec_first),
+      .dec_rxc_last         (dec_last),
+      .rxc_ror_frag_valid   (frag_valid),
+      .rxc_ror_frag         (frag),
+      .rxc_ror_data_valid   (data_valid),
+      .rxc_ror_data         (data),
+      .rxc_ror_data_last    (data_last),
+      .rxc_ror_verdict_valid(verdict_valid),
+      .rxc_ror_verdict_ok   (verdict_ok),
+      .rxc_ror_verdict_hold (verdict_hold),
+      .rxc_ror_skip_valid   (skip_valid),
+      .rxc_ror_skip         (skip),
+      .ror_rxc_free_blks    (free_blks),
+      .rxc_ror_late_valid   (late_valid),
+      .rxc_ror_late         (late),
+      .ror_rxc_late_ready   (late_ready),
+      .hqr_rxc_hold_room    (hold_room),
+      .rxc_hqr_hold_valid   (hold_valid),
+      .rxc_hqr_hold         (hold),
+      .rxc_hqr_ir_valid     (ir_valid),
+      .rxc_hqr_ir_entry     (ir_entry),
+      .rxc_hqr_ir_end       (ir_end),
+      .hqr_rxc_held_rd_en   (held_rd_en),
+      .hqr_rxc_held_rd_addr (held_rd_addr),
+      .rxc_hqr_held_rd_gnt  (held_rd_gnt),
+      .rxc_hqr_held_rd_data (held_rd_data),
+      .hqr_rxc_verdict_valid(hqr_verdict_valid),
+      .hqr_rxc_verdict      (hqr_verdict),
+      .rxc_hqr_verdict_ready(hqr_verdict_ready),
+      .ack_rxc_bm_rd_en     (bm_rd_en),
+      .ack_rxc_bm_rd_addr   (bm_rd_addr),
+      .rxc_ack_bm_rd_gnt    (bm_rd_gnt),
+      .rxc_ack_bm_rd_data   (bm_rd_data),
+      .rxc_ack_base         (ack_base),
+      .rxc_ack_end          (ack_end),
+      .rxc_ack_done         (ack_done),
+      .rxc_la_valid         (la_valid),
+      .rxc_la_hdr_ok        (la_hdr_ok),
+      .rxc_la_mode          (la_mode),
+      .rxc_la_hdr_bits      (la_hdr_bits),
+      .rxc_la_frags         (la_frags),
+      .rxc_la_frags_failed  (la_frags_failed),
+      .rxc_csr_cnt          (cnt)
+  );
+
+  // RANDOM NUMBERS
+  logic [63:0] rng_q;
+
+  function automatic int unsigned rnd(int unsigned n);
+    rng_q = rng_q ^ (rng_q << 13);
+    rng_q = rng_q ^ (rng_q >> 7);
+    rng_q = rng_q ^ (rng_q << 17);
+    return rng_q[31:0] % n;
+  endfunction
+
+  // REFERENCE MODEL OF THE SEQ STATE
+  bit received[int];
+  bit held[int];
+
+  function automatic bit is_received(int seq);
+    return received.exists(seq) && received[seq];
+  endfunction
+
+  function automatic bit is_held(int seq);
+    return held.exists(seq) && held[seq];
+  endfunction
+
+  // Expected verdicts of accepted fragments in region order, and counter totals. A fragment that
+  // the rule holds is not held in the cycle after a hold, so the monitor decides that.
+  typedef struct {
+    bit        good;
+    bit        eligible;
+    bit        over_fail;  // held for a failed byte, else for suspect bytes
+    hold_rec_t rec;
+  } exp_verdict_t;
+
+  exp_verdict_t exp_verdicts[$];
+  int spacing_refused;
+  logic [IR_ENTRY_BYTES*8-1:0] exp_ir[$];
+  harq_verdict_t exp_late[$];
+  longint exp_cnt[NUM_CNT];
+  longint got_cnt[NUM_CNT];
+  int exp_ir_end;
+  int exp_skips;
+  int rule_a_holds;
+  int rule_b_holds;
+  int kept_fail_refused;  // over a failed byte, not held for lack of room or an unkept beat
+  int suspect_delivered;
+
+  // MONITORS
+  logic [IR_ENTRY_BYTES*8-1:0] got_ir[$];
+  harq_verdict_t got_late[$];
+  int got_ir_end;
+  int got_skips;
+  int got_done;
+  bit last_hold;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < NUM_CNT; lane++) begin
+        got_cnt[lane] += longint'(cnt[lane]);
+      end
+      if (hold_valid && !(verdict_valid && verdict_hold && !verdict_ok)) begin
+        fail("hold record without a held verdict to the reorder store");
+      end
+      if (verdict_hold && !hold_valid) begin
+        fail("held verdict without a hold record");
+      end
+      if (verdict_valid) begin
+        check_verdict();
+      end
+      last_hold = hold_valid;
+      if (ir_valid) begin
+        got_ir.push_back(ir_entry);
+      end
+      if (ir_end) begin
+        got_ir_end++;
+      end
+      if (skip_valid) begin
+        got_skips++;
+      end
+      if (late_valid && late_ready) begin
+        got_late.push_back(late);
+      end
+      if (ack_done) begin
+        got_done++;
+      end
+    end
+  end
+
+  function automatic void check_verdict();
+    exp_verdict_t e;
+    bit expect_hold;
+    if (exp_verdicts.size() == 0) begin
+      fail("verdict without an accepted fragment");
+      return;
+    end
+    e = exp_verdicts.pop_front();
+    expect_hold = e.eligible && !last_hold;
+    if (e.eligible && last_hold) begin
+      spacing_refused++;
+    end
+    if (verdict_ok != e.good) begin
+      fail($sformatf("verdict on seq %0d ok %0b, expected %0b", e.rec.seq, verdict_ok, e.good));
+    end
+    if (hold_valid != expect_hold) begin
+      fail($sformatf("seq %0d held %0b, expected %0b", e.rec.seq, hold_valid, expect_hold));
+    end else if (expect_hold) begin
+      exp_cnt[CNT_FRAG_HELD]++;
+      held[e.rec.seq] = 1'b1;
+      if (e.over_fail) begin
+        rule_a_holds++;
+      end else begin
+        rule_b_holds++;
+      end
+      if (hold != e.rec) begin
+        fail($sformatf(
+             "hold record cls %0d seq %0d cseq %0d off %0d len_m1 %0d trailer %h crc %h, expected cls %0d seq %0d cseq %0d off %0d len_m1 %0d trailer %h crc %h",
+             hold.cls,
+             hold.seq,
+             hold.class_seq,
+             hold.offset,
+             hold.len_m1,
+             hold.trailer,
+             hold.crc,
+             e.rec.cls,
+             e.rec.seq,
+             e.rec.class_seq,
+             e.rec.offset,
+             e.rec.len_m1,
+             e.rec.trailer,
+             e.rec.crc
+             ));
+      end
+    end
+    if (e.over_fail && !expect_hold) begin
+      kept_fail_refused++;
+    end
+  endfunction
+
+  // REGION BUILDER
+  typedef struct {
+    bit          is_skip;
+    int unsigned seq;
+    int unsigned cls;
+    int unsigned class_seq;
+    int unsigned len;
+    int unsigned scenario;
+  } frag_spec_t;
+
+  byte unsigned region        [$];
+  bit           region_fail   [$];
+  bit           region_suspect[$];
+  bit           beat_kept     [$];
+
+  function automatic void put_header(int unsigned off, frag_hdr_t f);
+    bit [255:0] blk;
+    blk = bnh_codec::hdr_encode(104'(f));
+    for (int i = 0; i < CODE_BLOCK_BYTES; i++) begin
+      region[off+i] = blk[8*i+:8];
+    end
+  endfunction
+
+  function automatic void grow(int unsigned bytes);
+    while (region.size() < bytes) begin
+      region.push_back(8'h00);
+      region_fail.push_back(1'b0);
+      region_suspect.push_back(1'b0);
+    end
+  endfunction
+
+  function automatic int unsigned slot_len(int unsigned len);
+    int unsigned raw;
+    raw = CODE_BLOCK_BYTES + ((len + 3) / 4) * 4 + CRC32_BYTES;
+    return (raw < SLOT_MIN_BYTES) ? SLOT_MIN_BYTES : raw;
+  endfunction
+
+  // Damage of one fragment: scenario 0 none, 1 failed payload byte in a kept beat, 2 failed
+  // payload byte in an unkept beat, 3 failed CRC byte in a kept beat, 4 wrong suspect bytes in a
+  // kept beat, 5 right suspect bytes, 6 wrong suspect bytes in an unkept beat
+  function automatic void damage(int unsigned pay, int unsigned len, int unsigned scenario);
+    int unsigned at;
+    int unsigned first;
+    at = pay + rnd(len);
+    case (scenario)
+      1, 2: begin
+        region[at] ^= 8'(1 + rnd(255));
+        region_fail[at] = 1'b1;
+        mark_beat(at, scenario == 1);
+      end
+      3: begin
+        at = pay + ((len + 3) / 4) * 4 + rnd(CRC32_BYTES);
+        region[at] ^= 8'(1 + rnd(255));
+        region_fail[at] = 1'b1;
+        mark_beat(at, 1'b1);
+      end
+      4, 5, 6: begin
+        first = (at > pay + 3) ? at - 3 : pay;
+        for (int unsigned i = first; i < first + 8 && i < pay + len; i++) begin
+          region_suspect[i] = 1'b1;
+        end
+        if (scenario != 5) begin
+          region[at] ^= 8'(1 + rnd(255));
+        end
+        mark_beat(at, scenario != 6);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  bit kept_set  [int];
+  bit kept_clear[int];
+
+  function automatic void mark_beat(int unsigned at, bit kept);
+    if (kept) begin
+      kept_set[at/BEAT_BYTES] = 1'b1;
+    end else begin
+      kept_clear[at/BEAT_BYTES] = 1'b1;
+    end
+  endfunction
+
+  // Builds the region, and the expected events from the final flags
+  function automatic void build_region(int unsigned ack_len, int unsigned req_len,
+                                       int unsigned ir_count, frag_spec_t frags[$], bit with_harq,
+                                       bit room);
+    int unsigned off;
+    int unsigned slots[$];
+    frag_hdr_t   f;
+    region.delete();
+    region_fail.delete();
+    region_suspect.delete();
+    beat_kept.delete();
+    kept_set.delete();
+    kept_clear.delete();
+
+    // sections before the slots
+    grow(ack_len + req_len);
+    for (int unsigned i = 0; i < ack_len + req_len; i++) begin
+      region[i] = 8'(rnd(256));
+    end
+    off = ack_len + req_len;
+    for (int unsigned e = 0; e < ir_count; e++) begin
+      logic [IR_ENTRY_BYTES*8-1:0] entry;
+      grow(off + IR_ENTRY_BYTES);
+      for (int unsigned i = 0; i < IR_ENTRY_BYTES; i++) begin
+        region[off+i] = 8'(rnd(256));
+        entry[8*i+:8] = region[off+i];
+      end
+      exp_ir.push_back(entry);
+      off += IR_ENTRY_BYTES;
+    end
+
+    // slots
+    foreach (frags[k]) begin
+      int unsigned len;
+      int unsigned pay;
+      byte unsigned payload[$];
+      bit [31:0] crc;
+      len = frags[k].is_skip ? 1 : frags[k].len;
+      slots.push_back(off);
+      f = '0;
+      f.ftype = frags[k].is_skip ? FRAG_SKIP : FRAG_DATA;
+      f.cls = CLASS_W'(frags[k].cls);
+      f.seq = SEQ_W'(frags[k].seq);
+      f.class_seq = SEQ_W'(frags[k].class_seq);
+      f.len_m1 = LEN_W'(len - 1);
+      grow(off + (frags[k].is_skip ? SLOT_MIN_BYTES : slot_len(len)));
+      put_header(off, f);
+      if (!frags[k].is_skip) begin
+        pay = off + CODE_BLOCK_BYTES;
+        payload.delete();
+        for (int unsigned i = 0; i < len; i++) begin
+          region[pay+i] = 8'(rnd(256));
+          payload.push_back(region[pay+i]);
+        end
+        crc = bnh_codec::crc32_bytes(payload);
+        for (int i = 0; i < CRC32_BYTES; i++) begin
+          region[pay+((len+3)/4)*4+i] = crc[8*i+:8];
+        end
+        damage(pay, len, frags[k].scenario);
+        off += slot_len(len);
+      end else begin
+        off += SLOT_MIN_BYTES;
+      end
+    end
+    f = '0;
+    f.ftype = FRAG_END;
+    grow(off + CODE_BLOCK_BYTES);
+    put_header(off, f);
+    grow(((region.size() + BEAT_BYTES - 1) / BEAT_BYTES) * BEAT_BYTES);
+    for (int unsigned b = 0; b < region.size() / BEAT_BYTES; b++) begin
+      beat_kept.push_back(kept_set.exists(b) && !kept_clear.exists(b));
+    end
+
+    // expected outcome of each fragment, in region order
+    foreach (frags[k]) begin
+      if (frags[k].is_skip) begin
+        exp_cnt[CNT_SKIP_RCVD]++;
+        if (!is_received(frags[k].seq)) begin
+          exp_skips++;
+          received[frags[k].seq] = 1'b1;
+          held[frags[k].seq] = 1'b0;
+        end
+      end else if (is_received(frags[k].seq) || is_held(frags[k].seq)) begin
+        exp_cnt[CNT_DUP_DROP]++;
+      end else begin
+        judge(slots[k] + CODE_BLOCK_BYTES, frags[k], with_harq, room);
+      end
+    end
+  endfunction
+
+  // Hold rule of the specification, byte by byte
+  function automatic void judge(int unsigned pay, frag_spec_t fs, bit with_harq, bit room);
+    byte unsigned payload[$];
+    bit [31:0] trailer;
+    bit [31:0] crc;
+    bit any_fail;
+    bit fail_unkept;
+    bit any_suspect;
+    bit suspect_unkept;
+    bit crc_ok;
+    bit hold_it;
+    int unsigned crc_at;
+    exp_verdict_t e;
+    crc_at = pay + ((fs.len + 3) / 4) * 4;
+    any_fail = 0;
+    fail_unkept = 0;
+    any_suspect = 0;
+    suspect_unkept = 0;
+    for (int unsigned i = pay; i < pay + fs.len; i++) begin
+      payload.push_back(region[i]);
+    end
+    for (int unsigned i = 0; i < fs.len + CRC32_BYTES; i++) begin
+      int unsigned at;
+      at = (i < fs.len) ? pay + i : crc_at + i - fs.len;
+      any_fail |= region_fail[at];
+      fail_unkept |= region_fail[at] && !beat_kept[at/BEAT_BYTES];
+      any_suspect |= region_suspect[at];
+      suspect_unkept |= region_suspect[at] && !beat_kept[at/BEAT_BYTES];
+    end
+    for (int i = 0; i < CRC32_BYTES; i++) begin
+      trailer[8*i+:8] = region[crc_at+i];
+    end
+    crc = bnh_codec::crc32_bytes(payload);
+    crc_ok = (crc == trailer);
+    hold_it = with_harq && room && !fail_unkept &&
+              (any_fail || (!crc_ok && any_suspect && !suspect_unkept));
+    if (crc_ok && !any_fail) begin
+      exp_cnt[CNT_FRAG_RCVD]++;
+      received[fs.seq] = 1'b1;
+      if (any_suspect) begin
+        suspect_delivered++;
+      end
+    end else begin
+      exp_cnt[CNT_CRC_FAIL]++;
+    end
+    e.good = crc_ok && !any_fail;
+    e.eligible = hold_it;
+    e.over_fail = any_fail;
+    e.rec = '{
+        cls: CLASS_W'(fs.cls),
+        seq: SEQ_W'(fs.seq),
+        class_seq: SEQ_W'(fs.class_seq),
+        offset: BYTE_CNT_W'(pay),
+        len_m1: LEN_W'(fs.len - 1),
+        trailer: trailer,
+        crc: crc
+    };
+    exp_verdicts.push_back(e);
+  endfunction
+
+  // DRIVERS
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic send_region(int unsigned ack_len, int unsigned req_len, int unsigned ir_count,
+                             bit gaps);
+    burst_hdr_t  h;
+    int unsigned beats;
+    int unsigned done_before;
+    h = '0;
+    h.btype = BURST_DATA;
+    h.epoch = EPOCH;
+    h.mode = MODE_RS239;
+    h.ack_len = 16'(ack_len);
+    h.req_len = 16'(req_len);
+    h.ir_count = IR_CNT_W'(ir_count);
+    beats = region.size() / BEAT_BYTES;
+    done_before = got_done;
+    hdr_valid <= 1'b1;
+    hdr_ok    <= 1'b1;
+    @(posedge clk);
+    hdr_valid <= 1'b0;
+    wait_cycles(3);
+    for (int unsigned b = 0; b < beats; b++) begin
+      while (gaps && rnd(
+          6
+      ) == 0) begin
+        dec_valid <= 1'b0;
+        @(posedge clk);
+      end
+      region_valid <= 1'b1;
+      region_hdr   <= h;
+      dec_valid    <= 1'b1;
+      dec_first    <= b == 0;
+      dec_last     <= b == beats - 1;
+      dec_kept     <= beat_kept[b];
+      for (int i = 0; i < BEAT_BYTES; i++) begin
+        dec_data[8*i+:8] <= region[b*BEAT_BYTES+i];
+        dec_fail[i]      <= region_fail[b*BEAT_BYTES+i];
+        dec_suspect[i]   <= region_suspect[b*BEAT_BYTES+i];
+      end
+      @(posedge clk);
+    end
+    dec_valid    <= 1'b0;
+    dec_first    <= 1'b0;
+    dec_last     <= 1'b0;
+    dec_kept     <= 1'b0;
+    dec_fail     <= '0;
+    dec_suspect  <= '0;
+    region_valid <= 1'b0;
+    wait_cycles(2);
+    rx_end    <= 1'b1;
+    rx_region <= 1'b1;
+    @(posedge clk);
+    rx_end    <= 1'b0;
+    rx_region <= 1'b0;
+    if (harq) begin
+      exp_ir_end++;
+    end
+    wait_done(done_before);
+  endtask
+
+  // A burst whose header is judged and that sends no region
+  task automatic send_no_region(bit good);
+    int unsigned done_before;
+    done_before = got_done;
+    hdr_valid <= 1'b1;
+    hdr_ok    <= good;
+    @(posedge clk);
+    hdr_valid <= 1'b0;
+    hdr_ok    <= 1'b0;
+    wait_cycles(4);
+    rx_end <= 1'b1;
+    @(posedge clk);
+    rx_end <= 1'b0;
+    if (harq && good) begin
+      exp_ir_end++;
+    end
+    wait_done(done_before);
+  endtask
+
+  task automatic wait_done(int unsigned done_before);
+    int unsigned waited;
+    waited = 0;
+    while (got_done == done_before && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (got_done == done_before) begin
+      fail("burst never reported done");
+    end
+    wait_cycles(2);
+  endtask
+
+  task automatic link_event(bit up, bit with_harq);
+    if (up) begin
+      linkup <= 1'b1;
+      harq   <= with_harq;
+      linked <= 1'b1;
+    end else begin
+      linkdown <= 1'b1;
+      harq     <= 1'b0;
+      linked   <= 1'b0;
+    end
+    @(posedge clk);
+    linkup   <= 1'b0;
+    linkdown <= 1'b0;
+    received.delete();
+    held.delete();
+    wait_cycles(4);
+  endtask
+
+  // One late verdict through the valid/ready port. Valid stays high for the next one, so end_late
+  // drops it after the last.
+  task automatic send_late(int unsigned seq, bit deliver);
+    harq_verdict_t v;
+    int unsigned   waited;
+    v = '{
+        cls: CLASS_W'(seq % NUM_CLASSES),
+        seq: SEQ_W'(seq),
+        class_seq: SEQ_W'(seq),
+        deliver: deliver
+    };
+    hqr_verdict_valid <= 1'b1;
+    hqr_verdict       <= v;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!hqr_verdict_ready && waited < WAIT_LIMIT);
+    if (!hqr_verdict_ready) begin
+      fail($sformatf("late verdict on seq %0d never taken", seq));
+    end
+    @(posedge clk);
+    exp_late.push_back(v);
+    if (is_held(seq)) begin
+      held[seq] = 1'b0;
+      if (deliver) begin
+        received[seq] = 1'b1;
+        exp_cnt[CNT_HELD_RECOVERED]++;
+      end else begin
+        exp_cnt[CNT_HELD_RELEASED]++;
+      end
+    end
+  endtask
+
+  task automatic end_late();
+    hqr_verdict_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Reads one word of the held bitmap or of the receive bitmap, asking again until granted
+  task automatic read_word(bit held_map, int unsigned word, output logic [63:0] value);
+    int unsigned waited;
+    waited = 0;
+    if (held_map) begin
+      held_rd_en   <= 1'b1;
+      held_rd_addr <= 8'(word);
+    end else begin
+      bm_rd_en   <= 1'b1;
+      bm_rd_addr <= 8'(word);
+    end
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(held_map ? held_rd_gnt : bm_rd_gnt) && waited < WAIT_LIMIT);
+    if (!(held_map ? held_rd_gnt : bm_rd_gnt)) begin
+      fail($sformatf("read of word %0d never granted", word));
+    end
+    @(posedge clk);
+    held_rd_en <= 1'b0;
+    bm_rd_en   <= 1'b0;
+    @(negedge clk);
+    value = held_map ? held_rd_data : bm_rd_data;
+    @(posedge clk);
+  endtask
+
+  int unsigned held_reads;
+
+  // Every word of seqs up to top against the model: held bits exactly, receive bits of seqs that
+  // the model has resolved or held
+  task automatic check_bitmaps(int unsigned top, string what);
+    logic [63:0] w;
+    for (int unsigned word = 0; word <= top / 64; word++) begin
+      if (harq) begin
+        read_word(1'b1, word, w);
+        held_reads++;
+        for (int unsigned b = 0; b < 64; b++) begin
+          if (w[b] != is_held(word * 64 + b)) begin
+            fail($sformatf("%s: held bit of seq %0d reads %0b", what, word * 64 + b, w[b]));
+          end
+        end
+      end
+      read_word(1'b0, word, w);
+      for (int unsigned b = 0; b < 64; b++) begin
+        int unsigned seq;
+        seq = word * 64 + b;
+        if (seq <= top && w[b] != is_received(seq) && !(w[b] && seq < 32'(ack_base))) begin
+          fail($sformatf("%s: receive bit of seq %0d reads %0b", what, seq, w[b]));
+        end
+      end
+    end
+  endtask
+
+  // Compares the collected events with the expected ones
+  task automatic check_events(string what);
+    if (exp_verdicts.size() != 0) begin
+      fail($sformatf("%s: %0d verdicts missing", what, exp_verdicts.size()));
+    end
+    exp_verdicts.delete();
+    if (got_ir.size() != exp_ir.size()) begin
+      fail($sformatf("%s: %0d IR entries, expected %0d", what, got_ir.size(), exp_ir.size()));
+    end
+    while (got_ir.size() != 0 && exp_ir.size() != 0) begin
+      if (got_ir.pop_front() != exp_ir.pop_front()) begin
+        fail($sformatf("%s: IR entry differs", what));
+      end
+    end
+    exp_ir.delete();
+    got_ir.delete();
+    if (got_late.size() != exp_late.size()) begin
+      fail($sformatf(
+           "%s: %0d late verdicts passed on, expected %0d", what, got_late.size(), exp_late.size()
+           ));
+    end
+    while (got_late.size() != 0 && exp_late.size() != 0) begin
+      if (got_late.pop_front() != exp_late.pop_front()) begin
+        fail($sformatf("%s: late verdict passed on differs", what));
+      end
+    end
+    exp_late.delete();
+    got_late.delete();
+    if (got_ir_end != exp_ir_end) begin
+      fail($sformatf("%s: %0d IR ends, expected %0d", what, got_ir_end, exp_ir_end));
+    end
+    if (got_skips != exp_skips) begin
+      fail($sformatf("%s: %0d SKIPs passed on, expected %0d", what, got_skips, exp_skips));
+    end
+    foreach (exp_cnt[i]) begin
+      if (got_cnt[i] != exp_cnt[i]) begin
+        fail($sformatf("%s: counter %0d is %0d, expected %0d", what, i, got_cnt[i], exp_cnt[i]));
+      end
+    end
+  endtask
+
+  // SCENARIOS
+  int unsigned next_seq;
+  int unsigned held_seqs[$];
+
+  function automatic frag_spec_t data_frag(int unsigned seq, int unsigned scenario);
+    frag_spec_t fs;
+    fs.is_skip = 1'b0;
+    fs.seq = seq;
+    fs.cls = seq % NUM_CLASSES;
+    fs.class_seq = seq;
+    fs.len = (rnd(4) == 0) ? 1 + rnd(64) : 1 + rnd(700);
+    fs.scenario = scenario;
+    return fs;
+  endfunction
+
+  function automatic frag_spec_t skip_frag(int unsigned seq);
+    frag_spec_t fs;
+    fs.is_skip = 1'b1;
+    fs.seq = seq;
+    fs.cls = seq % NUM_CLASSES;
+    fs.class_seq = seq;
+    fs.len = 1;
+    fs.scenario = 0;
+    return fs;
+  endfunction
+
+  // A burst of new fragments with random damage, at odd section offsets
+  task automatic random_burst(int unsigned frags, bit room, bit gaps);
+    frag_spec_t specs[$];
+    int unsigned ack_len;
+    int unsigned req_len;
+    int unsigned ir_count;
+    for (int unsigned k = 0; k < frags; k++) begin
+      specs.push_back(data_frag(next_seq, rnd(7)));
+      next_seq++;
+    end
+    ack_len  = 4 * rnd(60);
+    req_len  = harq ? 12 + 4 * rnd(40) : 0;
+    ir_count = harq ? rnd(6) : 0;
+    // Every few bursts the IR section starts on a beat
+    if (harq && rnd(3) == 0) begin
+      req_len = 64 - ack_len % 64;
+      req_len += (req_len < 12) ? 64 : 0;
+      ir_count = 1 + rnd(5);
+    end
+    hold_room <= room;
+    build_region(ack_len, req_len, ir_count, specs, harq, room);
+    send_region(ack_len, req_len, ir_count, gaps);
+  endtask
+
+  // The seqs the model holds now
+  function automatic void collect_held();
+    held_seqs.delete();
+    foreach (held[s]) begin
+      if (held[s]) begin
+        held_seqs.push_back(s);
+      end
+    end
+  endfunction
+
+  // MAIN
+  initial begin
+    frag_spec_t specs[$];
+    int unsigned ack_len;
+    if (!$value$plusargs("SEED=%d", rng_q)) begin
+      rng_q = 64'd1;
+    end
+    rng_q = rng_q * 64'h9E3779B97F4A7C15 + 64'h1234567;
+    bnh_codec::build();
+    cfg               = '0;
+    rst_n             = 1'b0;
+    linkup            = 1'b0;
+    linkdown          = 1'b0;
+    linked            = 1'b0;
+    harq              = 1'b0;
+    hdr_valid         = 1'b0;
+    hdr_ok            = 1'b0;
+    region_valid      = 1'b0;
+    region_hdr        = '0;
+    rx_end            = 1'b0;
+    rx_region         = 1'b0;
+    dec_valid         = 1'b0;
+    dec_data          = '0;
+    dec_fail          = '0;
+    dec_suspect       = '0;
+    dec_kept          = 1'b0;
+    dec_first         = 1'b0;
+    dec_last          = 1'b0;
+    late_ready        = 1'b1;
+    hold_room         = 1'b1;
+    held_rd_en        = 1'b0;
+    held_rd_addr      = '0;
+    hqr_verdict_valid = 1'b0;
+    hqr_verdict       = '0;
+    bm_rd_en          = 1'b0;
+    bm_rd_addr        = '0;
+    for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
+      free_blks[c] = BLK_CNT_W'(WINDOW / 2);
+    end
+    foreach (exp_cnt[i]) begin
+      exp_cnt[i] = 0;
+      got_cnt[i] = 0;
+    end
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(5);
+
+    // HARQ inactive: kept and suspect marks change nothing
+    link_event(1'b1, 1'b0);
+    next_seq = 0;
+    for (int b = 0; b < 2; b++) begin
+      random_burst(6, 1'b1, b == 1);
+    end
+    check_events("without HARQ");
+    check_bitmaps(next_seq, "without HARQ");
+
+    // HARQ active: holds at odd section offsets, with gaps in the stream
+    link_event(1'b0, 1'b0);
+    link_event(1'b1, 1'b1);
+    next_seq = 0;
+    for (int b = 0; b < 6; b++) begin
+      random_burst(5 + rnd(5), 1'b1, b % 2 == 1);
+    end
+    check_events("holds");
+    check_bitmaps(next_seq, "holds");
+
+    // A held queue without room holds nothing
+    random_burst(8, 1'b0, 1'b0);
+    check_events("no room");
+
+    // Bursts without a region end the wait for IR only with a decoded header
+    send_no_region(1'b1);
+    send_no_region(1'b0);
+    check_events("no region");
+
+    // A copy of a held seq is a duplicate, and a SKIP resolves a held seq
+    collect_held();
+    if (held_seqs.size() < 4) begin
+      fail($sformatf("only %0d seqs held, too few for the late verdict cases", held_seqs.size()));
+    end else begin
+      specs.delete();
+      specs.push_back(data_frag(held_seqs[0], 0));
+      specs.push_back(skip_frag(held_seqs[1]));
+      specs.push_back(data_frag(next_seq, 0));
+      next_seq++;
+      ack_len = 4 * rnd(20);
+      build_region(ack_len, 12, 1, specs, 1'b1, 1'b1);
+      send_region(ack_len, 12, 1, 1'b0);
+    end
+    check_events("duplicate and SKIP");
+    check_bitmaps(next_seq, "duplicate and SKIP");
+
+    // Late verdicts: deliver, release, and one on a seq a SKIP resolved, with the reorder store
+    // slow to take them
+    collect_held();
+    fork
+      begin
+        for (int i = 0; i < 40; i++) begin
+          late_ready <= rnd(3) != 0;
+          @(posedge clk);
+        end
+        late_ready <= 1'b1;
+      end
+      begin
+        foreach (held_seqs[i]) begin
+          send_late(held_seqs[i], i % 2 == 0);
+        end
+        send_late(specs.size() > 1 ? specs[1].seq : 0, 1'b1);
+        end_late();
+      end
+    join
+    wait_cycles(10);
+    check_events("late verdicts");
+    check_bitmaps(next_seq, "late verdicts");
+
+    // Late verdicts beside a burst: the bitmap's port is shared
+    random_burst(6, 1'b1, 1'b0);
+    collect_held();
+    fork
+      random_burst(6, 1'b1, 1'b1);
+      begin
+        foreach (held_seqs[i]) begin
+          send_late(held_seqs[i], rnd(2) == 0);
+        end
+        end_late();
+      end
+    join
+    wait_cycles(10);
+    check_events("late verdicts beside a burst");
+    check_bitmaps(next_seq, "late verdicts beside a burst");
+
+    // Link-down clears the held bitmap
+    random_burst(6, 1'b1, 1'b0);
+    check_events("before link-down");
+    link_event(1'b0, 1'b0);
+    link_event(1'b1, 1'b1);
+    check_bitmaps(next_seq, "after link-down");
+    next_seq = 0;
+    random_burst(6, 1'b1, 1'b0);
+    check_events("after link-down");
+    check_bitmaps(next_seq, "after link-down");
+
+    // The run must have met every case it is meant to check
+    if (rule_a_holds == 0 || rule_b_holds == 0 || kept_fail_refused == 0 ||
+        suspect_delivered == 0 || got_cnt[CNT_DUP_DROP] == 0 || got_cnt[CNT_HELD_RECOVERED] == 0 ||
+        got_cnt[CNT_HELD_RELEASED] == 0 || held_reads == 0) begin
+      fail($sformatf(
+           "cases not met: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released",
+           rule_a_holds,
+           rule_b_holds,
+           kept_fail_refused,
+           suspect_delivered,
+           got_cnt[CNT_DUP_DROP],
+           got_cnt[CNT_HELD_RECOVERED],
+           got_cnt[CNT_HELD_RELEASED]
+           ));
+    end
+    $display(
+        "tb_rxchk_harq: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held (%0d in the cycle after a hold), %0d suspect delivered, %0d duplicates, %0d recovered, %0d released",
+        rule_a_holds, rule_b_holds, kept_fail_refused, spacing_refused, suspect_delivered,
+        got_cnt[CNT_DUP_DROP], got_cnt[CNT_HELD_RECOVERED], got_cnt[CNT_HELD_RELEASED]);
+    if (errors == 0) begin
+      $display("PASS tb_rxchk_harq in %0d cycles", cyc);
+    end else begin
+      $display("FAIL tb_rxchk_harq with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
