@@ -67,6 +67,12 @@ Weaknesses found in the design
   than a beat can be named by a lane that holds none of its bytes and, if that codeword fails, be
   released when it need not be.
 
+- The receive check holds no fragment in the cycle after a hold, because the held queue's room
+  falls a cycle late. Such a fragment is dropped as if the queue were full and is sent again. This
+  happens when a fragment of one walk step follows a longer one. With seeds 1 to 5 the unit
+  testbench lost 0, 1, 0, 1 and 2 holds this way beside 29, 24, 21, 30 and 24 fragments held
+  (``make test TEST=rxchk_harq PARAMS=min SEED=n``).
+
 - The peer-held list of the largest requests is in place later than the transmit store's scan is
   meant to wait. The sweep writes one list word a cycle, so a list of 1,024 ranges (the 2 MiB
   build's ``HARQ_HELD``) spread over the window takes up to about 200 cycles after its request, and

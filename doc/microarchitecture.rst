@@ -635,6 +635,51 @@ region that starts in the bank of a section not yet applied drops that section r
 overwritten beats. The ACK unit's bound checker reports such a drop, and it checks that every
 section judged whole is applied exactly once and that each expansion runs to its last word.
 
+With HARQ active (``bst_all_harq``) the header walk starts after the IR section, at
+``ack_len + req_len + 64 * ir_count``, so the request section is skipped. A second walk over the
+same two-beat window takes the IR entries. The entries lie back to back from ``ack_len + req_len``,
+so every beat of the section completes exactly one entry, which is shifted to byte 0 by a word
+select and sent on ``rxc_hqr_ir_*`` in the next cycle. An entry that starts on a beat boundary is
+taken from the newer beat alone. A region that ends early ends the walk, and the entries it did not
+complete are never sent.
+
+The window cells also carry the decoder's kept flag of the beat and its suspect flag of each byte,
+both forced to zero while HARQ is inactive, which widens a cell to 657 bits. The payload walk spreads
+the kept flag to the bytes of each beat, shifts it with the failure flags, and gathers three more
+flags over the payload and the CRC field: a failed byte in a beat that was not kept, a suspect byte,
+and a suspect byte in a beat that was not kept. The hold rule is then decided at the verdict stage,
+with the CRC compare. A held fragment's verdict goes out with ``rxc_ror_verdict_hold`` and its
+record in the same cycle. The record's offset is the header offset plus 32 and its CRC is the
+CRC-32 computed for the verdict, so both are taken from the fragment as received.
+
+``hqr_rxc_hold_room`` is sampled in the cycle before the hold, and it falls only in the cycle after
+a hold that fills the held queue. A fragment is therefore never held in the cycle after a hold, and
+it is dropped as if there were no room. Verdicts do come in consecutive cycles when a fragment of
+one walk step follows a longer one whose last beat the walk had to wait for. With seeds 1 to 5
+the unit testbench lost 0, 1, 0, 1 and 2 holds this way beside 29, 24, 21, 30 and 24 fragments
+held (``make test TEST=rxchk_harq PARAMS=min SEED=n``).
+
+The held bitmap is a second 1R1W RAM beside the receive bitmap with the same word layout, read in
+the same cycle as the receive word and with its own write forwarding. A held bit is cleared by the
+seq's late verdict or by a SKIP before base can pass it, so its words need live flags only for the
+link events. A header check treats a held seq like a pending one, so a copy sent again is dropped as
+a duplicate. A SKIP of a held seq is accepted like any other and clears the held bit in the same
+cycle as it sets the receive bit. A hold sets the held bit and moves end like a receive write, so
+the request section built from ``[base, end)`` names every held seq.
+
+A late verdict from bnh_harq_rx is a fourth kind of access to the bitmap RAMs, below header checks
+and queued verdicts and above base steps. It is taken when that slot is free and the one-entry
+register towards bnh_reorder is empty or being emptied, so one verdict a cycle can pass. A recovered
+seq that is still held gets its receive bit and loses its held bit, a released one loses its held
+bit, and counters 39 and 40 count only these. A verdict on a seq that a SKIP resolved first changes
+no bit and counts nothing. Every verdict is passed on, and a link event drops the one waiting.
+
+``rxc_hqr_ir_end`` comes with ``rxc_ack_done`` for every burst whose header decoded, so it always
+follows the last IR entry of its region. The burst-end queue keeps that flag per burst, from
+``hrx_rxc_rx_region`` or from ``hrx_rxc_hdr_ok`` (the front end's decision with
+``hrx_rxc_hdr_valid``, a port of bnh_rxchk beside those of the connections table), so a burst with a
+decoded header and no region also ends the wait for IR.
+
 bnh_reorder
 ~~~~~~~~~~~
 
