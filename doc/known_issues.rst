@@ -19,9 +19,10 @@ Targets and checks not yet met or not yet run
   ports are the encoder's redundancy values, the decoder's syndromes up to alpha^47 with its suspect
   and kept-codeword offers (both tied off in ``bnh_top``), the sender ``bnh_harq_tx``, and the
   receive-side parts ``bnh_harq_kept``, ``bnh_harq_replay``, ``bnh_harq_patch`` and
-  ``bnh_harq_crc``, which no top instantiates yet. Not built: the unit ``bnh_harq_rx`` that joins
-  the receive-side parts with the held queue and the request section, and the HARQ changes of
-  ``bnh_rxchk``, ``bnh_reorder``, ``bnh_txbuf``, ``bnh_burst``, ``bnh_hdr`` and ``bnh_csr``. So
+  ``bnh_harq_crc``, which no top instantiates yet, and the HARQ changes of ``bnh_rxchk``, whose new
+  ports ``bnh_top`` does not connect yet. Not built: the unit ``bnh_harq_rx`` that joins the
+  receive-side parts with the held queue and the request section, and the HARQ changes of
+  ``bnh_reorder``, ``bnh_txbuf``, ``bnh_burst``, ``bnh_hdr`` and ``bnh_csr``. So
   ``FEC.HARQ`` reads as zero and ignores writes, ``STATUS.HARQ`` is zero, counters 36 to 44 do not
   exist yet, and a header with ``req_len``, ``ir_count`` or ``harq`` set fails as with any spare
   bit, which is the specification's behaviour with HARQ inactive except for ``harq`` in SETUP and

@@ -667,7 +667,7 @@ a duplicate. A SKIP of a held seq is accepted like any other and clears the held
 cycle as it sets the receive bit. A hold sets the held bit and moves end like a receive write, so
 the request section built from ``[base, end)`` names every held seq.
 
-A late verdict from bnh_harq_rx is a fourth kind of access to the bitmap RAMs, below header checks
+A late verdict from bnh_harq_rx is one more kind of access to the bitmap RAMs, below header checks
 and queued verdicts and above base steps. It is taken when that slot is free and the one-entry
 register towards bnh_reorder is empty or being emptied, so one verdict a cycle can pass. A recovered
 seq that is still held gets its receive bit and loses its held bit, a released one loses its held
