@@ -19,9 +19,10 @@ Targets and checks not yet met or not yet run
   ports are the encoder's redundancy values, the decoder's syndromes up to alpha^47 with its suspect
   and kept-codeword offers (both tied off in ``bnh_top``), the sender ``bnh_harq_tx``, and the
   receive-side parts ``bnh_harq_kept``, ``bnh_harq_replay``, ``bnh_harq_patch`` and
-  ``bnh_harq_crc``, which no top instantiates yet. Not built: the unit ``bnh_harq_rx`` that joins
-  the receive-side parts with the held queue and the request section, and the HARQ changes of
-  ``bnh_rxchk``, ``bnh_reorder``, ``bnh_txbuf``, ``bnh_burst``, ``bnh_hdr`` and ``bnh_csr``. So
+  ``bnh_harq_crc``, which no top instantiates yet, and the HARQ changes of ``bnh_rxchk``, whose new
+  ports ``bnh_top`` does not connect yet. Not built: the unit ``bnh_harq_rx`` that joins the
+  receive-side parts with the held queue and the request section, and the HARQ changes of
+  ``bnh_reorder``, ``bnh_txbuf``, ``bnh_burst``, ``bnh_hdr`` and ``bnh_csr``. So
   ``FEC.HARQ`` reads as zero and ignores writes, ``STATUS.HARQ`` is zero, counters 36 to 44 do not
   exist yet, and a header with ``req_len``, ``ir_count`` or ``harq`` set fails as with any spare
   bit, which is the specification's behaviour with HARQ inactive except for ``harq`` in SETUP and
@@ -66,6 +67,12 @@ Weaknesses found in the design
   the patch mapper names every record over the lane's first-to-last byte span, so a record shorter
   than a beat can be named by a lane that holds none of its bytes and, if that codeword fails, be
   released when it need not be.
+
+- The receive check holds no fragment in the cycle after a hold, because the held queue's room
+  falls a cycle late. Such a fragment is dropped as if the queue were full and is sent again. This
+  happens when a fragment of one walk step follows a longer one. With seeds 1 to 5 the unit
+  testbench lost 0, 1, 0, 1 and 2 holds this way beside 29, 24, 21, 30 and 24 fragments held
+  (``make test TEST=rxchk_harq PARAMS=min SEED=n``).
 
 - The peer-held list of the largest requests is in place later than the transmit store's scan is
   meant to wait. The sweep writes one list word a cycle, so a list of 1,024 ranges (the 2 MiB
