@@ -35,13 +35,15 @@ include tools/flow.mk
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
 .PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim \
-        clean $(addprefix lint-,$(ALL_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch
+        clean $(addprefix lint-,$(ALL_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch \
+        lint-harq_rx harq-rx
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch
+lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch \
+      lint-harq_rx
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -106,6 +108,20 @@ lint-harq_patch:
 	  { $(call slang_lint_unit,-f $(PATCH_F) $$g,bnh_harq_patch); } > $(BUILD)/lint/slang_harq_patch$$n.log 2>&1 || { cat $(BUILD)/lint/slang_harq_patch$$n.log; exit 1; }; \
 	done
 	@echo "lint: harq_patch clean"
+
+# The HARQ receiver on its own, at the largest buffer and depth and at the smallest. Its request
+# builder is taken from rtl/ once it is there, and from the testbench's port stub until then.
+HARQ_RX_REQ := $(firstword $(wildcard rtl/bnh_harq_rx_req.sv) dv/harq/bnh_harq_rx_req_stub.sv)
+HARQ_RX_F := rtl/harq_rx.f -f $(MODELS_F) $(HARQ_RX_REQ)
+HARQ_RX_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
+lint-harq_rx:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for p in $(HARQ_RX_SETS); do \
+	  g=$$(echo $$p | sed 's/^/-G/; s/+/ -G/g'); n=_$$(echo $$p | sed 's/BUF_BYTES=//; s/+IRS_DEPTH=/_/'); \
+	  { $(call verilator_lint_unit,-f $(HARQ_RX_F) $$g,bnh_harq_rx); } > $(BUILD)/lint/verilator_harq_rx$$n.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_rx$$n.log; exit 1; }; \
+	  { $(call slang_lint_unit,-f $(HARQ_RX_F) $$g,bnh_harq_rx); } > $(BUILD)/lint/slang_harq_rx$$n.log 2>&1 || { cat $(BUILD)/lint/slang_harq_rx$$n.log; exit 1; }; \
+	done
+	@echo "lint: harq_rx clean"
 
 # Regression of CI's list, or of the full list with LIST=full, or one test with TEST=name; PARAMS=name
 # alone runs the rows of that set

@@ -31,16 +31,27 @@ module bnh_harq_kept
     output logic                        hqr_cnt_ir_reject,
 
     // Replay results in kept order
-    output logic                   hqr_ptc_valid,
-    input  logic                   ptc_hqr_ready,
-    output logic                   hqr_ptc_done,
-    output logic                   hqr_ptc_failed,           // done record: failed again
-    output logic [  IRS_BLK_W-1:0] hqr_ptc_block,
-    output logic [ LANE_IDX_W-1:0] hqr_ptc_lane,
-    output logic [            7:0] hqr_ptc_slot,
-    output logic [            7:0] hqr_ptc_value,
-    output logic                   hqr_ptc_replay_end,
-    output logic [BURST_NUM_W-1:0] hqr_ptc_replay_burst_num
+    output logic                        hqr_ptc_valid,
+    input  logic                        ptc_hqr_ready,
+    output logic                        hqr_ptc_done,
+    output logic                        hqr_ptc_failed,           // done record: failed again
+    output logic      [  IRS_BLK_W-1:0] hqr_ptc_block,
+    output logic      [ LANE_IDX_W-1:0] hqr_ptc_lane,
+    output logic      [            7:0] hqr_ptc_slot,
+    output logic      [            7:0] hqr_ptc_value,
+    output fec_mode_e                   hqr_ptc_mode,
+    output logic                        hqr_ptc_replay_end,
+    output logic      [BURST_NUM_W-1:0] hqr_ptc_replay_burst_num,
+
+    // Bank events for the held queue
+    output logic hqr_hld_alloc_valid,  // a bank is given to the burst starting
+    output logic hqr_hld_alloc_bank,
+    output logic hqr_hld_fill_valid,   // the burst being received has a bank
+    output logic hqr_hld_fill_bank,
+    output logic hqr_hld_wait,         // a bank waits for the IR of the next burst heard
+    output logic hqr_hld_feed_start,   // the replay of a bank starts
+    output logic hqr_hld_feed_bank,
+    input  logic hld_hqr_feed_hold     // the held queue still resolves the last replay
 );
 
   localparam int unsigned BANKS = 2;
@@ -407,17 +418,18 @@ module bnh_harq_kept
   logic [7:0] rpl_slot;
   logic [7:0] rpl_value;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The output carries neither the correction count nor the mode
+  // The output does not carry the correction count
   logic [RPL_COUNT_W-1:0] rpl_count;
-  fec_mode_e rpl_mode;
   /* verilator lint_on UNUSEDSIGNAL */
+  fec_mode_e rpl_mode;
   logic [IRS_BLK_W-1:0] rpl_block;
   logic [LANE_IDX_W-1:0] rpl_lane;
   logic rpl_out_ready;
   logic rpl_done_taken;
   logic out_free;
 
-  assign feed_start = queue_any && !feed_any && !drop_q && (owed_q == '0) && !ctl_hqr_linkdown;
+  assign feed_start = queue_any && !feed_any && !drop_q && (owed_q == '0) && !hld_hqr_feed_hold &&
+      !ctl_hqr_linkdown;
   assign feed_rd_en = feed_any && (feed_next_q != bank_count_q[feed_bank]) && !feed_rd_pending_q &&
       !feed_valid_q && !ctl_hqr_linkdown;
   assign feed_rd_index = KEEP_W'(feed_next_q);
@@ -544,6 +556,7 @@ module bnh_harq_kept
       hqr_ptc_lane   <= feed_cw_q.lane;
       hqr_ptc_slot   <= '0;
       hqr_ptc_value  <= '0;
+      hqr_ptc_mode   <= feed_cw_q.mode;
     end else if (out_free && rpl_valid) begin
       hqr_ptc_done   <= rpl_done;
       hqr_ptc_failed <= rpl_failed;
@@ -551,6 +564,7 @@ module bnh_harq_kept
       hqr_ptc_lane   <= rpl_lane;
       hqr_ptc_slot   <= rpl_done ? '0 : rpl_slot;
       hqr_ptc_value  <= rpl_done ? '0 : rpl_value;
+      hqr_ptc_mode   <= rpl_mode;
     end
   end
 
@@ -568,6 +582,15 @@ module bnh_harq_kept
       hqr_ptc_replay_burst_num <= bank_num_q[feed_bank];
     end
   end
+
+  // BANK EVENTS
+  assign hqr_hld_alloc_valid = alloc_ok;
+  assign hqr_hld_alloc_bank  = alloc_bank;
+  assign hqr_hld_fill_valid  = (bank_state_q[0] == BANK_FILL) || (bank_state_q[1] == BANK_FILL);
+  assign hqr_hld_fill_bank   = fill_bank;
+  assign hqr_hld_wait        = wait_any;
+  assign hqr_hld_feed_start  = feed_start;
+  assign hqr_hld_feed_bank   = queue_bank;
 
   // BANK MEMORIES
   logic [BANKS-1:0][    CW_W-1:0] kept_rd_data;

@@ -76,8 +76,17 @@ module tb_harq_kept;
       .hqr_ptc_lane            (hqr_ptc_lane),
       .hqr_ptc_slot            (hqr_ptc_slot),
       .hqr_ptc_value           (hqr_ptc_value),
+      .hqr_ptc_mode            (),
       .hqr_ptc_replay_end      (hqr_ptc_replay_end),
-      .hqr_ptc_replay_burst_num(hqr_ptc_replay_burst_num)
+      .hqr_ptc_replay_burst_num(hqr_ptc_replay_burst_num),
+      .hqr_hld_alloc_valid     (),
+      .hqr_hld_alloc_bank      (),
+      .hqr_hld_fill_valid      (),
+      .hqr_hld_fill_bank       (),
+      .hqr_hld_wait            (),
+      .hqr_hld_feed_start      (),
+      .hqr_hld_feed_bank       (),
+      .hld_hqr_feed_hold       (1'b0)
   );
 
   // IR CODE BLOCK ENCODER
