@@ -428,18 +428,71 @@ module bnh_harq_kept
   logic rpl_done_taken;
   logic out_free;
 
-  assign feed_start = queue_any && !feed_any && !drop_q && (owed_q == '0) && !hld_hqr_feed_hold &&
-      !ctl_hqr_linkdown;
+  // ORDER OF RESULTS
+  // Each codeword leaves a tag in kept order as it goes to the decoder or fails for want of an
+  // entry. A fail is reported when its tag reaches the head, behind the decodes before it, so it
+  // never has to wait for the decoder to drain.
+  localparam int unsigned ORDER_DEPTH = 8;
+  localparam int unsigned ORDER_CNT_W = $clog2(ORDER_DEPTH + 1);
+
+  typedef struct packed {
+    logic                  fail;
+    fec_mode_e             mode;
+    logic [IRS_BLK_W-1:0]  block;
+    logic [LANE_IDX_W-1:0] lane;
+  } order_t;
+
+  order_t                   order_push_tag;
+  order_t                   order_head;
+  logic                     order_push;
+  logic                     order_pop;
+  logic                     order_any;
+  logic   [ORDER_CNT_W-1:0] order_count;
+  logic                     head_fail;
+  logic                     fail_out;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     order_room;  // reads are gated on the count
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign feed_start = queue_any && !feed_any && !drop_q && (owed_q == '0) && !order_any &&
+      !hld_hqr_feed_hold && !ctl_hqr_linkdown;
   assign feed_rd_en = feed_any && (feed_next_q != bank_count_q[feed_bank]) && !feed_rd_pending_q &&
-      !feed_valid_q && !ctl_hqr_linkdown;
+      !feed_valid_q && (order_count < ORDER_CNT_W'(ORDER_DEPTH)) && !ctl_hqr_linkdown;
   assign feed_rd_index = KEEP_W'(feed_next_q);
 
   assign out_free = !hqr_ptc_valid || ptc_hqr_ready;
   assign feed_to_rpl = feed_valid_q && feed_got_q;
-  assign feed_fail_load = feed_valid_q && !feed_got_q && (owed_q == '0) && out_free && !drop_q &&
-      !ctl_hqr_linkdown;
+  assign feed_fail_load = feed_valid_q && !feed_got_q && !drop_q && !ctl_hqr_linkdown;
   assign feed_finish = feed_any && (feed_next_q == bank_count_q[feed_bank]) && !feed_rd_pending_q &&
-      !feed_valid_q && (owed_q == '0) && !hqr_ptc_valid;
+      !feed_valid_q && (owed_q == '0) && !order_any && !hqr_ptc_valid;
+
+  assign order_push = ((feed_to_rpl && rpl_ready) || feed_fail_load) && !drop_q;
+  assign order_push_tag = '{
+          fail: !feed_got_q,
+          mode: feed_cw_q.mode,
+          block: feed_cw_q.block,
+          lane: feed_cw_q.lane
+      };
+  assign head_fail = order_any && order_head.fail;
+  assign fail_out = head_fail && out_free && !drop_q && !ctl_hqr_linkdown;
+  assign order_pop = fail_out || (rpl_done_taken && !drop_q);
+
+  bnh_fifo #(
+      .WIDTH($bits(order_t)),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (ctl_hqr_linkdown),
+      .push      (order_push),
+      .push_data (order_push_tag),
+      .push_ready(order_room),
+      .pop       (order_pop),
+      .pop_data  (order_head),
+      .pop_valid (order_any),
+      .count     (order_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -515,7 +568,7 @@ module bnh_harq_kept
   end
 
   // REPLAY DECODER
-  assign rpl_out_ready  = drop_q || out_free;
+  assign rpl_out_ready  = drop_q || (out_free && !head_fail);
   assign rpl_done_taken = rpl_valid && rpl_out_ready && rpl_done;
 
   bnh_harq_replay u_replay (
@@ -537,26 +590,26 @@ module bnh_harq_kept
   );
 
   // OUTPUT REGISTER
-  // Replay results and no-entry fails never compete: a fail waits until the decoder owes nothing
+  // Replay results and no-entry fails never compete: the decoder waits while a fail heads the order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hqr_ptc_valid <= 1'b0;
     end else if (ctl_hqr_linkdown) begin
       hqr_ptc_valid <= 1'b0;
     end else if (out_free) begin
-      hqr_ptc_valid <= (rpl_valid && !drop_q) || feed_fail_load;
+      hqr_ptc_valid <= (rpl_valid && !drop_q && !head_fail) || fail_out;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (out_free && feed_fail_load) begin
+    if (fail_out) begin
       hqr_ptc_done   <= 1'b1;
       hqr_ptc_failed <= 1'b1;
-      hqr_ptc_block  <= feed_cw_q.block;
-      hqr_ptc_lane   <= feed_cw_q.lane;
+      hqr_ptc_block  <= order_head.block;
+      hqr_ptc_lane   <= order_head.lane;
       hqr_ptc_slot   <= '0;
       hqr_ptc_value  <= '0;
-      hqr_ptc_mode   <= feed_cw_q.mode;
+      hqr_ptc_mode   <= order_head.mode;
     end else if (out_free && rpl_valid) begin
       hqr_ptc_done   <= rpl_done;
       hqr_ptc_failed <= rpl_failed;
