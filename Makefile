@@ -34,9 +34,9 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim \
+.PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch harq-rx adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim \
         clean $(addprefix lint-,$(ALL_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch \
-        lint-harq_rx harq-rx
+        lint-harq_rx
 
 all: lint test elab
 
@@ -156,6 +156,14 @@ harq-patch:
 	@set -e; for p in "65536 8" "2097152 16"; do set -- $$p; \
 	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_patch.sh; \
 	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_patch.sh; fi; \
+	done
+
+# Testbench of the HARQ receiver at the smallest buffer with depth 8 and the largest with depth 16,
+# in the simulator or SIM=verilator
+harq-rx:
+	@set -e; for p in "65536 8" "2097152 16"; do set -- $$p; \
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_rx.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_rx.sh; fi; \
 	done
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side

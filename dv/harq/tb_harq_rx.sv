@@ -316,10 +316,10 @@ module tb_harq_rx;
     logic [7:0] store[];
   } live_t;
 
-  live_t       live              [int];
-  int          seq_of            [int];  // cls * 65536 + class_seq to seq
-  int          next_seq;
-  int          class_next        [4];
+  live_t live[int];
+  int seq_of[int];  // cls * 65536 + class_seq to seq
+  int next_seq;
+  int class_next[4];
   int unsigned patches_seen;
   int unsigned delivers_seen;
   int unsigned releases_seen;
@@ -341,6 +341,12 @@ module tb_harq_rx;
   int unsigned limit_zero_seen;
   int unsigned last_verdict_cyc;
   int unsigned ir_end_cyc;
+
+  burst_t last_burst;
+  bit last_valid;
+  bit dense;  // keep every lane of every block, up to the limit
+  int unsigned rate_worst;
+  int unsigned rate_runs;
 
   // CRC of a payload
   function automatic logic [31:0] crc_of(logic [7:0] bytes[]);
@@ -735,12 +741,6 @@ module tb_harq_rx;
   end
 
   // SEQUENCE
-  burst_t      last_burst;
-  bit          last_valid;
-  bit          dense;  // keep every lane of every block, up to the limit
-  int unsigned rate_worst;
-  int unsigned rate_runs;
-
   // One burst heard: its start, the IR section for the burst before, its offers and holds
   task automatic run_burst(int num, bit data, int ir_pct);
     burst_t b;
