@@ -112,7 +112,8 @@ lint-harq_patch:
 # The HARQ receiver on its own, at the largest buffer and depth and at the smallest. Its request
 # builder is taken from rtl/ once it is there, and from the testbench's port stub until then.
 HARQ_RX_REQ := $(firstword $(wildcard rtl/bnh_harq_rx_req.sv) dv/harq/bnh_harq_rx_req_stub.sv)
-HARQ_RX_F := rtl/harq_rx.f -f $(MODELS_F) $(HARQ_RX_REQ)
+HARQ_RX_RTL := rtl/harq_rx.f $(HARQ_RX_REQ)
+HARQ_RX_F := $(HARQ_RX_RTL) -f $(MODELS_F)
 HARQ_RX_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
 lint-harq_rx:
 	@mkdir -p $(BUILD)/lint
@@ -170,13 +171,15 @@ harq-rx:
 adapt:
 	@dv/scripts/adapt.sh
 
-# Elaboration rules: no latch, loop, undriven or multiply driven net, on the top and on the HARQ
-# sender
+# Elaboration rules: no latch, loop, undriven or multiply driven net, on the top, the HARQ sender,
+# the replay decoder and the HARQ receiver
 elab:
 	@mkdir -p $(BUILD); set -e; $(foreach p,$(CHECK_SETS),echo "elab: $(p)"; $(call elab_rules,$(p));)
 	@set -e; $(foreach p,$(CHECK_SETS),echo "elab: harq_tx at $(p)"; \
 	  $(call elab_rules_unit,bnh_harq_tx,$(HARQ_TX_RTL),$(call harq_tx_params,$(p)),$(BUILD)/elab_harq_tx_$(p).log);)
 	@echo "elab: replay"; $(call elab_rules_unit,bnh_harq_replay,-f $(REPLAY_F),,$(BUILD)/elab_replay.log)
+	@set -e; $(foreach p,$(HARQ_RX_SETS),echo "elab: harq_rx at $(p)"; \
+	  $(call elab_rules_unit,bnh_harq_rx,-f $(HARQ_RX_RTL),$(subst +, ,$(p)),$(BUILD)/elab_harq_rx.log);)
 
 # Protocol models, outside CI: the message model with and without link-downs,
 # then the transmit-store pipeline model, then the HARQ model at three sizes
