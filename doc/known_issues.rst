@@ -18,9 +18,10 @@ Targets and checks not yet met or not yet run
   not built end to end. Built, linted, checked against the elaboration rules and tested at their own
   ports are the encoder's redundancy values, the decoder's syndromes up to alpha^47 with its suspect
   and kept-codeword offers (both tied off in ``bnh_top``), the sender ``bnh_harq_tx``, and the
-  receive-side parts ``bnh_harq_kept``, ``bnh_harq_replay``, ``bnh_harq_patch`` and
-  ``bnh_harq_crc``, which no top instantiates yet. Not built: the unit ``bnh_harq_rx`` that joins
-  the receive-side parts with the held queue and the request section, and the HARQ changes of
+  receiver ``bnh_harq_rx`` with its parts ``bnh_harq_kept``, ``bnh_harq_replay``,
+  ``bnh_harq_patch``, ``bnh_harq_crc`` and the held queue, which no top instantiates yet. The
+  receiver's testbench runs it with a port stub of the request builder ``bnh_harq_rx_req``, which
+  is not in ``rtl/`` yet. Not built: the request builder, and the HARQ changes of
   ``bnh_rxchk``, ``bnh_reorder``, ``bnh_txbuf``, ``bnh_burst``, ``bnh_hdr`` and ``bnh_csr``. So
   ``FEC.HARQ`` reads as zero and ignores writes, ``STATUS.HARQ`` is zero, counters 36 to 44 do not
   exist yet, and a header with ``req_len``, ``ir_count`` or ``harq`` set fails as with any spare
@@ -66,6 +67,13 @@ Weaknesses found in the design
   the patch mapper names every record over the lane's first-to-last byte span, so a record shorter
   than a beat can be named by a lane that holds none of its bytes and, if that codeword fails, be
   released when it need not be.
+- The HARQ receiver puts a hold in the bank of the burst being received when the hold arrives. The
+  receive check's holds of a burst are expected before the next burst's header (``hrx_hqr_start``),
+  which the exchange rules give, but a hold of a cut-off burst that arrives after the next header
+  would be put in the next burst's bank. Neither the checker nor the testbench covers that case.
+  A bank whose IR section never came is released through the replay path, every codeword failing
+  again without a decode, so its releases take a few cycles per kept codeword rather than one per
+  record.
 
 - The peer-held list of the largest requests is in place later than the transmit store's scan is
   meant to wait. The sweep writes one list word a cycle, so a list of 1,024 ranges (the 2 MiB

@@ -813,11 +813,94 @@ without forwarding. The values are added into ``S_2t`` to ``S_(2t+15)`` when the
 for the replay, which gives the same combined syndromes as adding them on arrival.
 
 After the IR section's end pulse the bank's codewords go to ``bnh_harq_replay`` in kept order. One
-without an accepted entry is reported as failed again without a decode. The output stream carries
-the replay's corrections and done records in kept order, and the bank is freed with a
-``replay_end`` pulse when its last codeword is done. A link-down clears both banks and drops the
+without an accepted entry is reported as failed again without a decode. Every codeword read for the
+replay leaves a tag in an eight-entry order FIFO, and a codeword without an entry is reported when
+its tag reaches the head, so it waits behind the decodes before it but never for the decoder to
+drain. The output stream carries the replay's corrections and done records in kept order, and the
+bank is freed with a ``replay_end`` pulse when its last codeword is done. The next bank's replay
+starts only while the held queue does not hold it back (see below). A link-down clears both banks and drops the
 stream in flight. The unit asserts, rather than handles, that no burst starts within about seven
 cycles of an IR end pulse while a bank still waits for its IR.
+
+bnh_harq_rx
+~~~~~~~~~~~
+
+The HARQ receiver joins the kept store, the replay decoder, the patch mapper, the CRC table, the
+held queue ``bnh_harq_rx_held`` and the request builder ``bnh_harq_rx_req``. The kept store reports
+its bank events to the held queue: a bank given to a burst, the bank being filled, a bank waiting
+for IR, and the start of a replay. Its output stream goes to the patch mapper, whose payload patches
+and done records go to the held queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Source
+   * - 36, 37
+     - ``dec_hqr_kept_inc`` and ``dec_hqr_notkept_inc``, registered
+   * - 42, 43
+     - entries accepted and rejected by the kept store, not counted in a link-down cycle
+   * - 44
+     - done records of the kept store marked failed again, with or without a decode
+
+bnh_harq_rx: held queue
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank has ``HARQ_KEEP`` records, half of ``HARQ_HELD``, at indices ``bank * HARQ_KEEP`` upward in
+arrival order. A hold goes to the bank of the burst being received. ``hqr_rxc_hold_room`` is high
+while that burst has a bank that has taken a codeword, the bank has a free record, the held queue
+is not still resolving the bank's last replay, and the bank's patch table is not being emptied in
+that cycle. A hold loads the patch mapper's table and the CRC table in the same cycle (both always
+take a load). Class, seq and class_seq go to a ``HARQ_HELD`` x 34 table read by the verdicts, and
+class and class_seq to a ``HARQ_HELD`` x 18 table read by the patch addressing, so neither read
+waits for the other.
+
+A bank's patch table is emptied when the bank is given to a new burst. When the kept store frees a
+bank while the held queue still resolves it, the table is emptied when that resolution ends
+instead. The patch mapper takes one table a cycle, so a second request waits one cycle.
+
+At a replay's start the held queue takes the bank's record count and starts the patch mapper on
+that bank a cycle later. It holds the kept store's next replay start until it has sent the last
+verdict of this one, so the patch mapper works on one bank at a time and never sees two banks'
+codewords in its pipeline.
+
+Done records leave the patch mapper in kept order with the first and last record that the
+codeword's lane spans. Neither ever falls, so every record below the latest first record is
+complete, and every record is complete once the kept store's ``replay_end`` has come and every done
+record it sent has left the patch mapper. A done record is taken only while no payload patch is in
+the held queue's lookup stage or output register. The patch mapper sends a done record only after
+its last patch was taken, so a record is complete only after bnh_reorder has taken its every patch.
+
+Spans of records under a codeword that failed again wait in a four-entry queue, and a span that
+touches the newest is merged into it. Records are queried in index order, one a cycle. Spans that
+end below the next record leave the queue first, and the record is failed when the oldest span left
+starts at or below it. The query goes to the CRC table, which answers exactly five cycles later
+without a stall, so the failed flag travels beside it in a shift register. The answer reads the
+record table, and the verdict (``deliver`` when the CRC matches and the record did not fail) enters
+an eight-entry queue to the receive check. Queries stop while eight verdicts are queried and not
+yet sent, so an answer always finds room.
+
+A bank whose IR section never came resolves the same way: every codeword fails again without a
+decode, and every record is released.
+
+``req_held_busy`` tells the request builder to wait. It rises with ``rxc_hqr_ir_end`` while a bank
+waits for IR and falls after that bank's last verdict, so the request section is built after the
+bank's releases have cleared their held bits.
+
+A payload patch from the patch mapper names its record index and beat. The held queue reads the
+record's class and class_seq in one stage and sends ``hqr_ror_patch_*`` from an output register,
+valid/ready. Both stages move together, so the path takes one patch a cycle.
+
+``bst_all_linkdown`` empties both banks' records, the patch tables, the patch addressing stages,
+the verdict queries in flight and the verdict queue in that cycle. An answer of the CRC table for a
+query from before the flush is ignored. No verdict is sent for a flushed record.
+
+``bnh_harq_rx_chk`` keeps a shadow of every live record. It asserts that holds come only with room
+and into a free index of the filling bank, never into a bank being resolved, that a patch is sent
+and taken only for a live record not yet queried, that a query is taken only for a live record with
+no patch left in the held queue or offered to it, that each answer follows its query after exactly
+five cycles and ends a live record, that the verdict queue never overflows and holds its output
+while stalled, and that every record of a bank has ended when its resolution ends.
 
 RAMs
 ----

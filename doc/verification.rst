@@ -836,6 +836,18 @@ bench binds the unit's checker and runs in the simulator and in Verilator.
        corrupted past the header code, duplicated, for the wrong burst or missing. The corrections
        and done records, the fails of codewords without an entry, and the accepted and rejected
        counts are checked against the bench's model, as are bursts refused a bank.
+   * - ``tb_harq_rx`` (``make harq-rx``, 64 KiB depth 8 and 2 MiB depth 16)
+     - ``bnh_harq_rx``
+     - Bursts of random fragments over blocks with kept codewords from the replay vectors, each
+       received with the vector's errors (or two damaged bytes for a word that fails again) and held
+       with its received CRC-32 and CRC field. The bench keeps each held payload as the reorder
+       store would and applies every patch to it, with IR sections of good, corrupted and missing
+       entries and bursts with no section. Each held record must get exactly one verdict, recovered
+       exactly when none of the kept codewords in its payload, padding or CRC field failed again,
+       and a recovered payload must equal the one sent. Also checked are patches only for held
+       records, nothing after three link-downs in mid-replay, counters 36, 37 and 42 to 44, and the
+       rate from a replay's first done record to its last verdict at 64 cycles per codeword or
+       better with every port ready. The request builder is a port stub until it is in ``rtl/``.
 
 Results of the runs made for this note, all passing:
 
@@ -858,6 +870,9 @@ Results of the runs made for this note, all passing:
    * - ``make harq-kept SEED=2``
      - both sizes pass; at 2 MiB 5,367 corrections and 712 done records (271 without an entry), 500
        entries accepted and 347 rejected as the model expects
+   * - ``make harq-rx SEED=2``
+     - both sizes pass; at 2 MiB 616 holds, 109 recovered, 469 released, 38 flushed, 4,843 patches,
+       239 codewords failed again as the model expects, at most 56 cycles per kept codeword
 
 HARQ sender testbench
 ---------------------
