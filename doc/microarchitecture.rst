@@ -893,7 +893,8 @@ valid/ready. Both stages move together, so the path takes one patch a cycle.
 
 ``bst_all_linkdown`` empties both banks' records, the patch tables, the patch addressing stages,
 the verdict queries in flight and the verdict queue in that cycle. An answer of the CRC table for a
-query from before the flush is ignored. No verdict is sent for a flushed record.
+query from before the flush is ignored. No verdict is offered in the link-down cycle, and none is
+sent for a flushed record.
 
 ``bnh_harq_rx_chk`` keeps a shadow of every live record. It asserts that holds come only with room
 and into a free index of the filling bank, never into a bank being resolved, that a patch is sent

@@ -457,6 +457,7 @@ module bnh_harq_rx_held
   logic                              answer_deliver_q;
   harq_verdict_t                     verdict_push;
   logic                              verdict_pop;
+  logic                              verdict_any;
 
   // The credit count keeps the queue from overflowing, so its room and count are for the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -466,6 +467,9 @@ module bnh_harq_rx_held
 
   assign answer = crc_verdict_valid && query_pipe_q[CRC_LAT-1].valid && !link_flush;
   assign verdict_rd_en = answer;
+
+  // No verdict leaves in the cycle of a link-down, which ends every record still held
+  assign hqr_rxc_verdict_valid = verdict_any && !link_flush;
   assign verdict_pop = hqr_rxc_verdict_valid && rxc_hqr_verdict_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -503,7 +507,7 @@ module bnh_harq_rx_held
       .push_ready(verdict_push_ready),
       .pop       (verdict_pop),
       .pop_data  (hqr_rxc_verdict),
-      .pop_valid (hqr_rxc_verdict_valid),
+      .pop_valid (verdict_any),
       .count     (verdict_count)
   );
 

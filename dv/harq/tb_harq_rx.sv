@@ -674,8 +674,13 @@ module tb_harq_rx;
       patches_seen++;
     end
 
+    if (rst_n && bst_all_linkdown && hqr_rxc_verdict_valid) begin
+      $error("tb_harq_rx: verdict offered in a link-down cycle at cycle %0d", cyc);
+      errors++;
+    end
+
     // Receive check: one verdict per held record
-    if (rst_n && hqr_rxc_verdict_valid && rxc_hqr_verdict_ready) begin
+    if (rst_n && hqr_rxc_verdict_valid && rxc_hqr_verdict_ready && !bst_all_linkdown) begin
       int seq;
       seq = int'(hqr_rxc_verdict.seq);
       last_verdict_cyc = cyc;
