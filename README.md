@@ -102,9 +102,10 @@ registers with 64-bit counters and interrupts, and reset of either clock domain 
 Incremental-redundancy HARQ is specified (`doc/interface.rst`) and model-checked (`make model`),
 and part of it is built and tested at the units' own ports: the encoder's redundancy values, the
 decoder's syndromes up to alpha^47 with its suspect and kept-codeword offers, the sender
-`bnh_harq_tx`, and on the receive side the kept store with its IR combine, the replay decoder, the
-patch mapper and the held-record CRC table. In `bnh_top` the new encoder and decoder inputs are tied
-low and the other parts are not instantiated, so HARQ is not active and the block behaves as
+`bnh_harq_tx`, and the receiver `bnh_harq_rx` with the kept store and its IR combine, the replay
+decoder, the patch mapper, the held-record CRC table and the held queue (its request builder is a
+port stub in the testbench until it is built). In `bnh_top` the new encoder and decoder inputs are
+tied low and the other parts are not instantiated, so HARQ is not active and the block behaves as
 release 1.0. The receive check, reorder store, transmit store, planner, header and register changes
 that HARQ needs are not built yet (`doc/known_issues.rst`).
 
