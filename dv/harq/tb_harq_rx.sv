@@ -345,7 +345,8 @@ module tb_harq_rx;
   burst_t last_burst;
   bit last_valid;
   bit dense;  // keep every lane of every block, up to the limit
-  int unsigned rate_worst;
+  real rate_worst;
+  int unsigned tail_worst;  // last done record to last verdict
   int unsigned rate_runs;
 
   // CRC of a payload
@@ -721,17 +722,20 @@ module tb_harq_rx;
     end
   end
 
-  // TRACE
-  // The first done record of a replay starts the rate window, so the decoder's latency for the
-  // first codeword is left out of the rate
+  // RATE AND TRACE
+  // The rate is the interval between the first and the last done record that the held queue
+  // takes, each taken only after its patches reached the reorder model. The first codeword's
+  // decode latency and the verdict tail after the last done record are latency, reported apart.
   bit          trace;
   int unsigned first_done_cyc;
+  int unsigned last_done_cyc;
 
   always @(posedge clk) begin
     if (rxc_hqr_ir_end) begin
       first_done_cyc = 0;
-    end else if (u_dut.kept_done_taken && first_done_cyc == 0) begin
-      first_done_cyc = cyc;
+    end else if (u_dut.u_held.done_take) begin
+      if (first_done_cyc == 0) first_done_cyc = cyc;
+      last_done_cyc = cyc;
     end
     if (trace) begin
       if (u_dut.kept_held_feed_start)
@@ -811,19 +815,20 @@ module tb_harq_rx;
     last_valid = 1'b0;
   endtask
 
-  // A burst of whole kept banks with every port ready, timed from the replay's first done record
-  // to its last verdict, rounded up per kept codeword after the first
+  // A burst of whole kept banks with every port ready
   task automatic rate_run(int num);
     int unsigned kept;
-    int unsigned per_cw;
+    real         per_cw;
     run_burst(num, 1'b1, 100);
     kept = last_burst.kept.size();
     run_burst(num + 1, 1'b0, 100);
     wait_drained("rate run");
-    if (kept >= 4 && first_done_cyc != 0 && last_verdict_cyc > first_done_cyc) begin
-      per_cw = (last_verdict_cyc - first_done_cyc + kept - 2) / (kept - 1);
+    if (kept >= 4 && first_done_cyc != 0 && last_done_cyc > first_done_cyc) begin
+      per_cw = real'(last_done_cyc - first_done_cyc) / real'(kept - 1);
       rate_runs++;
       if (per_cw > rate_worst) rate_worst = per_cw;
+      if (last_verdict_cyc - last_done_cyc > tail_worst)
+        tail_worst = last_verdict_cyc - last_done_cyc;
     end
   endtask
 
@@ -865,7 +870,8 @@ module tb_harq_rx;
     corrupt_sent = 0;
     limit_zero_seen = 0;
     last_verdict_cyc = 0;
-    rate_worst = 0;
+    rate_worst = 0.0;
+    tail_worst = 0;
     rate_runs = 0;
     patch_pct = 100;
     verdict_pct = 100;
@@ -974,8 +980,9 @@ module tb_harq_rx;
     $display("tb_harq_rx: failed again %0d (expected %0d), kept %0d of %0d, not kept %0d of %0d",
              failed_again_seen, failed_again_exp, kept_cnt_seen, kept_inc_sum, notkept_cnt_seen,
              notkept_inc_sum);
-    $display("tb_harq_rx: worst replay %0d cycles per kept codeword over %0d rate runs (limit %0d)",
-             rate_worst, rate_runs, RATE_LIMIT);
+    $display(
+        "tb_harq_rx: worst replay %0.2f cycles per kept codeword over %0d rate runs (limit %0d), verdict tail up to %0d cycles",
+        rate_worst, rate_runs, RATE_LIMIT, tail_worst);
     if (failed_again_seen != failed_again_exp) begin
       $error("tb_harq_rx: failed-again counter differs from the model");
       errors++;
@@ -988,7 +995,7 @@ module tb_harq_rx;
       $error("tb_harq_rx: kept counters differ from the decoder's increments");
       errors++;
     end
-    if (rate_runs == 0 || rate_worst > RATE_LIMIT) begin
+    if (rate_runs == 0 || rate_worst > real'(RATE_LIMIT)) begin
       $error("tb_harq_rx: replay rate not met or not measured");
       errors++;
     end
