@@ -846,7 +846,7 @@ bench binds the unit's checker and runs in the simulator and in Verilator.
        exactly when none of the kept codewords in its payload, padding or CRC field failed again,
        and a recovered payload must equal the one sent. Also checked are patches only for held
        records, no verdict in a link-down cycle and nothing after three link-downs in mid-replay,
-       and counters 36, 37 and 42 to 44. With every port ready the rate, taken between the first
+       every output idle while HARQ is inactive, and counters 36, 37 and 42 to 44. With every port ready the rate, taken between the first
        and the last done record that the held queue takes after their patches, must be 64 cycles
        per codeword or better, and the verdict tail after the last one is reported. The request
        builder is a port stub until it is in ``rtl/``.

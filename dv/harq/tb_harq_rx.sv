@@ -722,6 +722,22 @@ module tb_harq_rx;
     end
   end
 
+  // HARQ INACTIVE
+  // Every output idle and no bank given while the link runs without HARQ
+  bit          inactive;
+  int unsigned inactive_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && inactive) begin
+      inactive_cycles++;
+      if (hqr_dec_en || hqr_dec_limit != '0 || hqr_rxc_hold_room || hqr_rxc_verdict_valid ||
+          hqr_ror_patch_valid || hqr_csr_cnt != '0) begin
+        $error("tb_harq_rx: output active with HARQ inactive at cycle %0d", cyc);
+        errors++;
+      end
+    end
+  end
+
   // RATE AND TRACE
   // The rate is the interval between the first and the last done record that the held queue
   // takes, each taken only after its patches reached the reorder model. The first codeword's
@@ -877,6 +893,8 @@ module tb_harq_rx;
     verdict_pct = 100;
     last_valid = 1'b0;
     dense = 1'b0;
+    inactive = 1'b0;
+    inactive_cycles = 0;
     trace = 1'b0;
     rst_n = 1'b0;
     bst_all_harq = 1'b1;
@@ -971,6 +989,23 @@ module tb_harq_rx;
       num += 2;
     end
 
+    // PHASE 5: HARQ INACTIVE, THEN ACTIVE AGAIN
+    dense = 1'b0;
+    bst_all_harq = 1'b0;
+    repeat (2) @(negedge clk);
+    inactive = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      run_burst(num++, 1'b1, 100);
+      repeat (100) @(negedge clk);
+    end
+    inactive = 1'b0;
+    bst_all_harq = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      run_burst(num++, 1'b1, 85);
+    end
+    run_burst(num++, 1'b0, 100);
+    wait_drained("after HARQ inactive");
+
     $display(
         "tb_harq_rx: %0d holds (%0d refused for room), %0d recovered, %0d released, %0d flushed, %0d patches",
         holds_sent, holds_refused, delivers_seen, releases_seen, flushed_records, patches_seen);
@@ -997,6 +1032,10 @@ module tb_harq_rx;
     end
     if (rate_runs == 0 || rate_worst > real'(RATE_LIMIT)) begin
       $error("tb_harq_rx: replay rate not met or not measured");
+      errors++;
+    end
+    if (inactive_cycles == 0) begin
+      $error("tb_harq_rx: HARQ inactive never run");
       errors++;
     end
     if (delivers_seen == 0 || releases_seen == 0 || patches_seen == 0 || flushed_records == 0 ||
