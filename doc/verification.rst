@@ -873,8 +873,8 @@ Results of the runs made for this note, all passing:
      - both sizes pass; at 2 MiB 5,367 corrections and 712 done records (271 without an entry), 500
        entries accepted and 347 rejected as the model expects
    * - ``make harq-rx SEED=2``
-     - both sizes pass; at 2 MiB 616 holds, 109 recovered, 469 released, 38 flushed, 4,843 patches,
-       239 codewords failed again as the model expects, at most 55.42 cycles per kept codeword and
+     - both sizes pass; at 2 MiB 640 holds, 109 recovered, 493 released, 38 flushed, 4,858 patches,
+       250 codewords failed again as the model expects, at most 55.42 cycles per kept codeword and
        a verdict tail of up to 14 cycles (57.20 and 11 at 64 KiB)
 
 HARQ sender testbench
