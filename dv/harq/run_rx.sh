@@ -3,8 +3,9 @@
 #   SIM=verilator SEED=1 dv/harq/run_rx.sh
 #   SIM=tools SIM_CMD="<simulator command from tools/>" SEED=3 dv/harq/run_rx.sh
 #   BUF_BYTES=2097152 IRS_DEPTH=16 dv/harq/run_rx.sh
-# SIM_CMD takes the file list, top, parameters and plusargs that follow it. The request builder
-# comes from rtl/ when it is there, and from the port stub beside this script until then.
+# SIM_CMD takes the file list, top, parameters and plusargs that follow it. Further arguments are
+# plusargs, such as +TRACE for the replay events of the rate runs. The request builder comes from
+# rtl/ when it is there, and from the port stub beside this script until then.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
