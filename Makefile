@@ -34,14 +34,16 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch rxchk-harq adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim \
-        clean $(addprefix lint-,$(ALL_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch
+.PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch rxchk-harq adapt coverage formal \
+        mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS)) \
+        lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch harq-rx lint-harq_rx
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch
+lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch \
+      lint-harq_rx
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -107,6 +109,21 @@ lint-harq_patch:
 	done
 	@echo "lint: harq_patch clean"
 
+# The HARQ receiver on its own, at the largest buffer and depth and at the smallest. Its request
+# builder is taken from rtl/ once it is there, and from the testbench's port stub until then.
+HARQ_RX_REQ := $(firstword $(wildcard rtl/bnh_harq_rx_req.sv) dv/harq/bnh_harq_rx_req_stub.sv)
+HARQ_RX_RTL := rtl/harq_rx.f $(HARQ_RX_REQ)
+HARQ_RX_F := $(HARQ_RX_RTL) -f $(MODELS_F)
+HARQ_RX_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
+lint-harq_rx:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for p in $(HARQ_RX_SETS); do \
+	  g=$$(echo $$p | sed 's/^/-G/; s/+/ -G/g'); n=_$$(echo $$p | sed 's/BUF_BYTES=//; s/+IRS_DEPTH=/_/'); \
+	  { $(call verilator_lint_unit,-f $(HARQ_RX_F) $$g,bnh_harq_rx); } > $(BUILD)/lint/verilator_harq_rx$$n.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_rx$$n.log; exit 1; }; \
+	  { $(call slang_lint_unit,-f $(HARQ_RX_F) $$g,bnh_harq_rx); } > $(BUILD)/lint/slang_harq_rx$$n.log 2>&1 || { cat $(BUILD)/lint/slang_harq_rx$$n.log; exit 1; }; \
+	done
+	@echo "lint: harq_rx clean"
+
 # Regression of CI's list, or of the full list with LIST=full, or one test with TEST=name; PARAMS=name
 # alone runs the rows of that set
 test:
@@ -148,19 +165,27 @@ rxchk-harq:
 	@set -e; for b in 65536 2097152; do \
 	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_rxchk.sh; \
 	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_rxchk.sh; fi; \
+# Testbench of the HARQ receiver at the smallest buffer with depth 8 and the largest with depth 16,
+# in the simulator or SIM=verilator
+harq-rx:
+	@set -e; for p in "65536 8" "2097152 16"; do set -- $$p; \
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_rx.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_rx.sh; fi; \
 	done
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
 adapt:
 	@dv/scripts/adapt.sh
 
-# Elaboration rules: no latch, loop, undriven or multiply driven net, on the top and on the HARQ
-# sender
+# Elaboration rules: no latch, loop, undriven or multiply driven net, on the top, the HARQ sender,
+# the replay decoder and the HARQ receiver
 elab:
 	@mkdir -p $(BUILD); set -e; $(foreach p,$(CHECK_SETS),echo "elab: $(p)"; $(call elab_rules,$(p));)
 	@set -e; $(foreach p,$(CHECK_SETS),echo "elab: harq_tx at $(p)"; \
 	  $(call elab_rules_unit,bnh_harq_tx,$(HARQ_TX_RTL),$(call harq_tx_params,$(p)),$(BUILD)/elab_harq_tx_$(p).log);)
 	@echo "elab: replay"; $(call elab_rules_unit,bnh_harq_replay,-f $(REPLAY_F),,$(BUILD)/elab_replay.log)
+	@set -e; $(foreach p,$(HARQ_RX_SETS),echo "elab: harq_rx at $(p)"; \
+	  $(call elab_rules_unit,bnh_harq_rx,-f $(HARQ_RX_RTL),$(subst +, ,$(p)),$(BUILD)/elab_harq_rx.log);)
 
 # Protocol models, outside CI: the message model with and without link-downs,
 # then the transmit-store pipeline model, then the HARQ model at three sizes

@@ -836,6 +836,20 @@ bench binds the unit's checker and runs in the simulator and in Verilator.
        corrupted past the header code, duplicated, for the wrong burst or missing. The corrections
        and done records, the fails of codewords without an entry, and the accepted and rejected
        counts are checked against the bench's model, as are bursts refused a bank.
+   * - ``tb_harq_rx`` (``make harq-rx``, 64 KiB depth 8 and 2 MiB depth 16)
+     - ``bnh_harq_rx``
+     - Bursts of random fragments over blocks with kept codewords from the replay vectors, each
+       received with the vector's errors (or two damaged bytes for a word that fails again) and held
+       with its received CRC-32 and CRC field. The bench keeps each held payload as the reorder
+       store would and applies every patch to it, with IR sections of good, corrupted and missing
+       entries and bursts with no section. Each held record must get exactly one verdict, recovered
+       exactly when none of the kept codewords in its payload, padding or CRC field failed again,
+       and a recovered payload must equal the one sent. Also checked are patches only for held
+       records, no verdict in a link-down cycle and nothing after three link-downs in mid-replay,
+       every output idle while HARQ is inactive, and counters 36, 37 and 42 to 44. With every port ready the rate, taken between the first
+       and the last done record that the held queue takes after their patches, must be 64 cycles
+       per codeword or better, and the verdict tail after the last one is reported. The request
+       builder is a port stub until it is in ``rtl/``.
 
 Results of the runs made for this note, all passing:
 
@@ -858,6 +872,10 @@ Results of the runs made for this note, all passing:
    * - ``make harq-kept SEED=2``
      - both sizes pass; at 2 MiB 5,367 corrections and 712 done records (271 without an entry), 500
        entries accepted and 347 rejected as the model expects
+   * - ``make harq-rx SEED=2``
+     - both sizes pass; at 2 MiB 640 holds, 109 recovered, 493 released, 38 flushed, 4,858 patches,
+       250 codewords failed again as the model expects, at most 55.42 cycles per kept codeword and
+       a verdict tail of up to 14 cycles (57.20 and 11 at 64 KiB)
 
 HARQ sender testbench
 ---------------------

@@ -96,6 +96,7 @@ unit_bench() {
     harq_kept) echo dv/harq/run_kept.sh ;;
     harq_patch) echo dv/harq/run_patch.sh ;;
     rxchk_harq) echo dv/harq/run_rxchk.sh ;;
+    harq_rx) echo dv/harq/run_rx.sh ;;
     harq_replay) echo dv/irs/run_replay.sh ;;
     irs_enc) echo dv/irs/run_enc.sh ;;
   esac
