@@ -48,7 +48,6 @@ module bnh_harq_kept
     output logic hqr_hld_alloc_bank,
     output logic hqr_hld_fill_valid,   // the burst being received has a bank
     output logic hqr_hld_fill_bank,
-    output logic hqr_hld_wait,         // a bank waits for the IR of the next burst heard
     output logic hqr_hld_feed_start,   // the replay of a bank starts
     output logic hqr_hld_feed_bank,
     input  logic hld_hqr_feed_hold     // the held queue still resolves the last replay
@@ -641,7 +640,6 @@ module bnh_harq_kept
   assign hqr_hld_alloc_bank  = alloc_bank;
   assign hqr_hld_fill_valid  = (bank_state_q[0] == BANK_FILL) || (bank_state_q[1] == BANK_FILL);
   assign hqr_hld_fill_bank   = fill_bank;
-  assign hqr_hld_wait        = wait_any;
   assign hqr_hld_feed_start  = feed_start;
   assign hqr_hld_feed_bank   = queue_bank;
 

@@ -2,11 +2,10 @@
 module bnh_harq_rx
   import bnh_pkg::*;
 #(
-    parameter  int unsigned BUF_BYTES   = BUF_BYTES_MAX,
-    parameter  int unsigned IRS_DEPTH   = IRS_DEPTH_MAX,
-    parameter  int unsigned NUM_CLASSES = NUM_CLASSES_MAX,
-    localparam int unsigned CW_CNT_W    = $clog2(IRS_DEPTH_MAX) + 1,
-    localparam int unsigned PAY_BEAT_W  = LEN_W - BEAT_W_LOG
+    parameter  int unsigned BUF_BYTES  = BUF_BYTES_MAX,
+    parameter  int unsigned IRS_DEPTH  = IRS_DEPTH_MAX,
+    localparam int unsigned CW_CNT_W   = $clog2(IRS_DEPTH_MAX) + 1,
+    localparam int unsigned PAY_BEAT_W = LEN_W - BEAT_W_LOG
 ) (
     input logic clk,
     input logic rst_n,
@@ -82,7 +81,6 @@ module bnh_harq_rx
   logic                        kept_held_alloc_bank;
   logic                        kept_held_fill_valid;
   logic                        kept_held_fill_bank;
-  logic                        kept_held_wait;
   logic                        kept_held_feed_start;
   logic                        kept_held_feed_bank;
   logic                        held_kept_feed_hold;
@@ -129,7 +127,6 @@ module bnh_harq_rx
       .hqr_hld_alloc_bank      (kept_held_alloc_bank),
       .hqr_hld_fill_valid      (kept_held_fill_valid),
       .hqr_hld_fill_bank       (kept_held_fill_bank),
-      .hqr_hld_wait            (kept_held_wait),
       .hqr_hld_feed_start      (kept_held_feed_start),
       .hqr_hld_feed_bank       (kept_held_feed_bank),
       .hld_hqr_feed_hold       (held_kept_feed_hold)
@@ -270,7 +267,25 @@ module bnh_harq_rx
   );
 
   // HELD QUEUE
-  logic req_held_busy;
+  // VERDICT HOLD
+  // Late verdicts wait from the end of each burst heard until the planner has copied the ACK and
+  // request sections that answer it, so that both sections are built from one state of the two
+  // bitmaps. Otherwise a seq recovered between the two builds reads as neither received nor held,
+  // and the peer sends it again.
+  logic verdict_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_hold_q <= 1'b0;
+    end else if (bst_all_linkdown || !bst_all_harq) begin
+      verdict_hold_q <= 1'b0;
+    end else if (rxc_hqr_ack_done) begin
+      verdict_hold_q <= 1'b1;
+    end else if (bst_hqr_req_taken) begin
+      verdict_hold_q <= 1'b0;
+    end
+  end
+
 
   bnh_harq_rx_held #(
       .BUF_BYTES(BUF_BYTES)
@@ -282,14 +297,11 @@ module bnh_harq_rx
       .kept_held_alloc_bank (kept_held_alloc_bank),
       .kept_held_fill_valid (kept_held_fill_valid),
       .kept_held_fill_bank  (kept_held_fill_bank),
-      .kept_held_wait       (kept_held_wait),
       .kept_held_feed_start (kept_held_feed_start),
       .kept_held_feed_bank  (kept_held_feed_bank),
       .kept_held_replay_end (kept_replay_end),
       .kept_held_done_taken (kept_done_taken),
       .held_kept_feed_hold  (held_kept_feed_hold),
-      .dec_hqr_valid        (dec_hqr_valid),
-      .rxc_hqr_ir_end       (rxc_hqr_ir_end),
       .rxc_hqr_hold_valid   (rxc_hqr_hold_valid),
       .rxc_hqr_hold         (rxc_hqr_hold),
       .hqr_rxc_hold_room    (hqr_rxc_hold_room),
@@ -332,14 +344,13 @@ module bnh_harq_rx
       .hqr_rxc_verdict_valid(hqr_rxc_verdict_valid),
       .hqr_rxc_verdict      (hqr_rxc_verdict),
       .rxc_hqr_verdict_ready(rxc_hqr_verdict_ready),
-      .req_held_busy        (req_held_busy)
+      .verdict_hold         (verdict_hold_q)
   );
 
   // REQUEST SECTION
   bnh_harq_rx_req #(
-      .BUF_BYTES  (BUF_BYTES),
-      .IRS_DEPTH  (IRS_DEPTH),
-      .NUM_CLASSES(NUM_CLASSES)
+      .BUF_BYTES(BUF_BYTES),
+      .IRS_DEPTH(IRS_DEPTH)
   ) u_req (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -351,7 +362,7 @@ module bnh_harq_rx
       .dec_hqr_cw          (dec_hqr_cw),
       .rxc_hqr_hold_valid  (rxc_hqr_hold_valid),
       .rxc_hqr_hold        (rxc_hqr_hold),
-      .req_held_busy       (req_held_busy),
+      .req_held_busy       (1'b0),
       .rxc_hqr_ack_done    (rxc_hqr_ack_done),
       .rxc_hqr_ack_base    (rxc_hqr_ack_base),
       .rxc_hqr_ack_end     (rxc_hqr_ack_end),

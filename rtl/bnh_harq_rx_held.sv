@@ -15,7 +15,6 @@ module bnh_harq_rx_held
     input  logic kept_held_alloc_bank,
     input  logic kept_held_fill_valid,
     input  logic kept_held_fill_bank,
-    input  logic kept_held_wait,
     input  logic kept_held_feed_start,
     input  logic kept_held_feed_bank,
     input  logic kept_held_replay_end,
@@ -23,8 +22,6 @@ module bnh_harq_rx_held
     output logic held_kept_feed_hold,
 
     // Kept codewords of the burst being received, and the end of each burst heard
-    input logic dec_hqr_valid,
-    input logic rxc_hqr_ir_end,
 
     // Holds from the receive check
     input  logic      rxc_hqr_hold_valid,
@@ -88,8 +85,8 @@ module bnh_harq_rx_held
     output harq_verdict_t hqr_rxc_verdict,
     input  logic          rxc_hqr_verdict_ready,
 
-    // The request builder waits while the last burst's records are resolved
-    output logic req_held_busy
+    // New verdicts wait while the sections answering a burst are built
+    input logic verdict_hold
 );
 
   // SIZES
@@ -131,7 +128,6 @@ module bnh_harq_rx_held
   // BANKS
   // Records of a bank sit at indices bank * HARQ_KEEP upward in arrival order
   logic [1:0][COUNT_W-1:0] rec_count_q;
-  logic [1:0]              kept_any_q;  // the bank's burst kept a codeword
   logic                    hold_take;
   logic                    replay_active_q;
   logic                    replay_bank_q;
@@ -140,7 +136,8 @@ module bnh_harq_rx_held
   logic [1:0]              clear_want;
 
   assign fill_blocked = replay_active_q && (replay_bank_q == kept_held_fill_bank);
-  assign hqr_rxc_hold_room = kept_held_fill_valid && kept_any_q[kept_held_fill_bank] &&
+  // A fragment can end before its block's offers arrive, so room does not wait for a kept codeword
+  assign hqr_rxc_hold_room = kept_held_fill_valid &&
       (rec_count_q[kept_held_fill_bank] != COUNT_W'(HARQ_KEEP)) && !fill_blocked &&
       !clear_want[kept_held_fill_bank] && !link_flush;
   assign hold_take = rxc_hqr_hold_valid && hqr_rxc_hold_room;
@@ -148,22 +145,14 @@ module bnh_harq_rx_held
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_count_q <= '0;
-      kept_any_q  <= '0;
     end else if (link_flush) begin
       rec_count_q <= '0;
-      kept_any_q  <= '0;
     end else begin
       for (int bank = 0; bank < 2; bank++) begin
         if (kept_held_alloc_valid && (kept_held_alloc_bank == 1'(bank))) begin
           rec_count_q[bank] <= '0;
-          kept_any_q[bank]  <= 1'b0;
-        end else begin
-          if (hold_take && (kept_held_fill_bank == 1'(bank))) begin
-            rec_count_q[bank] <= rec_count_q[bank] + COUNT_W'(1);
-          end
-          if (dec_hqr_valid && kept_held_fill_valid && (kept_held_fill_bank == 1'(bank))) begin
-            kept_any_q[bank] <= 1'b1;
-          end
+        end else if (hold_take && (kept_held_fill_bank == 1'(bank))) begin
+          rec_count_q[bank] <= rec_count_q[bank] + COUNT_W'(1);
         end
       end
     end
@@ -469,8 +458,19 @@ module bnh_harq_rx_held
   assign verdict_rd_en = answer;
 
   // No verdict leaves in the cycle of a link-down, which ends every record still held
-  assign hqr_rxc_verdict_valid = verdict_any && !link_flush;
+  // A verdict already offered stays offered through a hold, as the handshake requires
+  logic verdict_offer_q;
+
+  assign hqr_rxc_verdict_valid = verdict_any && !link_flush && (!verdict_hold || verdict_offer_q);
   assign verdict_pop = hqr_rxc_verdict_valid && rxc_hqr_verdict_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_offer_q <= 1'b0;
+    end else begin
+      verdict_offer_q <= hqr_rxc_verdict_valid && !rxc_hqr_verdict_ready;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -521,22 +521,6 @@ module bnh_harq_rx_held
     end
   end
 
-  // BUSY
-  // From the end of the burst that ends a bank's wait for IR until that bank's last verdict is sent
-  logic ir_wait_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ir_wait_q <= 1'b0;
-    end else if (link_flush) begin
-      ir_wait_q <= 1'b0;
-    end else if (rxc_hqr_ir_end && kept_held_wait) begin
-      ir_wait_q <= 1'b1;
-    end else if (kept_held_feed_start) begin
-      ir_wait_q <= 1'b0;
-    end
-  end
-
-  assign req_held_busy = ir_wait_q || replay_active_q || (rxc_hqr_ir_end && kept_held_wait);
 
 endmodule

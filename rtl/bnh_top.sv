@@ -268,6 +268,7 @@ module bnh_top
   logic bst_hqt_ir_ready;
 
   // HARQ RECEIVER
+  localparam int unsigned CW_CNT_W = $clog2(IRS_DEPTH_MAX) + 1;  // codewords of one block
   logic hrx_hqr_start;
   burst_hdr_t hrx_hqr_hdr;
   logic hqr_dec_en;
@@ -627,6 +628,7 @@ module bnh_top
       .bst_rxc_linked       (bst_all_linked),
       .bst_rxc_epoch        (bst_all_epoch),
       .hrx_rxc_hdr_valid    (hrx_hdr_valid),
+      .hrx_rxc_hdr_ok       (hrx_hdr_ok),
       .hrx_rxc_region_valid (hrx_region_valid),
       .hrx_rxc_region_hdr   (hrx_region_hdr),
       .hrx_rxc_rx_end       (hrx_rx_end),
@@ -808,9 +810,8 @@ module bnh_top
   );
 
   bnh_harq_rx #(
-      .BUF_BYTES  (BUF_BYTES),
-      .IRS_DEPTH  (IRS_DEPTH),
-      .NUM_CLASSES(NUM_CLASSES)
+      .BUF_BYTES(BUF_BYTES),
+      .IRS_DEPTH(IRS_DEPTH)
   ) u_harq_rx (
       .clk                  (clk),
       .rst_n                (rst_core_n),

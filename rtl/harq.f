@@ -12,3 +12,6 @@ rtl/bnh_harq_patch.sv
 rtl/bnh_harq_patch_chk.sv
 rtl/bnh_harq_crc.sv
 rtl/bnh_harq_crc_chk.sv
+rtl/bnh_harq_rx_held.sv
+rtl/bnh_harq_rx.sv
+rtl/bnh_harq_rx_chk.sv

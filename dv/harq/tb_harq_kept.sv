@@ -83,7 +83,6 @@ module tb_harq_kept;
       .hqr_hld_alloc_bank      (),
       .hqr_hld_fill_valid      (),
       .hqr_hld_fill_bank       (),
-      .hqr_hld_wait            (),
       .hqr_hld_feed_start      (),
       .hqr_hld_feed_bank       (),
       .hld_hqr_feed_hold       (1'b0)

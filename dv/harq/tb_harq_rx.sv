@@ -71,9 +71,8 @@ module tb_harq_rx;
   cnt_inc_t                             hqr_csr_cnt;
 
   bnh_harq_rx #(
-      .BUF_BYTES  (BUF_BYTES),
-      .IRS_DEPTH  (IRS_DEPTH),
-      .NUM_CLASSES(NUM_CLASSES_MAX)
+      .BUF_BYTES(BUF_BYTES),
+      .IRS_DEPTH(IRS_DEPTH)
   ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
