@@ -63,6 +63,12 @@ module bnh_txbuf
     input  logic      [63:0] ack_buf_pbm_rd_data,
     output logic             buf_ack_scan_busy,
 
+    // Peer-held list; ready and empty while HARQ is inactive and until bnh_top connects it
+    input  logic        hqt_buf_list_ready = 1'b1,
+    output logic        buf_hqt_held_rd_en,
+    output logic [ 6:0] buf_hqt_held_rd_addr,
+    input  logic [63:0] hqt_buf_held_rd_data = '0,
+
     output cnt_inc_t buf_csr_cnt
 );
 
@@ -364,6 +370,7 @@ module bnh_txbuf
       .scan_below_base  (scan_below_base),
       .scan_below_end   (scan_below_end),
       .scan_peer_word   (ack_buf_pbm_rd_data),
+      .scan_held_word   (hqt_buf_held_rd_data),
       .scan_grant       (scan_grant),
       .claim_valid      (claim_valid),
       .claim_slot       (claim_slot),
@@ -388,6 +395,7 @@ module bnh_txbuf
 
   // ACK SCAN
   logic             scan_start;
+  logic             scan_wait;
   logic             scan_busy;
   logic [SEQ_W-1:0] scan_issue_seq;
   logic             scan_done;
@@ -407,6 +415,7 @@ module bnh_txbuf
       .rst_n          (rst_n),
       .ack_valid      (ack_buf_peer_valid),
       .ack            (ack_buf_peer),
+      .list_ready     (hqt_buf_list_ready),
       .next_seq       (bst_buf_next_seq),
       .linkdown       (bst_buf_linkdown),
       .bind_empty     (bind_empty),
@@ -423,6 +432,7 @@ module bnh_txbuf
       .walk_pos       (walk_pos),
       .walk_drain_done(walk_drain_done),
       .scan_start     (scan_start),
+      .scan_wait      (scan_wait),
       .scan_busy      (scan_busy),
       .scan_issue_seq (scan_issue_seq),
       .scan_done      (scan_done),
@@ -533,18 +543,22 @@ module bnh_txbuf
 
   // No candidate can come before the next burst: a scan may still add some,
   // while a link-down drop leaves none
-  assign buf_bst_rtx_idle   = (rtx_walk_idle && !scan_busy) || drain || linkdown_busy;
-  assign buf_ack_scan_busy  = scan_busy;
+  assign buf_bst_rtx_idle = (rtx_walk_idle && !scan_busy && !scan_wait) || drain || linkdown_busy;
+  assign buf_ack_scan_busy = scan_busy || scan_wait;
   assign buf_bst_scan_start = scan_start;
-  assign buf_bst_drain      = drain;
+  assign buf_bst_drain = drain;
+
+  // The held word of each peer bitmap word, in the same cycle
+  assign buf_hqt_held_rd_en = buf_ack_pbm_rd_en;
+  assign buf_hqt_held_rd_addr = buf_ack_pbm_rd_addr;
 
   // CHAIN RETURN
   // Expiry first (the candidate path waits on it), then unsent drops, then
   // the walker.
-  assign expire_ready       = splice_ready;
-  assign drop_ready         = splice_ready && !expire_valid;
-  assign walk_free_ready    = splice_ready && !expire_valid && !drop_hold;
-  assign splice_valid       = expire_valid || drop_hold || walk_free_valid;
+  assign expire_ready = splice_ready;
+  assign drop_ready = splice_ready && !expire_valid;
+  assign walk_free_ready = splice_ready && !expire_valid && !drop_hold;
+  assign splice_valid = expire_valid || drop_hold || walk_free_valid;
 
   always_comb begin
     if (expire_valid) begin

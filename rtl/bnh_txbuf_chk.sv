@@ -42,6 +42,8 @@ module bnh_txbuf_chk
     input logic                    buf_ack_pbm_rd_en,
     input logic       [       6:0] buf_ack_pbm_rd_addr,
     input logic       [      63:0] ack_buf_pbm_rd_data,
+    input logic                    hqt_buf_list_ready,
+    input logic       [      63:0] hqt_buf_held_rd_data,
 
     // Internals
     input logic                   store_rd_valid,
@@ -64,7 +66,7 @@ module bnh_txbuf_chk
     input logic                   bind_pop,
     input logic [            4:0] bind_count,
     input logic [            2:0] state_op,
-    input logic [          255:0] state_word,
+    input logic [          319:0] state_word,
     input logic [           63:0] state_onehot
 );
 
@@ -79,8 +81,8 @@ module bnh_txbuf_chk
 
   assign bind_overflow = bind_push && !bind_pop && (bind_count == 5'd16);
   assign bind_slot_dirty = (state_op == OP_BIND) &&
-      (|((state_word[63:0] | state_word[127:64] | state_word[191:128] | state_word[255:192]) &
-         state_onehot));
+      (|((state_word[63:0] | state_word[127:64] | state_word[191:128] | state_word[255:192] |
+          state_word[319:256]) & state_onehot));
 
   // HANDSHAKES
   assert_data_hold :
@@ -361,6 +363,68 @@ module bnh_txbuf_chk
   assert_take_once :
   assert property (@(posedge clk) disable iff (in_reset) !take_again);
 
+  // PEER-HELD LIST
+  // A seq that the last scan of its word found listed and not acknowledged is
+  // not resent, unless a scan had queued it before the list named it. It may
+  // still go as a SKIP. That it is not freed follows from the release and
+  // expiry rules above, which hold for every seq.
+  logic [WINDOW-1:0] slot_listed;
+  logic [WINDOW-1:0] slot_resend;  // queued for a resend by a scan, not yet taken
+  logic [WINDOW-1:0] slot_scanned;  // live when the scan started
+  logic              held_listed_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_listed  <= '0;
+      slot_resend  <= '0;
+      slot_scanned <= '0;
+    end else if (bst_buf_linkdown) begin
+      slot_listed  <= '0;
+      slot_resend  <= '0;
+      slot_scanned <= '0;
+    end else begin
+      if (scan_start) begin
+        slot_scanned <= slot_live;
+      end
+      if (pbm_ret) begin
+        for (int b = 0; b < 64; b++) begin
+          logic [SLOT_W-1:0] slot;
+          logic              acked;
+          slot = SLOT_W'({pbm_word, 6'(b)});
+          acked = slot_covered[slot] || (ack_buf_pbm_rd_data[b] && !seq_lt(slot_seq[slot], ack_base)
+                                         && seq_lt(slot_seq[slot], ack_end));
+          if (slot_live[slot] && slot_scanned[slot] && !acked) begin
+            slot_listed[slot] <= hqt_buf_held_rd_data[b];
+            if (!hqt_buf_held_rd_data[b]) begin
+              slot_resend[slot] <= 1'b1;
+            end
+          end else begin
+            slot_listed[slot] <= 1'b0;
+          end
+        end
+      end
+      if (bst_buf_rtx_take) begin
+        slot_resend[SLOT_W'(buf_bst_rtx.seq)] <= 1'b0;
+      end
+      if (bst_buf_bind_valid) begin
+        slot_listed[SLOT_W'(bst_buf_bind.seq)]  <= 1'b0;
+        slot_resend[SLOT_W'(bst_buf_bind.seq)]  <= 1'b0;
+        slot_scanned[SLOT_W'(bst_buf_bind.seq)] <= 1'b0;
+      end
+    end
+  end
+
+  assign held_listed_take = bst_buf_rtx_take && !buf_bst_rtx.expired &&
+      (slot_listed[SLOT_W'(buf_bst_rtx.seq)] === 1'b1) &&
+      (slot_resend[SLOT_W'(buf_bst_rtx.seq)] !== 1'b1);
+
+  assert_held_not_resent :
+  assert property (@(posedge clk) disable iff (in_reset) !held_listed_take);
+
+  // The scan waits for the list of its own burst
+  assert_scan_list_ready :
+  assert property (@(posedge clk) disable iff (in_reset) scan_start |-> hqt_buf_list_ready);
+
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_chk;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -375,6 +439,13 @@ module bnh_txbuf_chk
   cover_expiry :
   cover property (@(posedge clk) disable iff (in_reset) expire_set);
 
+  cover_scan_waits_list :
+  cover property (@(posedge clk) disable iff (in_reset) scan_start && $past(!hqt_buf_list_ready));
+
+  cover_held_skip :
+  cover property (@(posedge clk) disable iff (in_reset)
+      bst_buf_rtx_take && buf_bst_rtx.expired && slot_listed[SLOT_W'(buf_bst_rtx.seq)]);
+
   cover_back_to_back :
   cover property (@(posedge clk) disable iff (in_reset)
       buf_bst_data_valid && buf_bst_data_last && bst_buf_data_ready ##1 buf_bst_data_valid);
@@ -385,59 +456,61 @@ endmodule
 bind bnh_txbuf bnh_txbuf_chk #(
     .BUF_BYTES(BUF_BYTES)
 ) u_txbuf_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .now_us             (now_us),
-    .lifetime_us        (cfg.lifetime_us),
-    .buf_ing_free_valid (buf_ing_free_valid),
-    .buf_ing_free_blk   (buf_ing_free_blk),
-    .ing_buf_free_pop   (ing_buf_free_pop),
-    .ing_buf_link_valid (ing_buf_link_valid),
-    .buf_ing_link_ready (buf_ing_link_ready),
-    .ing_buf_link_from  (ing_buf_link_from),
-    .ing_buf_link_to    (ing_buf_link_to),
-    .ing_buf_desc_valid (ing_buf_desc_valid),
-    .ing_buf_desc       (ing_buf_desc),
-    .ing_buf_drop_handle(ing_buf_drop_handle),
-    .bst_buf_bind_valid (bst_buf_bind_valid),
-    .bst_buf_bind       (bst_buf_bind),
-    .buf_bst_rtx_valid  (buf_bst_rtx_valid),
-    .buf_bst_rtx        (buf_bst_rtx),
-    .bst_buf_rtx_take   (bst_buf_rtx_take),
-    .bst_buf_burst_start(bst_buf_burst_start),
-    .bst_buf_fetch_valid(bst_buf_fetch_valid),
-    .buf_bst_fetch_ready(buf_bst_fetch_ready),
-    .buf_bst_data_valid (buf_bst_data_valid),
-    .buf_bst_data       (buf_bst_data),
-    .buf_bst_data_last  (buf_bst_data_last),
-    .bst_buf_data_ready (bst_buf_data_ready),
-    .buf_bst_oldest_seq (buf_bst_oldest_seq),
-    .bst_buf_linkdown   (bst_buf_linkdown),
-    .ack_buf_peer       (ack_buf_peer),
-    .buf_ack_pbm_rd_en  (buf_ack_pbm_rd_en),
-    .buf_ack_pbm_rd_addr(buf_ack_pbm_rd_addr),
-    .ack_buf_pbm_rd_data(ack_buf_pbm_rd_data),
-    .store_rd_valid     (store_rd_valid),
-    .store_rd_ready     (store_rd_ready),
-    .splice_valid       (splice_valid),
-    .splice_go          (splice_go),
-    .fetch_link_rd_en   (fetch_link_rd_en),
-    .splice_first       (splice_first),
-    .splice_last        (splice_last),
-    .splice_nblk        (splice_nblk),
-    .free_blocks        (free_blocks),
-    .scan_start         (scan_start),
-    .drain              (drain),
-    .walk_pick          (u_walk.pick),
-    .walk_pick_slot     (u_walk.table_rd_slot),
-    .expire_set         (u_rtx.expire_set),
-    .expire_seq         (u_rtx.c2.seq),
-    .drop_go            (drop_go),
-    .bind_push          (bst_buf_bind_valid),
-    .bind_pop           (u_state.bind_pop),
-    .bind_count         (u_state.bind_count),
-    .state_op           (u_state.op_e1),
-    .state_word         (u_state.cur_e1),
-    .state_onehot       (u_state.onehot_e1)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .now_us              (now_us),
+    .lifetime_us         (cfg.lifetime_us),
+    .buf_ing_free_valid  (buf_ing_free_valid),
+    .buf_ing_free_blk    (buf_ing_free_blk),
+    .ing_buf_free_pop    (ing_buf_free_pop),
+    .ing_buf_link_valid  (ing_buf_link_valid),
+    .buf_ing_link_ready  (buf_ing_link_ready),
+    .ing_buf_link_from   (ing_buf_link_from),
+    .ing_buf_link_to     (ing_buf_link_to),
+    .ing_buf_desc_valid  (ing_buf_desc_valid),
+    .ing_buf_desc        (ing_buf_desc),
+    .ing_buf_drop_handle (ing_buf_drop_handle),
+    .bst_buf_bind_valid  (bst_buf_bind_valid),
+    .bst_buf_bind        (bst_buf_bind),
+    .buf_bst_rtx_valid   (buf_bst_rtx_valid),
+    .buf_bst_rtx         (buf_bst_rtx),
+    .bst_buf_rtx_take    (bst_buf_rtx_take),
+    .bst_buf_burst_start (bst_buf_burst_start),
+    .bst_buf_fetch_valid (bst_buf_fetch_valid),
+    .buf_bst_fetch_ready (buf_bst_fetch_ready),
+    .buf_bst_data_valid  (buf_bst_data_valid),
+    .buf_bst_data        (buf_bst_data),
+    .buf_bst_data_last   (buf_bst_data_last),
+    .bst_buf_data_ready  (bst_buf_data_ready),
+    .buf_bst_oldest_seq  (buf_bst_oldest_seq),
+    .bst_buf_linkdown    (bst_buf_linkdown),
+    .ack_buf_peer        (ack_buf_peer),
+    .buf_ack_pbm_rd_en   (buf_ack_pbm_rd_en),
+    .buf_ack_pbm_rd_addr (buf_ack_pbm_rd_addr),
+    .ack_buf_pbm_rd_data (ack_buf_pbm_rd_data),
+    .hqt_buf_list_ready  (hqt_buf_list_ready),
+    .hqt_buf_held_rd_data(hqt_buf_held_rd_data),
+    .store_rd_valid      (store_rd_valid),
+    .store_rd_ready      (store_rd_ready),
+    .splice_valid        (splice_valid),
+    .splice_go           (splice_go),
+    .fetch_link_rd_en    (fetch_link_rd_en),
+    .splice_first        (splice_first),
+    .splice_last         (splice_last),
+    .splice_nblk         (splice_nblk),
+    .free_blocks         (free_blocks),
+    .scan_start          (scan_start),
+    .drain               (drain),
+    .walk_pick           (u_walk.pick),
+    .walk_pick_slot      (u_walk.table_rd_slot),
+    .expire_set          (u_rtx.expire_set),
+    .expire_seq          (u_rtx.c2.seq),
+    .drop_go             (drop_go),
+    .bind_push           (bst_buf_bind_valid),
+    .bind_pop            (u_state.bind_pop),
+    .bind_count          (u_state.bind_count),
+    .state_op            (u_state.op_e1),
+    .state_word          (u_state.cur_e1),
+    .state_onehot        (u_state.onehot_e1)
 );
 `endif

@@ -12,6 +12,7 @@ module bnh_txbuf_scan
 
     input logic                  ack_valid,
     input peer_ack_t             ack,
+    input logic                  list_ready,    // the same burst's peer-held list is in place
     input logic      [SEQ_W-1:0] next_seq,
     input logic                  linkdown,
     input logic                  bind_empty,
@@ -35,6 +36,7 @@ module bnh_txbuf_scan
     input logic             walk_drain_done,
 
     output logic             scan_start,      // a new ACK restarted the scan
+    output logic             scan_wait,       // an ACK waits for its peer-held list
     output logic             scan_busy,
     output logic [SEQ_W-1:0] scan_issue_seq,  // first block not yet issued
     output logic             scan_done,
@@ -71,13 +73,18 @@ module bnh_txbuf_scan
   logic [SEQ_W-1:0] end_clamp;
   logic [SEQ_W-1:0] block_seq;
   logic             ack_take;
+  logic             ack_arrive;
+  logic             wait_q;
   logic             scan_issue;
   logic             scan_last;
   logic             ldn_issue;
   logic [WORD_AW:0] ldn_word;
   logic             ldn_active;
 
-  assign ack_take = ack_valid && !drain && !linkdown;
+  // An ACK latches its base, end and limit when it arrives and starts the scan
+  // once the peer-held list of its burst is in place
+  assign ack_arrive = ack_valid && !drain && !linkdown;
+  assign ack_take   = (ack_arrive || wait_q) && list_ready && !linkdown;
 
   // A stale base is held at the floor; base and end never pass the limit
   always_comb begin
@@ -102,6 +109,7 @@ module bnh_txbuf_scan
     if (!rst_n) begin
       start_pend <= 1'b0;
       active     <= 1'b0;
+      wait_q     <= 1'b0;
       scan_done  <= 1'b0;
       floor_seq  <= '0;
       limit_seq  <= '0;
@@ -116,16 +124,20 @@ module bnh_txbuf_scan
       if (linkdown) begin
         start_pend <= 1'b0;
         active     <= 1'b0;
+        wait_q     <= 1'b0;
         floor_seq  <= '0;
         limit_seq  <= '0;
         block_seq  <= '0;
-      end else if (ack_take) begin
-        start_pend <= 1'b1;
+      end else if (ack_arrive || ack_take) begin
+        start_pend <= ack_take;
         active     <= 1'b0;
-        block_seq  <= floor_seq & ~(BLOCK_STEP - SEQ_W'(1));
-        raw_base   <= ack.base;
-        raw_end    <= ack.end_seq;
-        limit      <= bind_empty ? next_seq : bind_head_seq;
+        wait_q     <= !ack_take;
+        if (ack_arrive) begin
+          block_seq <= floor_seq & ~(BLOCK_STEP - SEQ_W'(1));
+          raw_base  <= ack.base;
+          raw_end   <= ack.end_seq;
+          limit     <= bind_empty ? next_seq : bind_head_seq;
+        end
       end else if (start_pend) begin
         start_pend <= 1'b0;
         active     <= 1'b1;
@@ -146,6 +158,7 @@ module bnh_txbuf_scan
   end
 
   assign scan_start     = ack_take;
+  assign scan_wait      = wait_q;
   assign scan_busy      = start_pend || active;
   assign scan_issue_seq = block_seq;
 

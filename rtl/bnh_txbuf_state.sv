@@ -1,4 +1,4 @@
-// Per-seq state words (live, queued, skip, release) with one read-modify-write a cycle.
+// Per-seq state words (live, queued, skip, release, held) with one read-modify-write a cycle.
 module bnh_txbuf_state
   import bnh_pkg::*;
 #(
@@ -28,6 +28,7 @@ module bnh_txbuf_state
     input  logic [       63:0] scan_below_base,
     input  logic [       63:0] scan_below_end,
     input  logic [       63:0] scan_peer_word,   // peer bitmap, one cycle after the grant
+    input  logic [       63:0] scan_held_word,   // peer-held list, one cycle after the grant
     output logic               scan_grant,
 
     // Candidate re-check
@@ -73,7 +74,10 @@ module bnh_txbuf_state
   // A link-down leaves live set on the seqs it drops until the walker
   // releases them, so live with release_bits marks a dropped seq. Outside
   // the drain no seq is both live and due for release.
+  // A held seq is queued only so that the candidate walk checks its
+  // lifetime. The claim drops it unless it expired or is SKIP pending.
   typedef struct packed {
+    logic [63:0] held;  // of queued, listed by the peer: SKIP only
     logic [63:0] release_bits;  // resolved or dropped, chain still held
     logic [63:0] skip;
     logic [63:0] queued;
@@ -215,14 +219,24 @@ module bnh_txbuf_state
   // WORD UPDATE
   logic [63:0] resolved_e1;
   logic [63:0] missing_e1;
+  logic [63:0] held_e1;
+  logic        hit_queued_e1;
+  logic        hit_drop_e1;
   logic        hit_ok_e1;
   logic        hit_skip_e1;
   logic        new_expired_e1;
 
+  // A missing seq in the list is marked held, unless it is SKIP pending or
+  // was queued for a resend before the list named it
   assign resolved_e1 = cur_e1.live & range_e1 & (below_base_e1 | (below_end_e1 & scan_peer_word));
   assign missing_e1 = cur_e1.live & range_e1 & ~(below_base_e1 | (below_end_e1 & scan_peer_word));
-  assign hit_ok_e1 = |(cur_e1.live & cur_e1.queued & onehot_e1);
+  assign held_e1 = missing_e1 & scan_held_word & ~cur_e1.skip & (~cur_e1.queued | cur_e1.held);
+
+  // A held candidate that has not expired leaves the queue without a resend
+  assign hit_queued_e1 = |(cur_e1.live & cur_e1.queued & onehot_e1);
   assign hit_skip_e1 = |(cur_e1.skip & onehot_e1);
+  assign hit_drop_e1 = hit_queued_e1 && |(cur_e1.held & onehot_e1) && !hit_skip_e1 && !expired_e1;
+  assign hit_ok_e1 = hit_queued_e1 && !hit_drop_e1;
   assign new_expired_e1 = hit_ok_e1 && !hit_skip_e1 && expired_e1;
 
   always_comb begin
@@ -231,6 +245,7 @@ module bnh_txbuf_state
     case (op_e1)
       OP_TAKE: begin
         new_e1.queued = cur_e1.queued & ~onehot_e1;
+        new_e1.held   = cur_e1.held & ~onehot_e1;
       end
       OP_BIND: begin
         new_e1.live = cur_e1.live | onehot_e1;
@@ -240,15 +255,21 @@ module bnh_txbuf_state
         new_e1.queued       = (cur_e1.queued | missing_e1) & ~resolved_e1;
         new_e1.skip         = cur_e1.skip & ~resolved_e1;
         new_e1.release_bits = cur_e1.release_bits | (resolved_e1 & ~cur_e1.skip);
+        new_e1.held         = (cur_e1.held & ~(cur_e1.live & range_e1)) | held_e1;
       end
       OP_LINKDOWN: begin
         new_e1.live         = cur_e1.live & ~cur_e1.skip;
         new_e1.queued       = '0;
         new_e1.skip         = '0;
+        new_e1.held         = '0;
         new_e1.release_bits = cur_e1.release_bits | (cur_e1.live & ~cur_e1.skip);
       end
       OP_CLAIM: begin
         new_e1.skip = cur_e1.skip | (new_expired_e1 ? onehot_e1 : '0);
+        if (hit_drop_e1) begin
+          new_e1.queued = cur_e1.queued & ~onehot_e1;
+          new_e1.held   = cur_e1.held & ~onehot_e1;
+        end
       end
       OP_RELEASE: begin
         new_e1.live         = cur_e1.live & ~cur_e1.release_bits;
