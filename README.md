@@ -57,6 +57,7 @@ make irs-enc                   # testbench of the encoder's HARQ redundancy valu
 make harq-crc                  # testbenches of the HARQ receive-side parts at two builds each
 make harq-kept
 make harq-patch
+make txbuf-harq                # testbench of the transmit store with a peer-held list, two builds
 make test TEST=harq_replay     # testbench of the HARQ replay decoder (also harq_tx, irs_enc, harq_crc, ...)
 ```
 
