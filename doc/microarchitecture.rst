@@ -422,6 +422,31 @@ went back at expiry. The oldest seq is 0 from the link-down on, and ``buf_bst_dr
 window until the walk is done. The planner restarts its next seq at link-down as well as at
 link-up, so the span is 0 when the link comes back.
 
+With HARQ active, the scan also reads the peer-held list of ``bnh_harq_tx``, one word with each peer
+bitmap word and at the same address. An ACK that arrives while ``hqt_buf_list_ready`` is low keeps
+its base, end and limit and waits. ``buf_ack_scan_busy`` stays high meanwhile, so bnh_ack holds the
+next section, and ``buf_bst_scan_start`` and the 160-cycle budget count from the cycle the list is
+ready. With HARQ inactive the list is always ready and empty, and the scan is unchanged.
+
+The state word carries a fifth field, held, which is set only together with queued:
+
+- an acknowledged seq is freed as before, listed or not.
+- a missing seq that is not listed is queued for a resend, and its held bit is cleared.
+- a missing seq that is listed is queued with its held bit set, unless it is SKIP pending or was
+  queued without the held bit by an earlier scan. Such a seq keeps its queued bit and is sent.
+
+The candidate walk reads a held seq's lifetime as for any candidate. The claim then drops it,
+clearing queued and held, unless it has expired or is SKIP pending, in which case it goes out as a
+SKIP. A take, an acknowledgment and a link-down clear the held bit. A held seq is never resolved
+by the scan, so ``buf_bst_oldest_seq`` stays at or below it and the window rule is unchanged.
+
+The scan reads the list as it goes, so the list must not change while a scan runs. The bound
+checker flags a list that turns ready during a scan, since a new or emptied list comes in only that
+way. The extra field takes the state RAM from four to five register-file macros at 2 MiB. Each
+listed seq that is still missing passes through the candidate walk once per ACK, and the walk picks
+at most one seq every other cycle, so a long list delays the first new fragment after the scan by
+up to two cycles for each such seq.
+
 bnh_burst
 ~~~~~~~~~
 

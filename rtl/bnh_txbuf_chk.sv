@@ -56,6 +56,7 @@ module bnh_txbuf_chk
     input logic [FRAG_BLKS_W-1:0] splice_nblk,
     input logic [       BLK_AW:0] free_blocks,
     input logic                   scan_start,
+    input logic                   scan_busy,
     input logic                   drain,
     input logic                   walk_pick,
     input logic [     SLOT_W-1:0] walk_pick_slot,
@@ -425,6 +426,14 @@ module bnh_txbuf_chk
   assert_scan_list_ready :
   assert property (@(posedge clk) disable iff (in_reset) scan_start |-> hqt_buf_list_ready);
 
+  // The scan reads the list word by word as it goes, so the list must not
+  // change under it. A new or emptied list comes in as the list turns ready.
+  assert_list_steady_in_scan :
+  assert property (@(posedge clk) disable iff (in_reset)
+      scan_busy && !scan_start && !bst_buf_linkdown |-> !(hqt_buf_list_ready && !$past(
+      hqt_buf_list_ready
+  )));
+
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_chk;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -500,6 +509,7 @@ bind bnh_txbuf bnh_txbuf_chk #(
     .splice_nblk         (splice_nblk),
     .free_blocks         (free_blocks),
     .scan_start          (scan_start),
+    .scan_busy           (scan_busy),
     .drain               (drain),
     .walk_pick           (u_walk.pick),
     .walk_pick_slot      (u_walk.table_rd_slot),
