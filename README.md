@@ -58,6 +58,7 @@ make harq-crc                  # testbenches of the HARQ receive-side parts at t
 make harq-kept
 make harq-patch
 make harq-rx
+make txbuf-harq                # testbench of the transmit store with a peer-held list, two builds
 make test TEST=harq_replay     # testbench of the HARQ replay decoder (also harq_tx, irs_enc, harq_crc, ...)
 ```
 
