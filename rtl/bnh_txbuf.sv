@@ -64,10 +64,10 @@ module bnh_txbuf
     output logic             buf_ack_scan_busy,
 
     // Peer-held list; ready and empty while HARQ is inactive and until bnh_top connects it
-    input  logic        hqt_buf_list_ready = 1'b1,
+    input  logic        hqt_buf_list_ready,
     output logic        buf_hqt_held_rd_en,
     output logic [ 6:0] buf_hqt_held_rd_addr,
-    input  logic [63:0] hqt_buf_held_rd_data = '0,
+    input  logic [63:0] hqt_buf_held_rd_data,
 
     output cnt_inc_t buf_csr_cnt
 );
