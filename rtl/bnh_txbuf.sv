@@ -63,7 +63,7 @@ module bnh_txbuf
     input  logic      [63:0] ack_buf_pbm_rd_data,
     output logic             buf_ack_scan_busy,
 
-    // Peer-held list; ready and empty while HARQ is inactive and until bnh_top connects it
+    // Peer-held list
     input  logic        hqt_buf_list_ready,
     output logic        buf_hqt_held_rd_en,
     output logic [ 6:0] buf_hqt_held_rd_addr,
