@@ -1,5 +1,25 @@
 typedef class bnh_beat_hook;
 
+// DIRECTED ACTIONS ON ONE BURST
+// Set through bnh_channel::act for a burst by its index among the bursts its side has sent, or
+// armed with bnh_channel::arm for the next burst of a side that carries what the action needs.
+// Spoilt request CRCs and IR entries are changed as if sent so: under FEC the parity of every lane
+// codeword touched is brought up to date, so the peer's decoder passes the change on.
+class bnh_burst_act;
+  bit drop;  // lost whole, as if never heard
+  bit quiet;  // no random errors, drops or header failures
+  bit req_crc;  // last byte of the request section's CRC inverted
+  int ir_entries[$];  // IR entries to spoil
+  int ir_half = -1;  // code block of each spoilt entry, -1 a random one
+  int kill_offset = -1;  // region offset whose IRS block loses every codeword, -1 none
+  int kill_syms = -1;  // symbol errors per codeword of that block, -1 t+1 of the burst's mode
+
+  // Armed actions wait for a burst that carries these
+  bit need_data;
+  bit need_req;  // req_len non-zero
+  bit need_ir;  // ir_count non-zero
+endclass
+
 // ONE BURST ON AIR
 class bnh_burst_rec;
   int side;  // transmitter
@@ -22,6 +42,15 @@ class bnh_burst_rec;
   int prefix_beats;
   int prefix_gap;  // idle cycles between the prefix and this burst's header beat
   int bad_after_gap = -1;  // a failed header followed this burst after so many idle cycles
+
+  // Directed actions taken on this burst
+  bit quiet;
+  bit req_spoiled;  // request section's CRC spoilt as sent
+  int ir_spoiled[$];  // IR entries spoilt as sent
+  int ir_spoiled_half[$];  // code block of each, 0 or 1
+  int ir_spoiled_word[$];  // Golay word of that block given four flips
+  int cw_killed_block = -1;  // IRS block whose codewords all got cw_killed_syms errors
+  int cw_killed_syms;
 
   function bit is_spoiled(int seq);
     foreach (spoiled_seqs[i]) if (spoiled_seqs[i] == seq) return 1;
@@ -136,6 +165,18 @@ class bnh_channel;
 
   bnh_burst_rec last_done[2];
 
+  // PER-DIRECTION AND PER-BURST CONTROL
+  real ber_side[2] = '{-1.0, -1.0};  // BER of one direction, negative for the common ber
+  bnh_burst_act act_at[2][int];  // actions by burst index
+  bnh_burst_act armed[2][$];  // actions for the next bursts that carry what they need
+  bit [7:0] sent_xor[2][int];  // changes as sent to the burst on air, by beat * 64 + byte
+  bit kill_at[2][int];  // bytes of the burst on air hit by the codeword kill
+
+  // Private error generator: with own_rng set, the random bit errors of each direction come from
+  // their own sequence, so two parts of one test can see the same error gaps
+  bit own_rng;
+  longint unsigned rng_state[2];
+
   function new(virtual bnh_bb_if a, virtual bnh_bb_if b, int irs_depth);
     bb[0] = a;
     bb[1] = b;
@@ -155,16 +196,58 @@ class bnh_channel;
     return 4 * irs_depth;
   endfunction
 
-  function longint geometric();
+  function real rate(int s);
+    return ber_side[s] >= 0.0 ? ber_side[s] : ber;
+  endfunction
+
+  // Uniform in (0, 1) from a side's own xorshift sequence
+  function real own_uniform(int s);
+    longint unsigned x;
+    x = rng_state[s];
+    x ^= x << 13;
+    x ^= x >> 7;
+    x ^= x << 17;
+    rng_state[s] = x;
+    return (real'(x >> 11) + 1.0) / 9007199254740994.0;
+  endfunction
+
+  function longint geometric(int s);
     real u;
-    if (ber <= 0.0) return 64'h7FFF_FFFF_FFFF;
-    u = (real'($urandom()) + 1.0) / 4294967297.0;
-    return longint'($floor($ln(u) / $ln(1.0 - ber)));
+    if (rate(s) <= 0.0) return 64'h7FFF_FFFF_FFFF;
+    if (own_rng) u = own_uniform(s);
+    else u = (real'($urandom()) + 1.0) / 4294967297.0;
+    return longint'($floor($ln(u) / $ln(1.0 - rate(s))));
   endfunction
 
   function void set_ber(real value);
     ber = value;
-    for (int s = 0; s < 2; s++) bits_to_error[s] = geometric();
+    for (int s = 0; s < 2; s++) bits_to_error[s] = geometric(s);
+  endfunction
+
+  function void set_ber_side(int s, real value);
+    ber_side[s] = value;
+    bits_to_error[s] = geometric(s);
+  endfunction
+
+  // Restarts both sides' own error sequences from one seed
+  function void reseed_errors(int seed);
+    own_rng = 1;
+    for (int s = 0; s < 2; s++) rng_state[s] = 64'h9E37_79B9_7F4A_7C15 * longint'(2 * seed + s + 1);
+    for (int s = 0; s < 2; s++) bits_to_error[s] = geometric(s);
+  endfunction
+
+  // Action on burst index of side s, made when first asked for
+  function bnh_burst_act act(int s, int index);
+    if (!act_at[s].exists(index)) act_at[s][index] = new();
+    return act_at[s][index];
+  endfunction
+
+  function bnh_burst_act next_act(int s, int ahead = 0);
+    return act(s, bursts[s] + ahead);
+  endfunction
+
+  function void arm(int s, bnh_burst_act a);
+    armed[s].push_back(a);
   endfunction
 
   task drive_idle(int s);
@@ -178,9 +261,14 @@ class bnh_channel;
   // Errors on one beat of a burst; beat 0 is the header
   function bit [511:0] corrupt(int s, bnh_burst_rec r, int beat_no, bit [511:0] d);
     bit [511:0] e;
+    bit [511:0] sent;
     bit quiet;
-    e = d;
-    quiet = quiet_bursts[s] > 0;
+    sent = d;
+    if (sent_xor[s].size() != 0)
+      for (int i = 0; i < 64; i++)
+        if (sent_xor[s].exists(64 * beat_no + i)) sent[8*i+:8] ^= sent_xor[s][64*beat_no+i];
+    e = sent;
+    quiet = quiet_bursts[s] > 0 || r.quiet;
     if (hook[s] != null) hook[s].on_beat(r, beat_no, d, e);
 
     if (beat_no == 0 && r.hdr_corrupted) begin
@@ -196,6 +284,10 @@ class bnh_channel;
     if (r.killed_block >= 0 && beat_no >= 1 + r.killed_block * block_beats() &&
         beat_no < 1 + (r.killed_block + 1) * block_beats())
       for (int i = 0; i < 64; i++) e[8*i+:8] = e[8*i+:8] ^ 8'($urandom_range(255, 1));
+
+    if (kill_at[s].size() != 0)
+      for (int i = 0; i < 64; i++)
+        if (kill_at[s].exists(64 * beat_no + i)) e[8*i+:8] = e[8*i+:8] ^ 8'($urandom_range(255, 1));
 
     // Exactly cw_errors symbols of every lane codeword, none in the pad slot
     if (!quiet && cw_errors > 0 && beat_no >= 1 && r.mode != 0) begin
@@ -228,15 +320,16 @@ class bnh_channel;
       end
     end
 
-    if (!quiet && ber > 0.0) begin
+    if (!quiet && rate(s) > 0.0) begin
       while (bits_to_error[s] < 512) begin
         e[bits_to_error[s]] ^= 1'b1;
-        bits_to_error[s] += 1 + geometric();
+        bits_to_error[s] += 1 + geometric(s);
       end
       bits_to_error[s] -= 512;
     end
 
-    for (int i = 0; i < 64; i++) if (e[8*i+:8] != d[8*i+:8]) r.err_pos.push_back(64 * beat_no + i);
+    // Changes as sent are not channel errors
+    for (int i = 0; i < 64; i++) if (e[8*i+:8] != sent[8*i+:8]) r.err_pos.push_back(64 * beat_no + i);
     return e;
   endfunction
 
@@ -245,6 +338,8 @@ class bnh_channel;
     bit [103:0] f;
     burst_hdr_t h;
     bit targeted;
+    bit calm;
+    bnh_burst_act a;
     r = new();
     r.side = s;
     r.index = bursts[s]++;
@@ -274,14 +369,26 @@ class bnh_channel;
                      $sformatf("%0d cycles", bnh_log::cycle - last_tx_end[s]));
     targeted = target_btype[s] < 0 || int'(h.btype) == target_btype[s];
 
+    // This burst's own action, else the first armed one if the burst carries what it needs
+    a = null;
+    if (act_at[s].exists(r.index)) begin
+      a = act_at[s][r.index];
+      act_at[s].delete(r.index);
+    end else if (armed[s].size() != 0 && (!armed[s][0].need_data || h.btype == BURST_DATA) &&
+                 (!armed[s][0].need_req || h.req_len != 0) && (!armed[s][0].need_ir || h.ir_count != 0))
+      a = armed[s].pop_front();
+    r.quiet = a != null && a.quiet;
+    calm = quiet_bursts[s] > 0 || r.quiet;
+
     if (targeted && drop_next[s] > 0) begin
       r.dropped = 1;
       drop_next[s]--;
-    end else if (quiet_bursts[s] == 0 && $urandom_range(99) < drop_pct) r.dropped = 1;
+    end else if (!calm && $urandom_range(99) < drop_pct) r.dropped = 1;
+    if (a != null && a.drop) r.dropped = 1;
     if (targeted && hdr_corrupt_next[s] > 0) begin
       r.hdr_corrupted = 1;
       hdr_corrupt_next[s]--;
-    end else if (quiet_bursts[s] == 0 && $urandom_range(99) < hdr_corrupt_pct) r.hdr_corrupted = 1;
+    end else if (!calm && $urandom_range(99) < hdr_corrupt_pct) r.hdr_corrupted = 1;
     if (targeted && kill_block_next[s] >= 0) r.killed_block = kill_block_next[s];
     if (targeted && trunc_beats[s] > 0) begin
       r.rx_beats = trunc_beats[s];
@@ -301,10 +408,13 @@ class bnh_channel;
     shift[s] = 0;
     trunc_held_valid[s] = 0;
     walk_on[s] = (spoil_seq[s] >= 0 || spoil_pct[s] > 0) && int'(h.mode) == 0;
-    walk_off[s] = int'(h.ack_len);
+    walk_off[s] = int'(h.ack_len) + int'(h.req_len) + IR_ENTRY_BYTES * int'(h.ir_count);
     spoil_at[s] = -1;
     burst_err_len[s] = 0;
-    if (quiet_bursts[s] == 0 && $urandom_range(99) < byte_burst_pct) begin
+    sent_xor[s].delete();
+    kill_at[s].delete();
+    if (a != null) plan_act(s, r, h, a);
+    if (!calm && $urandom_range(99) < byte_burst_pct) begin
       burst_err_beat[s] = $urandom_range(200);
       burst_err_len[s]  = $urandom_range(byte_burst_max, 1);
     end
@@ -324,6 +434,9 @@ class bnh_channel;
       if (r.beats.size() > 1 + r.killed_block * block_beats()) kill_block_next[s] = -1;
       else r.killed_block = -1;
     end
+    if (r.cw_killed_block >= 0 && r.beats.size() <= 1 + r.cw_killed_block * block_beats()) r.cw_killed_block = -1;
+    sent_xor[s].delete();
+    kill_at[s].delete();
     if (trunc_held_valid[s]) begin
       trunc_held[s].due = bnh_log::cycle + latency + shift[s];
       pipe[s].push_back(trunc_held[s]);
@@ -339,6 +452,149 @@ class bnh_channel;
     state[s] = 0;
   endfunction
 
+
+  // SECTIONS CHANGED AS SENT AND CODEWORDS KILLED
+
+  // Block, beat within the block and byte of a region offset under a coded mode
+  function void region_at(int mode, int offset, output int block, output int beat, output int byte_no);
+    int k;
+    int sym;
+    int low;
+    int idx;
+    k = bnh_codec::mode_k_int(mode);
+    sym = 64 / irs_depth;
+    block = offset / (irs_depth * k);
+    low = offset % (irs_depth * k);
+    idx = 0;
+    beat = 0;
+    byte_no = 0;
+    for (int b = 0; b < block_beats(); b++) begin
+      int data_slots;
+      data_slots = 0;
+      for (int j = 0; j < sym; j++) if (b * sym + j >= 1 && b * sym + j <= k) data_slots++;
+      if (idx + irs_depth * data_slots <= low) begin
+        idx += irs_depth * data_slots;
+        continue;
+      end
+      for (int i = 0; i < 64; i++) begin
+        int slot;
+        slot = b * sym + i % sym;
+        if (slot < 1 || slot > k) continue;
+        if (idx == low) begin
+          beat = b;
+          byte_no = i;
+          return;
+        end
+        idx++;
+      end
+    end
+  endfunction
+
+  function void add_sent_xor(int s, int pos, bit [7:0] value);
+    if (sent_xor[s].exists(pos)) sent_xor[s][pos] ^= value;
+    else sent_xor[s][pos] = value;
+  endfunction
+
+  // One region byte changed as sent. Under FEC the lane codeword's parity takes the parity of the
+  // change itself, which by linearity keeps the codeword valid.
+  function void spoil_as_sent(int s, int mode, int offset, bit [7:0] value);
+    int block;
+    int beat;
+    int byte_no;
+    int sym;
+    int k;
+    int lane;
+    int slot;
+    int first_beat;
+    byte unsigned data[];
+    byte unsigned par[];
+    if (mode == 0) begin
+      add_sent_xor(s, 64 * (1 + offset / 64) + offset % 64, value);
+      return;
+    end
+    region_at(mode, offset, block, beat, byte_no);
+    sym = 64 / irs_depth;
+    k = bnh_codec::mode_k_int(mode);
+    first_beat = 1 + block * block_beats();
+    add_sent_xor(s, 64 * (first_beat + beat) + byte_no, value);
+    lane = byte_no / sym;
+    slot = beat * sym + byte_no % sym;
+    data = new[k];
+    foreach (data[i]) data[i] = 0;
+    data[slot-1] = value;
+    bnh_codec::rs_parity(mode, data, par);
+    foreach (par[j]) begin
+      int p;
+      p = k + 1 + j;
+      add_sent_xor(s, 64 * (first_beat + p / sym) + lane * sym + p % sym, par[j]);
+    end
+  endfunction
+
+  // Plans the burst's action from its clean header
+  function void plan_act(int s, bnh_burst_rec r, burst_hdr_t h, bnh_burst_act a);
+    int mode;
+    int sections;
+    mode = int'(h.mode);
+    sections = int'(h.ack_len) + int'(h.req_len);
+    if (a.req_crc && h.req_len >= 4) begin
+      spoil_as_sent(s, mode, sections - 1, 8'hFF);
+      r.req_spoiled = 1;
+    end
+
+    // Four flips in one Golay word of one code block of the entry, which the word's decoder always
+    // rejects
+    foreach (a.ir_entries[n]) begin
+      int half;
+      int word;
+      int base;
+      bit used[24];
+      int placed;
+      bit [7:0] flips[32];
+      if (a.ir_entries[n] < 0 || a.ir_entries[n] >= int'(h.ir_count)) continue;
+      half = a.ir_half >= 0 ? a.ir_half : int'($urandom_range(1));
+      word = $urandom_range(9);
+      base = sections + IR_ENTRY_BYTES * a.ir_entries[n] + CODE_BLOCK_BYTES * half;
+      foreach (used[j]) used[j] = 0;
+      foreach (flips[i]) flips[i] = 0;
+      placed = 0;
+      while (placed < 4) begin
+        int j;
+        j = $urandom_range(23);
+        if (!used[j]) begin
+          used[j] = 1;
+          flips[(10*j+word)/8][(10*j+word)%8] ^= 1'b1;
+          placed++;
+        end
+      end
+      for (int i = 0; i < 32; i++) if (flips[i] != 0) spoil_as_sent(s, mode, base + i, flips[i]);
+      r.ir_spoiled.push_back(a.ir_entries[n]);
+      r.ir_spoiled_half.push_back(half);
+      r.ir_spoiled_word.push_back(word);
+    end
+
+    // An error burst over the same slots of every lane codeword of one block, centred on the
+    // offset's slot
+    if (a.kill_offset >= 0 && mode != 0) begin
+      int block;
+      int beat;
+      int byte_no;
+      int sym;
+      int n;
+      int first;
+      region_at(mode, a.kill_offset, block, beat, byte_no);
+      sym = 64 / irs_depth;
+      n = a.kill_syms >= 0 ? a.kill_syms : bnh_codec::mode_t_int(mode) + 1;
+      if (n > 255) n = 255;
+      first = beat * sym + byte_no % sym - n / 2;
+      if (first < 1) first = 1;
+      if (first + n > 256) first = 256 - n;
+      for (int lane = 0; lane < irs_depth; lane++)
+        for (int slot = first; slot < first + n; slot++)
+          kill_at[s][64*(1+block*block_beats()+slot/sym)+lane*sym+slot%sym] = 1;
+      r.cw_killed_block = block;
+      r.cw_killed_syms = n;
+    end
+  endfunction
 
   // Next delivery cycle after t at the raw-rate duty
   function longint paced(longint t, ref longint acc);
