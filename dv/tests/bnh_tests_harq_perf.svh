@@ -1,0 +1,161 @@
+  // HARQ MEASUREMENTS
+
+  localparam bit [31:0] FEC_HARQ_BIT = 32'h40;
+  localparam int STATUS_HARQ_BIT = 28;
+  localparam int HARQ_FIRST_BURST = 3;  // window over A's bursts with fragments 3 to 10
+  localparam int HARQ_LAST_BURST = 10;
+
+  // Figures of one part of a HARQ measurement
+  longint harq_bytes;
+  longint harq_span;
+  longint harq_cnt_from[2][NUM_CNT];
+  longint harq_cnt_to[2][NUM_CNT];
+
+  function longint harq_delta(int side, int i);
+    return harq_cnt_to[side][i] - harq_cnt_from[side][i];
+  endfunction
+
+  // One part of a measurement in the goodput configuration of the release targets, with HARQ
+  // offered at both ends or at neither. The first part resets both ends; a later part takes the
+  // link down once the traffic of the part before has drained, and brings it up again, because
+  // FEC.HARQ takes effect at link-up. Both parts restart the channel's own error sequences from the
+  // test's seed, so they see the same error gaps.
+  task harq_part(int fec_mode, bit harq, real ber_value, bit first_part);
+    int from;
+    int data_idx[$];
+    bit [31:0] status;
+    longint t0;
+    t0 = bnh_log::cycle;
+    exp_timeouts = '{-1, -1};
+    burst_max = (env.buf_bytes >= 2 * 1024 * 1024) ? 1024 * 1024 : env.buf_bytes / 4;
+    frag = 1024;
+    lifetime_us = 500;
+    if (first_part) begin
+      reset_all();
+      configure_both(fec_mode);
+    end else begin
+      link_stable = 0;
+      quiet_both();
+    end
+    for (int s = 0; s < 2; s++) begin
+      bit [31:0] fec_reg;
+      env.apb[s].read(REG_FEC, fec_reg);
+      env.apb[s].write(REG_FEC, harq ? fec_reg | FEC_HARQ_BIT : fec_reg & ~FEC_HARQ_BIT);
+    end
+    link_up_both();
+    for (int s = 0; s < 2; s++) begin
+      env.apb[s].read(REG_STATUS, status);
+      expect_true(status[STATUS_HARQ_BIT] == harq, $sformatf("side %0d STATUS.HARQ", s),
+                  $sformatf("%0d after link-up", harq), $sformatf("%0d", status[STATUS_HARQ_BIT]));
+    end
+    stats_both();
+    for (int s = 0; s < 2; s++) harq_cnt_from[s] = env.apb[s].cnt;
+
+    from = env.ch.bursts[SIDE_A];
+    env.ch.reseed_errors(bnh_log::seed);
+    env.ch.set_ber(ber_value);
+    egress_ready(100);
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    env.arq[SIDE_A].stream_check = 0;
+    fork
+      mark_lossy();
+    join_none
+
+    // A's bursts with fragments of this part
+    wait_data_bursts(SIDE_A, int'(env.bursts_with_frags[SIDE_A]) + HARQ_LAST_BURST + 1, 4000000);
+    for (int i = from; i < env.start_data[SIDE_A].size(); i++)
+      if (env.start_data[SIDE_A][i]) data_idx.push_back(i);
+    harq_bytes = 0;
+    harq_span = 0;
+    if (data_idx.size() > HARQ_LAST_BURST)
+      burst_window(data_idx[HARQ_FIRST_BURST-1], data_idx[HARQ_LAST_BURST], harq_bytes, harq_span);
+    $display("HARQ GOODPUT harq %0d fec %0d ber %0.1e bytes %0d cycles %0d gbps %0.2f bursts %0d to %0d",
+             harq, fec_mode, ber_value, harq_bytes, harq_span, gbps(harq_bytes, harq_span), HARQ_FIRST_BURST,
+             HARQ_LAST_BURST);
+    expect_true(harq_span > 0, "HARQ goodput window",
+                $sformatf("%0d bursts of A with fragments", HARQ_LAST_BURST + 1), "too few");
+
+    // Noisy traffic stops here; what is still held or unsent finishes on a clean channel
+    goodput_finish();
+    for (int s = 0; s < 2; s++) harq_cnt_to[s] = env.apb[s].cnt;
+    $display("HARQ COUNTERS harq %0d cw_failed %0d cw_kept %0d cw_not_kept %0d held %0d recovered %0d released %0d ir_sent %0d ir_accepted %0d ir_rejected %0d failed_again %0d resent %0d sent %0d",
+             harq, harq_delta(SIDE_B, CNT_CW_FAILED), harq_delta(SIDE_B, CNT_CW_KEPT),
+             harq_delta(SIDE_B, CNT_CW_NOT_KEPT), harq_delta(SIDE_B, CNT_FRAG_HELD),
+             harq_delta(SIDE_B, CNT_HELD_RECOVERED), harq_delta(SIDE_B, CNT_HELD_RELEASED),
+             harq_delta(SIDE_A, CNT_IR_SENT), harq_delta(SIDE_B, CNT_IR_ACCEPTED),
+             harq_delta(SIDE_B, CNT_IR_REJECTED), harq_delta(SIDE_B, CNT_CW_FAILED_AGAIN),
+             harq_delta(SIDE_A, CNT_FRAG_RESENT), harq_delta(SIDE_A, CNT_FRAG_SENT));
+    $display("HARQ CYCLES harq %0d from %0d to %0d cycles %0d", harq, t0, bnh_log::cycle, bnh_log::cycle - t0);
+  endtask
+
+  function void harq_default_build_only();
+    if (env.buf_bytes < 2 * 1024 * 1024)
+      bnh_log::error("HARQ measurement build", "the default build (2 MiB)",
+                     $sformatf("%0d bytes of buffer", env.buf_bytes));
+  endfunction
+
+  // RS(255,249) at BER 5e-4: HARQ at both ends must reach 105 Gbps over bursts 3 to 10. The same
+  // seed with HARQ off is printed beside it and not judged.
+  task t_harq_goodput_5e4();
+    real off_gbps;
+    real on_gbps;
+    real ber_value;
+    harq_default_build_only();
+    ber_value = ber_given ? ber : 5e-4;
+    harq_part(1, 0, ber_value, 1);
+    off_gbps = gbps(harq_bytes, harq_span);
+    harq_part(1, 1, ber_value, 0);
+    on_gbps = gbps(harq_bytes, harq_span);
+    $display("HARQ GOODPUT SUMMARY fec 1 ber %0.1e off_gbps %0.2f on_gbps %0.2f target_gbps 105.00", ber_value,
+             off_gbps, on_gbps);
+    expect_true(on_gbps >= 105.0, "HARQ goodput", "at least 105 Gbps with HARQ", $sformatf("%0.2f Gbps", on_gbps));
+  endtask
+
+  // RS(255,239) at BER 1e-3: the replay must recover at least 99 % of the failed codewords, HARQ
+  // must cut the fragments sent again to at most a tenth, and its goodput must not fall below
+  // HARQ off at the same seed
+  task t_harq_recovery_1e3();
+    real off_gbps;
+    real on_gbps;
+    real ber_value;
+    longint resent_off;
+    longint resent_on;
+    longint failed;
+    longint recovered;
+    real recovered_pct;
+    real resent_pct;
+    harq_default_build_only();
+    ber_value = ber_given ? ber : 1e-3;
+    harq_part(2, 0, ber_value, 1);
+    off_gbps = gbps(harq_bytes, harq_span);
+    resent_off = harq_delta(SIDE_A, CNT_FRAG_RESENT);
+    harq_part(2, 1, ber_value, 0);
+    on_gbps = gbps(harq_bytes, harq_span);
+    resent_on = harq_delta(SIDE_A, CNT_FRAG_RESENT);
+    failed = harq_delta(SIDE_B, CNT_CW_FAILED);
+    recovered = harq_delta(SIDE_B, CNT_CW_KEPT) - harq_delta(SIDE_B, CNT_CW_FAILED_AGAIN);
+    recovered_pct = failed > 0 ? 100.0 * real'(recovered) / real'(failed) : 0.0;
+    resent_pct = resent_off > 0 ? 100.0 * real'(resent_on) / real'(resent_off) : 0.0;
+    $display("HARQ RECOVERY fec 2 ber %0.1e cw_failed %0d cw_recovered %0d recovered_pct %0.2f resent_off %0d resent_on %0d resent_pct %0.2f off_gbps %0.2f on_gbps %0.2f",
+             ber_value, failed, recovered, recovered_pct, resent_off, resent_on, resent_pct, off_gbps, on_gbps);
+
+    // A run without a failed codeword measures nothing, so it fails
+    expect_true(failed > 0, "HARQ recovery", "failed codewords to recover", "none");
+    expect_true(recovered_pct >= 99.0, "HARQ recovery", "at least 99 % of failed codewords recovered",
+                $sformatf("%0d of %0d", recovered, failed));
+    expect_true(resent_off > 0, "HARQ resends", "fragments sent again with HARQ off", "none");
+    expect_true(10 * resent_on <= resent_off, "HARQ resends", $sformatf("at most 10 %% of %0d", resent_off),
+                $sformatf("%0d", resent_on));
+    expect_true(on_gbps > 0.0 && on_gbps >= off_gbps, "HARQ goodput",
+                $sformatf("at least %0.2f Gbps as with HARQ off", off_gbps), $sformatf("%0.2f Gbps", on_gbps));
+  endtask
+
+  // Tests of this group, dispatched by name
+  task run_harq_perf(output bit found);
+    found = 1;
+    case (name)
+      "harq_goodput_5e4": t_harq_goodput_5e4();
+      "harq_recovery_1e3": t_harq_recovery_1e3();
+      default: found = 0;
+    endcase
+  endtask
