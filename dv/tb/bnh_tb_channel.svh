@@ -8,7 +8,9 @@ typedef class bnh_beat_hook;
 class bnh_burst_act;
   bit drop;  // lost whole, as if never heard
   bit quiet;  // no random errors, drops or header failures
+  bit ack_crc;  // last byte of the ACK section's CRC inverted
   bit req_crc;  // last byte of the request section's CRC inverted
+  int spoil_offsets[$];  // region bytes inverted
   int ir_entries[$];  // IR entries to spoil
   int ir_half = -1;  // code block of each spoilt entry, -1 a random one
   int kill_offset = -1;  // region offset whose IRS block loses every codeword, -1 none
@@ -45,6 +47,7 @@ class bnh_burst_rec;
 
   // Directed actions taken on this burst
   bit quiet;
+  bit ack_spoiled;  // ACK section's CRC spoilt as sent
   bit req_spoiled;  // request section's CRC spoilt as sent
   int ir_spoiled[$];  // IR entries spoilt as sent
   int ir_spoiled_half[$];  // code block of each, 0 or 1
@@ -530,43 +533,52 @@ class bnh_channel;
     end
   endfunction
 
+  // Four flips in one Golay word of a code block, which the word's decoder always rejects
+  function bit [255:0] golay_flips(int word);
+    bit used[24];
+    int placed;
+    golay_flips = '0;
+    foreach (used[j]) used[j] = 0;
+    placed = 0;
+    while (placed < 4) begin
+      int j;
+      j = $urandom_range(23);
+      if (!used[j]) begin
+        used[j] = 1;
+        golay_flips[10*j+word] = 1'b1;
+        placed++;
+      end
+    end
+  endfunction
+
   // Plans the burst's action from its clean header
   function void plan_act(int s, bnh_burst_rec r, burst_hdr_t h, bnh_burst_act a);
     int mode;
     int sections;
     mode = int'(h.mode);
     sections = int'(h.ack_len) + int'(h.req_len);
+    if (a.ack_crc && h.ack_len >= 4) begin
+      spoil_as_sent(s, mode, int'(h.ack_len) - 1, 8'hFF);
+      r.ack_spoiled = 1;
+    end
     if (a.req_crc && h.req_len >= 4) begin
       spoil_as_sent(s, mode, sections - 1, 8'hFF);
       r.req_spoiled = 1;
     end
 
-    // Four flips in one Golay word of one code block of the entry, which the word's decoder always
-    // rejects
+    foreach (a.spoil_offsets[n]) spoil_as_sent(s, mode, a.spoil_offsets[n], 8'hFF);
+
     foreach (a.ir_entries[n]) begin
       int half;
       int word;
       int base;
-      bit used[24];
-      int placed;
-      bit [7:0] flips[32];
+      bit [255:0] flips;
       if (a.ir_entries[n] < 0 || a.ir_entries[n] >= int'(h.ir_count)) continue;
       half = a.ir_half >= 0 ? a.ir_half : int'($urandom_range(1));
       word = $urandom_range(9);
       base = sections + IR_ENTRY_BYTES * a.ir_entries[n] + CODE_BLOCK_BYTES * half;
-      foreach (used[j]) used[j] = 0;
-      foreach (flips[i]) flips[i] = 0;
-      placed = 0;
-      while (placed < 4) begin
-        int j;
-        j = $urandom_range(23);
-        if (!used[j]) begin
-          used[j] = 1;
-          flips[(10*j+word)/8][(10*j+word)%8] ^= 1'b1;
-          placed++;
-        end
-      end
-      for (int i = 0; i < 32; i++) if (flips[i] != 0) spoil_as_sent(s, mode, base + i, flips[i]);
+      flips = golay_flips(word);
+      for (int i = 0; i < 32; i++) if (flips[8*i+:8] != 0) spoil_as_sent(s, mode, base + i, flips[8*i+:8]);
       r.ir_spoiled.push_back(a.ir_entries[n]);
       r.ir_spoiled_half.push_back(half);
       r.ir_spoiled_word.push_back(word);

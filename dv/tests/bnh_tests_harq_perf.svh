@@ -150,12 +150,78 @@
                 $sformatf("at least %0.2f Gbps as with HARQ off", off_gbps), $sformatf("%0.2f Gbps", on_gbps));
   endtask
 
+  // CHANNEL ACTIONS FOR HARQ
+
+  // Counters of B over one armed action on A's next DATA burst, read once A has started the burst
+  // after B's answer. Every other burst is clean, so the deltas are the action's alone.
+  task harq_channel_step(bnh_burst_act a, string what, int cw_failed, int cw_corrected, int symbols,
+                         int ack_failed);
+    longint cnt_before[NUM_CNT];
+    longint cnt_after[NUM_CNT];
+    int ids[4];
+    int want[4];
+    ids = '{CNT_CW_FAILED, CNT_CW_CORRECTED, CNT_SYM_CORRECTED, CNT_ACK_FAIL};
+    want = '{cw_failed, cw_corrected, symbols, ack_failed};
+    a.need_data = 1;
+    env.apb[SIDE_B].bnh_stats();
+    cnt_before = env.apb[SIDE_B].cnt;
+    env.ch.arm(SIDE_A, a);
+    while (env.ch.armed[SIDE_A].size() != 0 && !env.stop_requested) cycles(10);
+    wait_burst_start(SIDE_B);
+    wait_burst_start(SIDE_A);
+    env.apb[SIDE_B].bnh_stats();
+    cnt_after = env.apb[SIDE_B].cnt;
+    foreach (ids[i])
+      expect_true(cnt_after[ids[i]] - cnt_before[ids[i]] == want[i], $sformatf("channel %s counter %0d", what, ids[i]),
+                  $sformatf("%0d more", want[i]), $sformatf("%0d more", cnt_after[ids[i]] - cnt_before[ids[i]]));
+  endtask
+
+  // The channel's actions that need no HARQ, on a clean RS(255,239) link: a block's codewords all
+  // killed at t+1 symbol errors and all corrected at t, and an ACK CRC spoilt as sent, which the
+  // decoder must pass on untouched. The killed block is the first, so the ACK section in it fails
+  // too. The flips put in an IR entry are checked against the code.
+  task t_harq_channel();
+    bnh_burst_act a;
+    int t;
+    t = bnh_codec::mode_t_int(2);
+    burst_max = 16 * 1024;
+    bring_up(2);
+    egress_ready(100);
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    wait_data_bursts(SIDE_A, 2, 400000);
+
+    a = new();
+    a.kill_offset = 600;
+    harq_channel_step(a, "kill", env.irs_depth, 0, 0, 1);
+    a = new();
+    a.kill_offset = 600;
+    a.kill_syms = t;
+    harq_channel_step(a, "kill at t", 0, env.irs_depth, env.irs_depth * t, 0);
+    a = new();
+    a.ack_crc = 1;
+    harq_channel_step(a, "ACK CRC", 0, 0, 0, 1);
+
+    for (int n = 0; n < 50; n++) begin
+      bit [255:0] flips;
+      int word;
+      word = $urandom_range(9);
+      flips = env.ch.golay_flips(word);
+      expect_true($countones(flips) == 4 && bnh_codec::hdr_worst_word_errors('0, flips) == 4,
+                  "channel IR flips", $sformatf("four flips in word %0d", word),
+                  $sformatf("%0d flips, worst word %0d", $countones(flips), bnh_codec::hdr_worst_word_errors('0, flips)));
+    end
+    stop_traffic();
+    drain();
+    check_counters();
+  endtask
+
   // Tests of this group, dispatched by name
   task run_harq_perf(output bit found);
     found = 1;
     case (name)
       "harq_goodput_5e4": t_harq_goodput_5e4();
       "harq_recovery_1e3": t_harq_recovery_1e3();
+      "harq_channel": t_harq_channel();
       default: found = 0;
     endcase
   endtask
