@@ -3,7 +3,7 @@ typedef class bnh_beat_hook;
 // DIRECTED ACTIONS ON ONE BURST
 // Set through bnh_channel::act for a burst by its index among the bursts its side has sent, or
 // armed with bnh_channel::arm for the next burst of a side that carries what the action needs.
-// Spoilt request CRCs and IR entries are changed as if sent so: under FEC the parity of every lane
+// Spoilt CRCs, IR entries and region bytes are changed as sent: under FEC the parity of every lane
 // codeword touched is brought up to date, so the peer's decoder passes the change on.
 class bnh_burst_act;
   bit drop;  // lost whole, as if never heard
