@@ -16,7 +16,7 @@
   endfunction
 
   // One part of a measurement in the goodput configuration of the release targets, with HARQ
-  // offered at both ends or at neither. The first part resets both ends; a later part takes the
+  // offered at both ends or at neither. The first part resets both ends. A later part takes the
   // link down once the traffic of the part before has drained, and brings it up again, because
   // FEC.HARQ takes effect at link-up. Both parts restart the channel's own error sequences from the
   // test's seed, so they see the same error gaps.
@@ -75,7 +75,7 @@
     expect_true(harq_span > 0, "HARQ goodput window",
                 $sformatf("%0d bursts of A with fragments", HARQ_LAST_BURST + 1), "too few");
 
-    // Noisy traffic stops here; what is still held or unsent finishes on a clean channel
+    // Noisy traffic stops here, and what is still held or unsent finishes on a clean channel
     goodput_finish();
     for (int s = 0; s < 2; s++) harq_cnt_to[s] = env.apb[s].cnt;
     $display("HARQ COUNTERS harq %0d cw_failed %0d cw_kept %0d cw_not_kept %0d held %0d recovered %0d released %0d ir_sent %0d ir_accepted %0d ir_rejected %0d failed_again %0d resent %0d sent %0d",
