@@ -1,0 +1,822 @@
+// Request section of the HARQ receiver: kept blocks under held fragments and held seq ranges.
+module bnh_harq_rx_req
+  import bnh_pkg::*;
+#(
+    parameter int unsigned BUF_BYTES = BUF_BYTES_MAX,
+    parameter int unsigned IRS_DEPTH = IRS_DEPTH_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Link
+    input logic bst_all_harq,
+    input logic bst_all_linkdown,
+
+    // Bursts heard, kept codewords and held fragments
+    input logic       hrx_hqr_start,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input burst_hdr_t hrx_hqr_hdr,         // burst_num and mode only
+    input logic       dec_hqr_valid,
+    input keep_cw_t   dec_hqr_cw,          // block and lane only
+    input logic       rxc_hqr_hold_valid,
+    input hold_rec_t  rxc_hqr_hold,        // offset and length only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       req_held_busy,
+
+    // Burst verdicts final
+    input logic             rxc_hqr_ack_done,
+    input logic [SEQ_W-1:0] rxc_hqr_ack_base,
+    input logic [SEQ_W-1:0] rxc_hqr_ack_end,
+
+    // Held bitmap
+    output logic        hqr_rxc_held_rd_en,
+    output logic [ 7:0] hqr_rxc_held_rd_addr,
+    input  logic        rxc_hqr_held_rd_gnt,
+    input  logic [63:0] rxc_hqr_held_rd_data,
+
+    // Our request section
+    output logic              hqr_bst_req_valid,
+    output logic [      15:0] hqr_bst_req_len,
+    input  logic              bst_hqr_req_rd_en,
+    input  logic [       6:0] bst_hqr_req_rd_addr,
+    output logic [BEAT_W-1:0] hqr_bst_req_rd_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              bst_hqr_req_taken     // watched by the checker
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
+  localparam int unsigned HARQ_KEEP = BUF_BYTES / HARQ_KEEP_BYTES;
+  localparam int unsigned HARQ_HELD = 2 * HARQ_KEEP;
+  localparam int unsigned BEAT_WORDS = BEAT_BYTES / 4;
+  localparam int unsigned HEAD_WORDS = REQ_HEAD_BYTES / 4;
+  localparam int unsigned SEC_WORDS = HEAD_WORDS + HARQ_KEEP + HARQ_HELD + 1;
+  localparam int unsigned SEC_BEATS = (SEC_WORDS + BEAT_WORDS - 1) / BEAT_WORDS;
+  localparam int unsigned SEC_AW = (SEC_BEATS > 1) ? $clog2(SEC_BEATS) : 1;
+  localparam int unsigned WORD_W = $clog2(SEC_BEATS * BEAT_WORDS + 1);
+  localparam int unsigned RANGE_CNT_W = $clog2(HARQ_HELD + 1);
+  localparam int unsigned ENTRY_CNT_W = 11;  // block and range entries, up to 1536
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned OFF_W = BYTE_CNT_W + 1;
+  localparam int unsigned RECIP_SHIFT = OFF_W + IRS_BLK_W;
+  localparam int unsigned RECIP_W = 25;
+  localparam int unsigned RECIP_LO_W = 13;
+
+  // BLOCK DIVISION
+  // block = offset / (IRS_DEPTH * k) by a reciprocal rounded up, exact for every offset below
+  // 2^OFF_W at the three modes and both depths
+  function automatic logic [RECIP_W-1:0] recip(int unsigned k);
+    logic [63:0] num;
+    logic [63:0] den;
+    num = 64'd1 << RECIP_SHIFT;
+    den = 64'(IRS_DEPTH * k);
+    return RECIP_W'((num + den - 64'd1) / den);
+  endfunction
+
+  localparam logic [RECIP_W-1:0] RECIP_249 = recip(249);
+  localparam logic [RECIP_W-1:0] RECIP_239 = recip(239);
+  localparam logic [RECIP_W-1:0] RECIP_223 = recip(223);
+
+  // CRC FIX-UP
+  // The section's CRC is run with R = 0 in the head while the entries are written, and R's share
+  // is added at the end: R's two bytes run from a zero register, then advanced over the 2 + 4m
+  // bytes after them (m = B + R) by the matrices of 4 * 2^j zero bytes.
+  localparam int unsigned CRC_W = 32;
+  localparam int unsigned ADV_STEPS = ENTRY_CNT_W;
+  localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB88320;
+
+  typedef logic [CRC_W-1:0][CRC_W-1:0] crc_cols_t;  // column i is the image of bit i
+  typedef logic [15:0][CRC_W-1:0] feed_cols_t;
+  typedef crc_cols_t [ADV_STEPS-1:0] adv_cols_t;
+
+  function automatic logic [CRC_W-1:0] crc_shift(logic [CRC_W-1:0] state, int unsigned bits);
+    logic [CRC_W-1:0] s;
+    s = state;
+    for (int unsigned b = 0; b < bits; b++) begin
+      s = s[0] ? ((s >> 1) ^ CRC_POLY) : (s >> 1);
+    end
+    return s;
+  endfunction
+
+  function automatic logic [CRC_W-1:0] cols_apply(crc_cols_t cols, logic [CRC_W-1:0] v);
+    logic [CRC_W-1:0] r;
+    r = '0;
+    for (int i = 0; i < CRC_W; i++) begin
+      if (v[i]) begin
+        r = r ^ cols[i];
+      end
+    end
+    return r;
+  endfunction
+
+  function automatic adv_cols_t make_adv();
+    adv_cols_t adv;
+    for (int i = 0; i < CRC_W; i++) begin
+      adv[0][i] = crc_shift(CRC_W'(1) << i, 32);
+    end
+    for (int j = 1; j < ADV_STEPS; j++) begin
+      for (int i = 0; i < CRC_W; i++) begin
+        adv[j][i] = cols_apply(adv[j-1], adv[j-1][i]);
+      end
+    end
+    return adv;
+  endfunction
+
+  // Bit t of R enters the register at bit 0 before step t of 16, then 16 zero steps follow
+  function automatic feed_cols_t make_feed();
+    feed_cols_t feed;
+    for (int t = 0; t < 16; t++) begin
+      feed[t] = crc_shift(CRC_W'(1), 32 - t);
+    end
+    return feed;
+  endfunction
+
+  localparam adv_cols_t ADV = make_adv();
+  localparam feed_cols_t FEED = make_feed();
+
+  // Rows of FEED for the parallel form of the first step
+  typedef logic [CRC_W-1:0][15:0] feed_rows_t;
+
+  function automatic feed_rows_t make_feed_rows();
+    feed_rows_t rows;
+    for (int i = 0; i < CRC_W; i++) begin
+      for (int t = 0; t < 16; t++) begin
+        rows[i][t] = FEED[t][i];
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam feed_rows_t FEED_ROWS = make_feed_rows();
+
+  // ORDER OF BURSTS
+  // Each burst heard with a region takes a bank, unless both are waiting for their build; the
+  // codewords kept go to the newest burst, held fragments and the next ack_done to the oldest
+  typedef struct packed {
+    logic                   has_bank;
+    logic                   bank;
+    fec_mode_e              mode;
+    logic [BURST_NUM_W-1:0] burst_num;
+  } order_t;
+
+  typedef struct packed {
+    logic                   harq;
+    logic                   has_bank;
+    logic                   bank;
+    logic [BURST_NUM_W-1:0] burst_num;
+    logic [SEQ_W-1:0]       base;
+    logic [SEQ_W-1:0]       end_seq;
+  } build_req_t;
+
+  logic   [BANKS-1:0] bank_open_q;  // started, ack_done not yet
+  logic   [BANKS-1:0] bank_queued_q;  // ack_done seen, section not yet built
+  logic   [BANKS-1:0] bank_free;
+  logic   [BANKS-1:0] bank_clear;
+  logic   [BANKS-1:0] bank_done;
+  logic               alloc_ok;
+  logic               alloc_bank;
+  logic               fill_valid_q;
+  logic               fill_bank_q;
+  logic               sec_valid_q;
+  logic               sec_bank_q;
+  logic               linkdown;
+  order_t             order_push;
+  order_t             order_head;
+  logic               order_valid;
+  logic               order_pop;
+  logic               build_end;
+  logic               begin_build;
+  logic               build_ok;
+  logic               build_bank;
+  logic               build_has_bank_q;
+  logic               build_bank_q;
+
+  assign linkdown = bst_all_linkdown;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_free[b] = !bank_open_q[b] && !bank_queued_q[b];
+    end
+  end
+
+  // A free bank without the section on offer is taken first
+  assign alloc_ok = hrx_hqr_start && bst_all_harq && !linkdown && (|bank_free);
+  always_comb begin
+    if (bank_free[0] && bank_free[1]) begin
+      alloc_bank = sec_valid_q && !sec_bank_q;
+    end else begin
+      alloc_bank = !bank_free[0];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_clear[b] = linkdown || (alloc_ok && (alloc_bank == 1'(b)));
+    end
+  end
+
+  assign order_push.has_bank  = alloc_ok;
+  assign order_push.bank      = alloc_bank;
+  assign order_push.mode      = hrx_hqr_hdr.mode;
+  assign order_push.burst_num = hrx_hqr_hdr.burst_num;
+  assign order_pop            = rxc_hqr_ack_done && order_valid;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       order_ready;  // four bursts never wait at once
+  logic [2:0] order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bnh_fifo #(
+      .WIDTH($bits(order_t)),
+      .DEPTH(4)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (linkdown),
+      .push      (hrx_hqr_start),
+      .push_data (order_push),
+      .push_ready(order_ready),
+      .pop       (order_pop),
+      .pop_data  (order_head),
+      .pop_valid (order_valid),
+      .count     (order_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_open_q   <= '0;
+      bank_queued_q <= '0;
+      fill_valid_q  <= 1'b0;
+      fill_bank_q   <= 1'b0;
+    end else if (linkdown) begin
+      bank_open_q   <= '0;
+      bank_queued_q <= '0;
+      fill_valid_q  <= 1'b0;
+      fill_bank_q   <= 1'b0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (alloc_ok && (alloc_bank == 1'(b))) begin
+          bank_open_q[b] <= 1'b1;
+        end else if (order_pop && order_head.has_bank && (order_head.bank == 1'(b))) begin
+          bank_open_q[b] <= 1'b0;
+        end
+        if (order_pop && order_head.has_bank && (order_head.bank == 1'(b))) begin
+          bank_queued_q[b] <= 1'b1;
+        end else if (begin_build && build_ok && (build_bank == 1'(b))) begin
+          bank_queued_q[b] <= 1'b1;
+        end else if (build_end && build_has_bank_q && (build_bank_q == 1'(b))) begin
+          bank_queued_q[b] <= 1'b0;
+        end
+      end
+      if (hrx_hqr_start) begin
+        fill_valid_q <= alloc_ok;
+        fill_bank_q  <= alloc_bank;
+      end
+    end
+  end
+
+  // HELD SPANS
+  // A held fragment covers its payload, the padding and the CRC field after it
+  logic                                     d0_valid_q;
+  logic                                     d0_bank_q;
+  fec_mode_e                                d0_mode_q;
+  logic      [                   OFF_W-1:0] d0_first_q;
+  logic      [                   OFF_W-1:0] d0_last_q;
+  logic                                     d1_valid_q;
+  logic                                     d1_bank_q;
+  logic      [        OFF_W+RECIP_LO_W-1:0] d1_first_lo_q;
+  logic      [        OFF_W+RECIP_LO_W-1:0] d1_last_lo_q;
+  logic      [OFF_W+RECIP_W-RECIP_LO_W-1:0] d1_first_hi_q;
+  logic      [OFF_W+RECIP_W-RECIP_LO_W-1:0] d1_last_hi_q;
+  logic      [                 RECIP_W-1:0] d0_recip;
+  logic                                     d2_valid_q;
+  logic                                     d2_bank_q;
+  logic      [               IRS_BLK_W-1:0] d2_first_q;
+  logic      [               IRS_BLK_W-1:0] d2_last_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits below RECIP_SHIFT are the fraction
+  logic      [           OFF_W+RECIP_W-1:0] first_prod;
+  logic      [           OFF_W+RECIP_W-1:0] last_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    case (d0_mode_q)
+      MODE_RS249: d0_recip = RECIP_249;
+      MODE_RS239: d0_recip = RECIP_239;
+      default:    d0_recip = RECIP_223;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d0_valid_q <= 1'b0;
+      d1_valid_q <= 1'b0;
+      d2_valid_q <= 1'b0;
+    end else begin
+      d0_valid_q <= rxc_hqr_hold_valid && bst_all_harq && !linkdown && order_valid &&
+                    order_head.has_bank && (order_head.mode != MODE_OFF);
+      d1_valid_q <= d0_valid_q && !linkdown;
+      d2_valid_q <= d1_valid_q && !linkdown;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    d0_bank_q <= order_head.bank;
+    d0_mode_q <= order_head.mode;
+    d0_first_q <= OFF_W'(rxc_hqr_hold.offset);
+    d0_last_q     <= OFF_W'(rxc_hqr_hold.offset) +
+                     OFF_W'({rxc_hqr_hold.len_m1[LEN_W-1:2], 2'b00}) + OFF_W'(7);
+    d1_bank_q <= d0_bank_q;
+    d1_first_lo_q <= d0_first_q * d0_recip[RECIP_LO_W-1:0];
+    d1_last_lo_q <= d0_last_q * d0_recip[RECIP_LO_W-1:0];
+    d1_first_hi_q <= d0_first_q * d0_recip[RECIP_W-1:RECIP_LO_W];
+    d1_last_hi_q <= d0_last_q * d0_recip[RECIP_W-1:RECIP_LO_W];
+    d2_bank_q <= d1_bank_q;
+    d2_first_q <= first_prod[RECIP_SHIFT+:IRS_BLK_W];
+    d2_last_q <= last_prod[RECIP_SHIFT+:IRS_BLK_W];
+  end
+
+  assign first_prod = ((OFF_W + RECIP_W)'(d1_first_hi_q) << RECIP_LO_W) +
+                      (OFF_W + RECIP_W)'(d1_first_lo_q);
+  assign last_prod  = ((OFF_W + RECIP_W)'(d1_last_hi_q) << RECIP_LO_W) +
+                      (OFF_W + RECIP_W)'(d1_last_lo_q);
+
+  // BANKS
+  logic [BANKS-1:0][KEEP_CNT_W-1:0]       bank_blocks;
+  logic [BANKS-1:0][BEAT_WORDS-1:0][31:0] bank_acc;
+  logic [BANKS-1:0][    WORD_W-1:0]       bank_word_pos;
+  logic [BANKS-1:0]                       bank_wr_en;
+  logic [BANKS-1:0][    SEC_AW-1:0]       bank_wr_addr;
+  logic [BANKS-1:0][    BEAT_W-1:0]       bank_wr_data;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    bnh_harq_rx_req_bank #(
+        .IRS_DEPTH(IRS_DEPTH),
+        .HARQ_KEEP(HARQ_KEEP),
+        .WORD_W   (WORD_W),
+        .SEC_AW   (SEC_AW)
+    ) u_bank (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(bank_clear[b]),
+        .offer_valid(dec_hqr_valid && bst_all_harq && fill_valid_q && (fill_bank_q == 1'(b)) &&
+                     !linkdown),
+        .offer_block(dec_hqr_cw.block),
+        .offer_lane(dec_hqr_cw.lane),
+        .span_valid(d2_valid_q && (d2_bank_q == 1'(b)) && !linkdown),
+        .span_first(d2_first_q),
+        .span_last(d2_last_q),
+        .finish(order_pop && order_head.has_bank && (order_head.bank == 1'(b))),
+        .done(bank_done[b]),
+        .blocks(bank_blocks[b]),
+        .acc(bank_acc[b]),
+        .word_pos(bank_word_pos[b]),
+        .wr_en(bank_wr_en[b]),
+        .wr_addr(bank_wr_addr[b]),
+        .wr_data(bank_wr_data[b])
+    );
+  end
+
+  // BUILD REQUESTS
+  build_req_t req_push;
+  build_req_t req_head;
+  logic       req_valid;
+  logic       req_pop;
+
+  assign req_push.harq      = bst_all_harq;
+  assign req_push.has_bank  = order_valid && order_head.has_bank;
+  assign req_push.bank      = order_head.bank;
+  assign req_push.burst_num = order_valid ? order_head.burst_num : '0;
+  assign req_push.base      = rxc_hqr_ack_base;
+  assign req_push.end_seq   = rxc_hqr_ack_end;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       req_ready;  // a build outlasting two bursts is a wrong stream
+  logic [1:0] req_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bnh_fifo #(
+      .WIDTH($bits(build_req_t)),
+      .DEPTH(2)
+  ) u_requests (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (linkdown),
+      .push      (rxc_hqr_ack_done),
+      .push_data (req_push),
+      .push_ready(req_ready),
+      .pop       (req_pop),
+      .pop_data  (req_head),
+      .pop_valid (req_valid),
+      .count     (req_count)
+  );
+
+  // BUILD PHASES
+  typedef enum logic [2:0] {
+    PH_IDLE  = 3'd0,
+    PH_SCAN  = 3'd1,
+    PH_FLUSH = 3'd2,
+    PH_CRC   = 3'd3,
+    PH_EMPTY = 3'd4
+  } phase_e;
+
+  phase_e                         phase_q;
+  logic                           bank_ready;
+  logic                           spare_ok;
+  logic                           spare_bank;
+  logic                           scan_valid;
+  logic   [            4:0]       scan_count;
+  logic   [ BEAT_WORDS-1:0][31:0] scan_words;
+  logic                           scan_last;
+  logic   [     WORD_W-1:0]       pos_q;  // next free word
+  logic   [ BEAT_WORDS-1:0][31:0] acc_q;
+  logic   [RANGE_CNT_W-1:0]       ranges_q;
+  logic   [ KEEP_CNT_W-1:0]       blocks_q;
+  logic   [BURST_NUM_W-1:0]       burst_num_q;
+  logic                           final_q;  // every word is in the RAM
+  logic                           crc_done_q;
+  logic                           fix_done_q;
+  logic                           build_wr_en;
+  logic   [     SEC_AW-1:0]       build_wr_addr;
+  logic   [     BEAT_W-1:0]       build_wr_data;
+
+  // A burst without a bank of its own is built in a free one, or sent empty when none is free
+  assign bank_ready = !req_head.has_bank || bank_done[req_head.bank];
+  assign begin_build = req_valid && (phase_q == PH_IDLE) && !linkdown &&
+                       (!req_head.harq || (!req_held_busy && bank_ready));
+  assign spare_ok = |bank_free;
+  assign spare_bank = !bank_free[0];
+  assign build_ok = req_head.harq && (req_head.has_bank || spare_ok);
+  assign build_bank = req_head.has_bank ? req_head.bank : spare_bank;
+  assign req_pop = begin_build;
+  assign build_end = ((phase_q == PH_CRC) && crc_done_q && fix_done_q) || (phase_q == PH_EMPTY);
+
+  bnh_harq_rx_req_scan #(
+      .WINDOW(WINDOW)
+  ) u_scan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .abort       (linkdown),
+      .start       (begin_build && build_ok),
+      .base        (req_head.base),
+      .end_seq     (req_head.end_seq),
+      .held_rd_en  (hqr_rxc_held_rd_en),
+      .held_rd_addr(hqr_rxc_held_rd_addr),
+      .held_rd_gnt (rxc_hqr_held_rd_gnt),
+      .held_rd_data(rxc_hqr_held_rd_data),
+      .out_valid   (scan_valid),
+      .out_count   (scan_count),
+      .out_words   (scan_words),
+      .out_last    (scan_last)
+  );
+
+  // RANGE ENTRIES AFTER THE BLOCK ENTRIES
+  // The count is held to the HARQ_HELD records that can be held, which keeps the section in
+  // its RAM; the bound checker reports a cut
+  logic [             4:0]       take;
+  logic [   RANGE_CNT_W:0]       room;
+  logic [2*BEAT_WORDS-1:0][31:0] win;
+  logic                          win_full;
+  logic [             4:0]       fill_end;
+
+  assign room = (RANGE_CNT_W + 1)'(HARQ_HELD) - (RANGE_CNT_W + 1)'(ranges_q);
+  assign take = ((RANGE_CNT_W + 1)'(scan_count) > room) ? 5'(room) : scan_count;
+  assign fill_end = 5'(pos_q[3:0]) + take;
+  assign win_full = (phase_q == PH_SCAN) && scan_valid && (fill_end >= 5'(BEAT_WORDS));
+
+  always_comb begin
+    win = {{BEAT_WORDS{32'd0}}, acc_q};
+    for (int i = 0; i < BEAT_WORDS; i++) begin
+      if (32'(i) < 32'(take)) begin
+        win[5'(pos_q[3:0])+5'(i)] = scan_words[i];
+      end
+    end
+  end
+
+  always_comb begin
+    build_wr_en   = 1'b0;
+    build_wr_addr = SEC_AW'(pos_q[WORD_W-1:4]);
+    build_wr_data = BEAT_W'(win[BEAT_WORDS-1:0]);
+    if (win_full) begin
+      build_wr_en = 1'b1;
+    end else if ((phase_q == PH_FLUSH) && (pos_q[3:0] != '0)) begin
+      build_wr_en   = 1'b1;
+      build_wr_data = BEAT_W'(acc_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q          <= PH_IDLE;
+      pos_q            <= WORD_W'(HEAD_WORDS);
+      acc_q            <= '0;
+      ranges_q         <= '0;
+      blocks_q         <= '0;
+      burst_num_q      <= '0;
+      final_q          <= 1'b0;
+      build_has_bank_q <= 1'b0;
+      build_bank_q     <= 1'b0;
+    end else if (linkdown) begin
+      phase_q          <= PH_IDLE;
+      pos_q            <= WORD_W'(HEAD_WORDS);
+      acc_q            <= '0;
+      ranges_q         <= '0;
+      blocks_q         <= '0;
+      final_q          <= 1'b0;
+      build_has_bank_q <= 1'b0;
+    end else begin
+      if (begin_build) begin
+        phase_q          <= build_ok ? PH_SCAN : PH_EMPTY;
+        build_has_bank_q <= build_ok;
+        build_bank_q     <= build_bank;
+        burst_num_q      <= req_head.burst_num;
+        ranges_q         <= '0;
+        final_q          <= 1'b0;
+        if (req_head.has_bank) begin
+          pos_q    <= bank_word_pos[req_head.bank];
+          acc_q    <= bank_acc[req_head.bank];
+          blocks_q <= bank_blocks[req_head.bank];
+        end else begin
+          pos_q    <= WORD_W'(HEAD_WORDS);
+          acc_q    <= '0;
+          blocks_q <= '0;
+        end
+      end else begin
+        case (phase_q)
+          PH_SCAN: begin
+            if (scan_valid) begin
+              pos_q    <= pos_q + WORD_W'(take);
+              ranges_q <= ranges_q + RANGE_CNT_W'(take);
+              acc_q    <= win_full ? win[2*BEAT_WORDS-1:BEAT_WORDS] : win[BEAT_WORDS-1:0];
+              if (scan_last) begin
+                phase_q <= PH_FLUSH;
+              end
+            end
+          end
+          PH_FLUSH: begin
+            final_q <= 1'b1;
+            phase_q <= PH_CRC;
+          end
+          PH_CRC, PH_EMPTY: begin
+            if (build_end) begin
+              phase_q <= PH_IDLE;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // SECTION RAMS, ONE A BANK
+  logic [ BANKS-1:0]             ram_wr_en;
+  logic [ BANKS-1:0][SEC_AW-1:0] ram_wr_addr;
+  logic [ BANKS-1:0][BEAT_W-1:0] ram_wr_data;
+  logic [ BANKS-1:0]             ram_rd_en;
+  logic [ BANKS-1:0][SEC_AW-1:0] ram_rd_addr;
+  logic [ BANKS-1:0][BEAT_W-1:0] ram_rd_data;
+  logic                          crc_rd_en;
+  logic [SEC_AW-1:0]             crc_rd_beat_q;
+  logic                          sec_rd_en;
+
+  assign sec_rd_en = bst_hqr_req_rd_en && sec_valid_q;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_sec
+    logic build_here;
+
+    assign build_here = build_has_bank_q && (build_bank_q == 1'(b)) && (phase_q != PH_IDLE);
+
+    always_comb begin
+      if (build_here) begin
+        ram_wr_en[b]   = build_wr_en;
+        ram_wr_addr[b] = build_wr_addr;
+        ram_wr_data[b] = build_wr_data;
+      end else begin
+        ram_wr_en[b]   = bank_wr_en[b];
+        ram_wr_addr[b] = bank_wr_addr[b];
+        ram_wr_data[b] = bank_wr_data[b];
+      end
+      if (build_here && crc_rd_en) begin
+        ram_rd_en[b]   = 1'b1;
+        ram_rd_addr[b] = crc_rd_beat_q;
+      end else begin
+        ram_rd_en[b]   = sec_rd_en && (sec_bank_q == 1'(b));
+        ram_rd_addr[b] = SEC_AW'(bst_hqr_req_rd_addr);
+      end
+    end
+
+    bnh_ram_1r1w #(
+        .DEPTH(SEC_BEATS),
+        .WIDTH(BEAT_W)
+    ) u_sec (
+        .clk    (clk),
+        .wr_en  (ram_wr_en[b]),
+        .wr_addr(ram_wr_addr[b]),
+        .wr_data(ram_wr_data[b]),
+        .rd_en  (ram_rd_en[b]),
+        .rd_addr(ram_rd_addr[b]),
+        .rd_data(ram_rd_data[b])
+    );
+  end
+
+  // CRC OVER THE WRITTEN BEATS
+  // A beat is read once a later beat has been started, so that the last one is known when read
+  logic      [SEC_AW-1:0] written_beats;
+  logic      [SEC_AW-1:0] last_beat;
+  logic                   crc_in_q;
+  logic                   crc_in_first_q;
+  logic                   crc_in_last_q;
+  logic      [       6:0] crc_in_bytes_q;
+  logic                   crc_bank_q;
+  logic      [BEAT_W-1:0] crc_in_data;
+  logic                   crc_last_sent_q;
+  logic                   crc_out_valid;
+  logic      [ CRC_W-1:0] crc_out;
+  logic      [ CRC_W-1:0] crc_q;
+  req_head_t              head_zero_r;
+  logic      [WORD_W+1:0] sec_bytes;  // bytes before the CRC field
+
+  assign written_beats = SEC_AW'(pos_q[WORD_W-1:4]);
+  assign sec_bytes = {pos_q, 2'b00};
+  assign last_beat = SEC_AW'((pos_q - WORD_W'(1)) >> 4);
+  assign crc_rd_en     = build_has_bank_q && !crc_last_sent_q &&
+                         (((phase_q == PH_SCAN) || (phase_q == PH_FLUSH)) ?
+                          ((32'(crc_rd_beat_q) + 1) < 32'(written_beats)) :
+                          ((phase_q == PH_CRC) && (crc_rd_beat_q <= last_beat)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_rd_beat_q   <= '0;
+      crc_in_q        <= 1'b0;
+      crc_in_first_q  <= 1'b0;
+      crc_in_last_q   <= 1'b0;
+      crc_in_bytes_q  <= '0;
+      crc_last_sent_q <= 1'b0;
+      crc_done_q      <= 1'b0;
+    end else if (linkdown || begin_build) begin
+      crc_rd_beat_q   <= '0;
+      crc_in_q        <= 1'b0;
+      crc_in_first_q  <= 1'b0;
+      crc_in_last_q   <= 1'b0;
+      crc_in_bytes_q  <= '0;
+      crc_last_sent_q <= 1'b0;
+      crc_done_q      <= 1'b0;
+    end else begin
+      crc_in_q <= crc_rd_en;
+      crc_in_first_q <= crc_rd_beat_q == '0;
+      crc_in_last_q <= crc_rd_en && final_q && (crc_rd_beat_q == last_beat);
+      crc_in_bytes_q <= (final_q && (crc_rd_beat_q == last_beat)) ?
+                        7'(sec_bytes - (WORD_W + 2)'({crc_rd_beat_q, 6'b000000})) : 7'd64;
+      if (crc_rd_en) begin
+        crc_rd_beat_q <= crc_rd_beat_q + SEC_AW'(1);
+        if (final_q && (crc_rd_beat_q == last_beat)) begin
+          crc_last_sent_q <= 1'b1;
+        end
+      end
+      if (crc_out_valid) begin
+        crc_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    crc_bank_q <= build_bank_q;
+  end
+
+  always_comb begin
+    head_zero_r           = '0;
+    head_zero_r.burst_num = burst_num_q;
+    head_zero_r.blocks    = 16'(blocks_q);
+    crc_in_data           = ram_rd_data[crc_bank_q];
+    if (crc_in_first_q) begin
+      crc_in_data[63:0] = head_zero_r;
+    end
+  end
+
+  bnh_crc32 u_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (crc_in_q),
+      .in_first (crc_in_first_q),
+      .in_last  (crc_in_last_q),
+      .in_data  (crc_in_data),
+      .in_bytes (crc_in_bytes_q),
+      .out_valid(crc_out_valid),
+      .out_crc  (crc_out)
+  );
+
+  // R'S SHARE OF THE CRC
+  logic [              CRC_W-1:0] fix_q;
+  logic [        ENTRY_CNT_W-1:0] fix_m_q;
+  logic [$clog2(ADV_STEPS+1)-1:0] fix_step_q;
+  logic                           fix_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_q      <= '0;
+      fix_m_q    <= '0;
+      fix_step_q <= '0;
+      fix_run_q  <= 1'b0;
+      fix_done_q <= 1'b0;
+    end else if (linkdown || begin_build) begin
+      fix_run_q  <= 1'b0;
+      fix_done_q <= 1'b0;
+    end else if ((phase_q == PH_FLUSH) && !fix_run_q) begin
+      fix_run_q  <= 1'b1;
+      fix_step_q <= '0;
+      fix_m_q    <= ENTRY_CNT_W'(blocks_q) + ENTRY_CNT_W'(ranges_q);
+      for (int i = 0; i < CRC_W; i++) begin
+        fix_q[i] <= ^(FEED_ROWS[i] & 16'(ranges_q));
+      end
+    end else if (fix_run_q && !fix_done_q) begin
+      for (int j = 0; j < ADV_STEPS; j++) begin
+        if (fix_step_q == ($clog2(ADV_STEPS + 1))'(j)) begin
+          if (fix_m_q[j]) begin
+            fix_q <= cols_apply(ADV[j], fix_q);
+          end
+        end
+      end
+      fix_step_q <= fix_step_q + 1'b1;
+      if (fix_step_q == ($clog2(ADV_STEPS + 1))'(ADV_STEPS - 1)) begin
+        fix_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // SECTION ON OFFER
+  req_head_t              sec_head_q;
+  logic      [      15:0] sec_len_q;
+  logic      [WORD_W-1:0] sec_pos_q;  // word of the CRC field
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sec_valid_q <= 1'b0;
+      sec_bank_q  <= 1'b0;
+      sec_head_q  <= '0;
+      sec_len_q   <= '0;
+      sec_pos_q   <= '0;
+      crc_q       <= '0;
+    end else if (linkdown) begin
+      sec_valid_q <= 1'b0;
+      sec_len_q   <= '0;
+    end else begin
+      if (rxc_hqr_ack_done || (alloc_ok && (alloc_bank == sec_bank_q))) begin
+        sec_valid_q <= 1'b0;
+      end else if (build_end) begin
+        sec_valid_q          <= 1'b1;
+        sec_bank_q           <= build_bank_q;
+        sec_head_q           <= '0;
+        sec_head_q.burst_num <= burst_num_q;
+        sec_head_q.blocks    <= 16'(blocks_q);
+        sec_head_q.ranges    <= 16'(ranges_q);
+        sec_pos_q            <= pos_q;
+        crc_q                <= crc_out ^ fix_q;
+        if ((phase_q == PH_EMPTY) || ((blocks_q == '0) && (ranges_q == '0))) begin
+          sec_len_q <= '0;
+        end else begin
+          sec_len_q <= 16'({pos_q, 2'b00}) + 16'(CRC32_BYTES);
+        end
+      end
+    end
+  end
+
+  assign hqr_bst_req_valid = sec_valid_q;
+  assign hqr_bst_req_len   = sec_len_q;
+
+  // READS
+  logic              rd_q;
+  logic [       6:0] rd_addr_q;
+  logic [BEAT_W-1:0] rd_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_q      <= 1'b0;
+      rd_addr_q <= '0;
+    end else begin
+      rd_q      <= sec_rd_en && (sec_len_q != '0);
+      rd_addr_q <= bst_hqr_req_rd_addr;
+    end
+  end
+
+  always_comb begin
+    rd_beat = ram_rd_data[sec_bank_q];
+    if (rd_addr_q == '0) begin
+      rd_beat[63:0] = sec_head_q;
+    end
+    if (!rd_q || (32'(rd_addr_q) > 32'(sec_pos_q[WORD_W-1:4]))) begin
+      rd_beat = '0;
+    end else if (32'(rd_addr_q) == 32'(sec_pos_q[WORD_W-1:4])) begin
+      for (int w = 0; w < BEAT_WORDS; w++) begin
+        if (w == 32'(sec_pos_q[3:0])) begin
+          rd_beat[32*w+:32] = crc_q;
+        end else if (w > 32'(sec_pos_q[3:0])) begin
+          rd_beat[32*w+:32] = '0;
+        end
+      end
+    end
+  end
+
+  assign hqr_bst_req_rd_data = rd_beat;
+
+endmodule

@@ -1,0 +1,376 @@
+// Held bitmap scan of the request section: maximal runs of held seqs in [base, end), 16 a cycle.
+module bnh_harq_rx_req_scan
+  import bnh_pkg::*;
+#(
+    parameter int unsigned WINDOW = 8192
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic abort,  // link-down
+    input logic start,
+
+    input logic [SEQ_W-1:0] base,
+    input logic [SEQ_W-1:0] end_seq,
+
+    // Held bitmap, a read held until granted
+    output logic        held_rd_en,
+    output logic [ 7:0] held_rd_addr,
+    input  logic        held_rd_gnt,
+    input  logic [63:0] held_rd_data,
+
+    // Range entries in ascending order, up to 16 a cycle
+    output logic                          out_valid,
+    output logic [             4:0]       out_count,
+    output logic [BEAT_BYTES/4-1:0][31:0] out_words,
+    output logic                          out_last
+);
+
+  localparam int unsigned WORDS = WINDOW / 64;
+  localparam int unsigned WORD_AW = $clog2(WORDS);
+  localparam int unsigned WIN_W = $clog2(WINDOW);
+  localparam int unsigned CHUNK_W = WIN_W - 5;  // chunk index, 0 to WORDS
+  localparam int unsigned CQ_DEPTH = 4;
+  localparam int unsigned CQ_CNT_W = $clog2(CQ_DEPTH + 1);
+  localparam int unsigned SLOTS = BEAT_BYTES / 4;
+  localparam int unsigned RANK_W = 7;
+
+  // SNAPSHOT
+  logic               run_q;
+  logic [  SEQ_W-1:0] base_q;
+  logic [        5:0] tail_q;  // seqs in the last chunk, 0 for 64
+  logic [CHUNK_W-1:0] chunks_q;
+  logic [CHUNK_W-1:0] words_q;
+  logic [  SEQ_W-1:0] span;
+  logic               empty_q;
+
+  assign span = end_seq - base;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q    <= 1'b0;
+      base_q   <= '0;
+      tail_q   <= '0;
+      chunks_q <= '0;
+      words_q  <= '0;
+      empty_q  <= 1'b0;
+    end else begin
+      empty_q <= start && !abort && (span == '0);
+      if (abort) begin
+        run_q <= 1'b0;
+      end else if (start) begin
+        run_q    <= span != '0;
+        base_q   <= base;
+        tail_q   <= span[5:0];
+        chunks_q <= CHUNK_W'((span + 16'd63) >> 6);
+        words_q  <= CHUNK_W'((span + 16'(base[5:0]) + 16'd63) >> 6);
+      end else if (out_valid && out_last) begin
+        run_q <= 1'b0;
+      end
+    end
+  end
+
+  // READS
+  // A read that loses the bitmap port to the receive side is asked again in the next cycle
+  logic [ CHUNK_W-1:0] rd_step_q;
+  logic                rd_want;
+  logic                rd_issue;
+  logic [   WORD_AW:0] rd_word;
+  logic                q_valid_q;
+  logic                q_read_q;
+  logic [ CHUNK_W-1:0] q_step_q;
+  logic [CQ_CNT_W-1:0] cq_count;
+  logic                cq_push;
+  logic                cq_pop;
+  logic                cq_ready;
+
+  assign rd_want = run_q && (rd_step_q <= chunks_q) &&
+                   ((32'(cq_count) + 32'(q_valid_q)) < CQ_DEPTH);
+  assign held_rd_en = rd_want && (rd_step_q < words_q);
+  assign rd_issue = rd_want && (!held_rd_en || held_rd_gnt);
+  assign rd_word = base_q[WIN_W:6] + (WORD_AW + 1)'(rd_step_q);
+  assign held_rd_addr = 8'(rd_word);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_step_q <= '0;
+      q_valid_q <= 1'b0;
+      q_read_q  <= 1'b0;
+      q_step_q  <= '0;
+    end else begin
+      if (start || abort) begin
+        rd_step_q <= '0;
+      end else if (rd_issue) begin
+        rd_step_q <= rd_step_q + CHUNK_W'(1);
+      end
+      q_valid_q <= rd_issue && !abort && !start;
+      q_read_q  <= held_rd_en && held_rd_gnt;
+      q_step_q  <= rd_step_q;
+    end
+  end
+
+  // CHUNKS RELATIVE TO BASE
+  logic [       63:0] q_word;
+  logic [       63:0] prev_word_q;
+  logic [      127:0] pair;
+  logic [       63:0] chunk_bits;
+  logic [CHUNK_W-1:0] chunk_index;
+  logic               chunk_last;
+  logic [       63:0] tail_mask;
+
+  assign q_word      = q_read_q ? held_rd_data : '0;
+  assign pair        = {q_word, prev_word_q};
+  assign chunk_index = q_step_q - CHUNK_W'(1);
+  assign chunk_last  = chunk_index == (chunks_q - CHUNK_W'(1));
+  assign tail_mask   = (tail_q != 6'd0) ? ((64'd1 << tail_q) - 64'd1) : '1;
+  assign chunk_bits  = 64'(pair >> base_q[5:0]) & (chunk_last ? tail_mask : '1);
+  assign cq_push     = q_valid_q && (q_step_q != '0) && run_q;
+
+  always_ff @(posedge clk) begin
+    if (q_valid_q) begin
+      prev_word_q <= q_word;
+    end
+  end
+
+  logic [CHUNK_W+64:0] cq_data;
+  logic                cq_valid;
+
+  bnh_fifo #(
+      .WIDTH(CHUNK_W + 65),
+      .DEPTH(CQ_DEPTH)
+  ) u_chunks (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (start || abort),
+      .push      (cq_push),
+      .push_data ({chunk_index, chunk_last, chunk_bits}),
+      .push_ready(cq_ready),
+      .pop       (cq_pop),
+      .pop_data  (cq_data),
+      .pop_valid (cq_valid),
+      .count     (cq_count)
+  );
+
+  // STAGE 1: RUN EDGES
+  // An end edge at i closes a run whose last seq is i - 1; a run still open at the end of the
+  // last chunk closes at 64
+  logic               s1_valid_q;
+  logic               s1_last_q;
+  logic [  SEQ_W-1:0] s1_seq_q;
+  logic               s1_open_q;
+  logic [       63:0] s1_starts_q;
+  logic [       64:0] s1_ends_q;
+  logic               carry_q;
+  logic               s1_load;
+  logic               s1_free;
+  logic [CHUNK_W-1:0] c_index;
+  logic               c_last;
+  logic [       63:0] c_bits;
+  logic [       63:0] c_prev;
+
+  assign {c_index, c_last, c_bits} = cq_data;
+  assign c_prev = {c_bits[62:0], carry_q};
+  assign s1_load = cq_valid && s1_free;
+  assign cq_pop = s1_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      carry_q    <= 1'b0;
+    end else if (start || abort) begin
+      s1_valid_q <= 1'b0;
+      carry_q    <= 1'b0;
+    end else begin
+      if (s1_load) begin
+        s1_valid_q <= 1'b1;
+        carry_q    <= c_bits[63];
+      end else if (s1_free) begin
+        s1_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_load) begin
+      s1_last_q   <= c_last;
+      s1_seq_q    <= base_q + SEQ_W'({c_index, 6'b000000});
+      s1_open_q   <= carry_q;
+      s1_starts_q <= c_bits & ~c_prev;
+      s1_ends_q   <= {c_last && c_bits[63], ~c_bits & c_prev};
+    end
+  end
+
+  // STAGE 2: RANKS AND PASSES OF 16
+  logic                          s2_valid_q;
+  logic                          s2_last_q;
+  logic [ SEQ_W-1:0]             s2_seq_q;
+  logic                          s2_open_q;
+  logic [      63:0]             s2_starts_q;
+  logic [      64:0]             s2_ends_q;
+  logic [      63:0][RANK_W-1:0] s2_start_rank_q;
+  logic [      64:0][RANK_W-1:0] s2_end_rank_q;
+  logic [RANK_W-1:0]             s2_count_q;
+  logic                          s2_has_start_q;
+  logic [       5:0]             s2_top_start_q;
+  logic [       1:0]             pass_q;
+  logic                          s2_done;
+  logic                          s2_free;
+  logic [      63:0][RANK_W-1:0] start_rank;
+  logic [      64:0][RANK_W-1:0] end_rank;
+  logic [RANK_W-1:0]             end_count;
+  logic [       5:0]             top_start;
+  logic [ SEQ_W-1:0]             open_first_q;
+
+  always_comb begin
+    logic [RANK_W-1:0] start_count;
+    start_count = RANK_W'(s1_open_q);
+    end_count   = '0;
+    top_start   = '0;
+    for (int i = 0; i < 64; i++) begin
+      start_rank[i] = start_count;
+      start_count   = start_count + RANK_W'(s1_starts_q[i]);
+      if (s1_starts_q[i]) begin
+        top_start = 6'(i);
+      end
+    end
+    for (int i = 0; i < 65; i++) begin
+      end_rank[i] = end_count;
+      end_count   = end_count + RANK_W'(s1_ends_q[i]);
+    end
+  end
+
+  assign s2_done = s2_valid_q && ((32'(s2_count_q) <= 16 * (32'(pass_q) + 1)));
+  assign s2_free = !s2_valid_q || s2_done;
+  assign s1_free = !s1_valid_q || s2_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q   <= 1'b0;
+      pass_q       <= '0;
+      open_first_q <= '0;
+    end else if (start || abort) begin
+      s2_valid_q   <= 1'b0;
+      pass_q       <= '0;
+      open_first_q <= '0;
+    end else begin
+      if (s2_free) begin
+        s2_valid_q <= s1_valid_q;
+        pass_q     <= '0;
+      end else if (s2_valid_q) begin
+        pass_q <= pass_q + 2'd1;
+      end
+      if (s2_done && s2_has_start_q) begin
+        open_first_q <= s2_seq_q + SEQ_W'(s2_top_start_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_free && s1_valid_q) begin
+      s2_last_q       <= s1_last_q;
+      s2_seq_q        <= s1_seq_q;
+      s2_open_q       <= s1_open_q;
+      s2_starts_q     <= s1_starts_q;
+      s2_ends_q       <= s1_ends_q;
+      s2_start_rank_q <= start_rank;
+      s2_end_rank_q   <= end_rank;
+      s2_count_q      <= end_count;
+      s2_has_start_q  <= |s1_starts_q;
+      s2_top_start_q  <= top_start;
+    end
+  end
+
+  // STAGE 3: EDGE PICK FOR THIS PASS
+  logic                   s3_valid_q;
+  logic                   s3_last_q;
+  logic [ SEQ_W-1:0]      s3_seq_q;
+  logic [ SEQ_W-1:0]      s3_open_first_q;
+  logic                   s3_use_open_q;  // slot 0 closes the run open from before
+  logic [       4:0]      s3_count_q;
+  logic [ SLOTS-1:0][6:0] s3_first_pos_q;
+  logic [ SLOTS-1:0][6:0] s3_end_pos_q;
+  logic [ SLOTS-1:0][6:0] first_pos;
+  logic [ SLOTS-1:0][6:0] end_pos;
+  logic [RANK_W-1:0]      pass_base;
+  logic [RANK_W-1:0]      pass_left;
+
+  assign pass_base = RANK_W'({pass_q, 4'b0000});
+  assign pass_left = s2_count_q - pass_base;
+
+  always_comb begin
+    for (int r = 0; r < SLOTS; r++) begin
+      first_pos[r] = '0;
+      end_pos[r]   = '0;
+      for (int i = 0; i < 64; i++) begin
+        if (s2_starts_q[i] && (s2_start_rank_q[i] == (pass_base + RANK_W'(r)))) begin
+          first_pos[r] = first_pos[r] | 7'(i);
+        end
+      end
+      for (int i = 0; i < 65; i++) begin
+        if (s2_ends_q[i] && (s2_end_rank_q[i] == (pass_base + RANK_W'(r)))) begin
+          end_pos[r] = end_pos[r] | 7'(i);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+      s3_last_q  <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q && !start && !abort;
+      s3_last_q  <= s2_done && s2_last_q && !start && !abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_seq_q        <= s2_seq_q;
+      s3_open_first_q <= open_first_q;
+      s3_use_open_q   <= s2_open_q && (pass_q == '0);
+      s3_count_q      <= (pass_left > RANK_W'(SLOTS)) ? 5'(SLOTS) : 5'(pass_left);
+      s3_first_pos_q  <= first_pos;
+      s3_end_pos_q    <= end_pos;
+    end
+  end
+
+  // STAGE 4: ENTRY WORDS
+  req_range_t [SLOTS-1:0] words;
+
+  always_comb begin
+    for (int r = 0; r < SLOTS; r++) begin
+      logic [SEQ_W-1:0] first;
+      logic [SEQ_W-1:0] last_end;
+      first = ((r == 0) && s3_use_open_q) ? s3_open_first_q : s3_seq_q + SEQ_W'(s3_first_pos_q[r]);
+      last_end = s3_seq_q + SEQ_W'(s3_end_pos_q[r]);
+      words[r].first = first;
+      words[r].count = (32'(r) < 32'(s3_count_q)) ? (last_end - first) : '0;
+      if (32'(r) >= 32'(s3_count_q)) begin
+        words[r].first = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_last  <= 1'b0;
+      out_count <= '0;
+    end else begin
+      out_valid <= (s3_valid_q || empty_q) && !start && !abort;
+      out_last  <= (s3_last_q || empty_q) && !start && !abort;
+      out_count <= empty_q ? '0 : s3_count_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_words <= words;
+  end
+
+  // Reached only by a wrong stream; the bound checker reports it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic cq_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign cq_overflow = cq_push && !cq_ready;
+
+endmodule
