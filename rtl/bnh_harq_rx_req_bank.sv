@@ -38,15 +38,16 @@ module bnh_harq_rx_req_bank
   localparam int unsigned KENT_W = IRS_BLK_W + IRS_DEPTH;
   localparam int unsigned LANE_AW = $clog2(IRS_DEPTH);
   localparam int unsigned SPAN_W = 2 * IRS_BLK_W;
-  localparam int unsigned SPAN_DEPTH = 8;
-  localparam int unsigned GUARD = IRS_DEPTH + 4;  // offers may trail the last verdict
+  localparam int unsigned SPAN_DEPTH = 16;
+  localparam int unsigned GUARD = IRS_DEPTH + 2;  // lanes of one block are offered in one round
   localparam int unsigned GUARD_W = $clog2(GUARD + 1);
-  localparam int unsigned SETTLE = 4;  // division pipeline after the last hold
+  localparam int unsigned SETTLE = 8;  // cycles after the last verdict
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
 
   // SEAL
-  // The last block's offers can come a few cycles after the burst's last verdict, so the bank is
-  // sealed only once offers have been quiet for GUARD cycles and the spans have left the divider.
+  // The last block's offers can come a few cycles after the burst's last verdict, and a held
+  // fragment's span leaves the divider three cycles after its hold. The bank is sealed SETTLE
+  // cycles after the finish and the last span, and once no offer has come for GUARD cycles.
   logic                finish_q;
   logic                sealed_q;
   logic                seal;
@@ -255,12 +256,14 @@ module bnh_harq_rx_req_bank
   logic                 emit;
   logic                 kept_empty;
 
+  // The span still growing is used too, so that a long run of held fragments does not hold
+  // back its blocks until the seal; a block past its end waits, because the end can still move
   assign {k_lanes, k_block} = kq_data;
-  assign {s_last, s_first} = sq_data;
-  assign both = kq_valid && sq_valid && !done;
+  assign {s_last, s_first} = sq_valid ? sq_data : {span_last_q, span_first_q};
+  assign both = kq_valid && (sq_valid || span_open_q) && !done;
   assign kq_pop = both && (s_last >= k_block);
   assign emit = kq_pop && (k_block >= s_first);
-  assign sq_pop = both && (k_block > s_last);
+  assign sq_pop = both && sq_valid && (k_block > s_last);
   assign kept_empty = (kept_rd_q == kept_wr_q) && !list_rd_q && !kq_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
