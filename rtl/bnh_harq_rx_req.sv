@@ -55,7 +55,6 @@ module bnh_harq_rx_req
   localparam int unsigned SEC_AW = (SEC_BEATS > 1) ? $clog2(SEC_BEATS) : 1;
   localparam int unsigned WORD_W = $clog2(SEC_BEATS * BEAT_WORDS + 1);
   localparam int unsigned RANGE_CNT_W = $clog2(HARQ_HELD + 1);
-  localparam int unsigned ENTRY_CNT_W = 11;  // block and range entries, up to 1536
   localparam int unsigned BANKS = 2;
   localparam int unsigned OFF_W = BYTE_CNT_W + 1;
   localparam int unsigned RECIP_SHIFT = OFF_W + IRS_BLK_W;
@@ -76,78 +75,6 @@ module bnh_harq_rx_req
   localparam logic [RECIP_W-1:0] RECIP_249 = recip(249);
   localparam logic [RECIP_W-1:0] RECIP_239 = recip(239);
   localparam logic [RECIP_W-1:0] RECIP_223 = recip(223);
-
-  // CRC FIX-UP
-  // The section's CRC is run with R = 0 in the head while the entries are written, and R's share
-  // is added at the end: R's two bytes run from a zero register, then advanced over the 2 + 4m
-  // bytes after them (m = B + R) by the matrices of 4 * 2^j zero bytes.
-  localparam int unsigned CRC_W = 32;
-  localparam int unsigned ADV_STEPS = ENTRY_CNT_W;
-  localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB88320;
-
-  typedef logic [CRC_W-1:0][CRC_W-1:0] crc_cols_t;  // column i is the image of bit i
-  typedef logic [15:0][CRC_W-1:0] feed_cols_t;
-  typedef crc_cols_t [ADV_STEPS-1:0] adv_cols_t;
-
-  function automatic logic [CRC_W-1:0] crc_shift(logic [CRC_W-1:0] state, int unsigned bits);
-    logic [CRC_W-1:0] s;
-    s = state;
-    for (int unsigned b = 0; b < bits; b++) begin
-      s = s[0] ? ((s >> 1) ^ CRC_POLY) : (s >> 1);
-    end
-    return s;
-  endfunction
-
-  function automatic logic [CRC_W-1:0] cols_apply(crc_cols_t cols, logic [CRC_W-1:0] v);
-    logic [CRC_W-1:0] r;
-    r = '0;
-    for (int i = 0; i < CRC_W; i++) begin
-      if (v[i]) begin
-        r = r ^ cols[i];
-      end
-    end
-    return r;
-  endfunction
-
-  function automatic adv_cols_t make_adv();
-    adv_cols_t adv;
-    for (int i = 0; i < CRC_W; i++) begin
-      adv[0][i] = crc_shift(CRC_W'(1) << i, 32);
-    end
-    for (int j = 1; j < ADV_STEPS; j++) begin
-      for (int i = 0; i < CRC_W; i++) begin
-        adv[j][i] = cols_apply(adv[j-1], adv[j-1][i]);
-      end
-    end
-    return adv;
-  endfunction
-
-  // Bit t of R enters the register at bit 0 before step t of 16, then 16 zero steps follow
-  function automatic feed_cols_t make_feed();
-    feed_cols_t feed;
-    for (int t = 0; t < 16; t++) begin
-      feed[t] = crc_shift(CRC_W'(1), 32 - t);
-    end
-    return feed;
-  endfunction
-
-  localparam adv_cols_t ADV = make_adv();
-  localparam feed_cols_t FEED = make_feed();
-
-  // Rows of FEED for the parallel form of the first step
-  typedef logic [CRC_W-1:0][15:0] feed_rows_t;
-
-  function automatic feed_rows_t make_feed_rows();
-    feed_rows_t rows;
-    for (int i = 0; i < CRC_W; i++) begin
-      for (int t = 0; t < 16; t++) begin
-        rows[i][t] = FEED[t][i];
-      end
-    end
-    return rows;
-  endfunction
-
-  localparam feed_rows_t FEED_ROWS = make_feed_rows();
 
   // ORDER OF BURSTS
   // Each burst heard with a region takes a bank, unless both are waiting for their build; the
@@ -422,6 +349,10 @@ module bnh_harq_rx_req
 
   phase_e                         phase_q;
   logic                           bank_ready;
+  logic                           crc_rd_en;
+  logic   [     SEC_AW-1:0]       crc_rd_addr;
+  logic   [           31:0]       crc_value;
+  logic                           crc_done;
   logic                           spare_ok;
   logic                           spare_bank;
   logic                           scan_valid;
@@ -434,8 +365,6 @@ module bnh_harq_rx_req
   logic   [ KEEP_CNT_W-1:0]       blocks_q;
   logic   [BURST_NUM_W-1:0]       burst_num_q;
   logic                           final_q;  // every word is in the RAM
-  logic                           crc_done_q;
-  logic                           fix_done_q;
   logic                           build_wr_en;
   logic   [     SEC_AW-1:0]       build_wr_addr;
   logic   [     BEAT_W-1:0]       build_wr_data;
@@ -449,7 +378,7 @@ module bnh_harq_rx_req
   assign build_ok = req_head.harq && (req_head.has_bank || spare_ok);
   assign build_bank = req_head.has_bank ? req_head.bank : spare_bank;
   assign req_pop = begin_build;
-  assign build_end = ((phase_q == PH_CRC) && crc_done_q && fix_done_q) || (phase_q == PH_EMPTY);
+  assign build_end = ((phase_q == PH_CRC) && crc_done) || (phase_q == PH_EMPTY);
 
   bnh_harq_rx_req_scan #(
       .WINDOW(WINDOW)
@@ -570,15 +499,13 @@ module bnh_harq_rx_req
   end
 
   // SECTION RAMS, ONE A BANK
-  logic [ BANKS-1:0]             ram_wr_en;
-  logic [ BANKS-1:0][SEC_AW-1:0] ram_wr_addr;
-  logic [ BANKS-1:0][BEAT_W-1:0] ram_wr_data;
-  logic [ BANKS-1:0]             ram_rd_en;
-  logic [ BANKS-1:0][SEC_AW-1:0] ram_rd_addr;
-  logic [ BANKS-1:0][BEAT_W-1:0] ram_rd_data;
-  logic                          crc_rd_en;
-  logic [SEC_AW-1:0]             crc_rd_beat_q;
-  logic                          sec_rd_en;
+  logic [BANKS-1:0]             ram_wr_en;
+  logic [BANKS-1:0][SEC_AW-1:0] ram_wr_addr;
+  logic [BANKS-1:0][BEAT_W-1:0] ram_wr_data;
+  logic [BANKS-1:0]             ram_rd_en;
+  logic [BANKS-1:0][SEC_AW-1:0] ram_rd_addr;
+  logic [BANKS-1:0][BEAT_W-1:0] ram_rd_data;
+  logic                         sec_rd_en;
 
   assign sec_rd_en = bst_hqr_req_rd_en && sec_valid_q;
 
@@ -599,7 +526,7 @@ module bnh_harq_rx_req
       end
       if (build_here && crc_rd_en) begin
         ram_rd_en[b]   = 1'b1;
-        ram_rd_addr[b] = crc_rd_beat_q;
+        ram_rd_addr[b] = crc_rd_addr;
       end else begin
         ram_rd_en[b]   = sec_rd_en && (sec_bank_q == 1'(b));
         ram_rd_addr[b] = SEC_AW'(bst_hqr_req_rd_addr);
@@ -620,131 +547,38 @@ module bnh_harq_rx_req
     );
   end
 
-  // CRC OVER THE WRITTEN BEATS
-  // A beat is read once a later beat has been started, so that the last one is known when read
-  logic      [SEC_AW-1:0] written_beats;
-  logic      [SEC_AW-1:0] last_beat;
-  logic                   crc_in_q;
-  logic                   crc_in_first_q;
-  logic                   crc_in_last_q;
-  logic      [       6:0] crc_in_bytes_q;
-  logic                   crc_bank_q;
-  logic      [BEAT_W-1:0] crc_in_data;
-  logic                   crc_last_sent_q;
-  logic                   crc_out_valid;
-  logic      [ CRC_W-1:0] crc_out;
-  logic      [ CRC_W-1:0] crc_q;
-  req_head_t              head_zero_r;
-  logic      [WORD_W+1:0] sec_bytes;  // bytes before the CRC field
+  // CRC
+  logic crc_reading;
+  logic crc_closing;
 
-  assign written_beats = SEC_AW'(pos_q[WORD_W-1:4]);
-  assign sec_bytes = {pos_q, 2'b00};
-  assign last_beat = SEC_AW'((pos_q - WORD_W'(1)) >> 4);
-  assign crc_rd_en     = build_has_bank_q && !crc_last_sent_q &&
-                         (((phase_q == PH_SCAN) || (phase_q == PH_FLUSH)) ?
-                          ((32'(crc_rd_beat_q) + 1) < 32'(written_beats)) :
-                          ((phase_q == PH_CRC) && (crc_rd_beat_q <= last_beat)));
+  assign crc_reading = build_has_bank_q && ((phase_q == PH_SCAN) || (phase_q == PH_FLUSH));
+  assign crc_closing = build_has_bank_q && (phase_q == PH_CRC);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crc_rd_beat_q   <= '0;
-      crc_in_q        <= 1'b0;
-      crc_in_first_q  <= 1'b0;
-      crc_in_last_q   <= 1'b0;
-      crc_in_bytes_q  <= '0;
-      crc_last_sent_q <= 1'b0;
-      crc_done_q      <= 1'b0;
-    end else if (linkdown || begin_build) begin
-      crc_rd_beat_q   <= '0;
-      crc_in_q        <= 1'b0;
-      crc_in_first_q  <= 1'b0;
-      crc_in_last_q   <= 1'b0;
-      crc_in_bytes_q  <= '0;
-      crc_last_sent_q <= 1'b0;
-      crc_done_q      <= 1'b0;
-    end else begin
-      crc_in_q <= crc_rd_en;
-      crc_in_first_q <= crc_rd_beat_q == '0;
-      crc_in_last_q <= crc_rd_en && final_q && (crc_rd_beat_q == last_beat);
-      crc_in_bytes_q <= (final_q && (crc_rd_beat_q == last_beat)) ?
-                        7'(sec_bytes - (WORD_W + 2)'({crc_rd_beat_q, 6'b000000})) : 7'd64;
-      if (crc_rd_en) begin
-        crc_rd_beat_q <= crc_rd_beat_q + SEC_AW'(1);
-        if (final_q && (crc_rd_beat_q == last_beat)) begin
-          crc_last_sent_q <= 1'b1;
-        end
-      end
-      if (crc_out_valid) begin
-        crc_done_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    crc_bank_q <= build_bank_q;
-  end
-
-  always_comb begin
-    head_zero_r           = '0;
-    head_zero_r.burst_num = burst_num_q;
-    head_zero_r.blocks    = 16'(blocks_q);
-    crc_in_data           = ram_rd_data[crc_bank_q];
-    if (crc_in_first_q) begin
-      crc_in_data[63:0] = head_zero_r;
-    end
-  end
-
-  bnh_crc32 u_crc (
+  bnh_harq_rx_req_crc #(
+      .SEC_AW     (SEC_AW),
+      .WORD_W     (WORD_W),
+      .RANGE_CNT_W(RANGE_CNT_W)
+  ) u_crc (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (crc_in_q),
-      .in_first (crc_in_first_q),
-      .in_last  (crc_in_last_q),
-      .in_data  (crc_in_data),
-      .in_bytes (crc_in_bytes_q),
-      .out_valid(crc_out_valid),
-      .out_crc  (crc_out)
+      .clear    (linkdown || begin_build),
+      .reading  (crc_reading),
+      .closing  (crc_closing),
+      .fix_start(phase_q == PH_FLUSH),
+      .final_pos(final_q),
+      .pos      (pos_q),
+      .burst_num(burst_num_q),
+      .blocks   (blocks_q),
+      .ranges   (ranges_q),
+      .rd_en    (crc_rd_en),
+      .rd_addr  (crc_rd_addr),
+      .rd_data  (ram_rd_data[build_bank_q]),
+      .done     (crc_done),
+      .crc      (crc_value)
   );
 
-  // R'S SHARE OF THE CRC
-  logic [              CRC_W-1:0] fix_q;
-  logic [        ENTRY_CNT_W-1:0] fix_m_q;
-  logic [$clog2(ADV_STEPS+1)-1:0] fix_step_q;
-  logic                           fix_run_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fix_q      <= '0;
-      fix_m_q    <= '0;
-      fix_step_q <= '0;
-      fix_run_q  <= 1'b0;
-      fix_done_q <= 1'b0;
-    end else if (linkdown || begin_build) begin
-      fix_run_q  <= 1'b0;
-      fix_done_q <= 1'b0;
-    end else if ((phase_q == PH_FLUSH) && !fix_run_q) begin
-      fix_run_q  <= 1'b1;
-      fix_step_q <= '0;
-      fix_m_q    <= ENTRY_CNT_W'(blocks_q) + ENTRY_CNT_W'(ranges_q);
-      for (int i = 0; i < CRC_W; i++) begin
-        fix_q[i] <= ^(FEED_ROWS[i] & 16'(ranges_q));
-      end
-    end else if (fix_run_q && !fix_done_q) begin
-      for (int j = 0; j < ADV_STEPS; j++) begin
-        if (fix_step_q == ($clog2(ADV_STEPS + 1))'(j)) begin
-          if (fix_m_q[j]) begin
-            fix_q <= cols_apply(ADV[j], fix_q);
-          end
-        end
-      end
-      fix_step_q <= fix_step_q + 1'b1;
-      if (fix_step_q == ($clog2(ADV_STEPS + 1))'(ADV_STEPS - 1)) begin
-        fix_done_q <= 1'b1;
-      end
-    end
-  end
-
   // SECTION ON OFFER
+  logic      [      31:0] crc_q;
   req_head_t              sec_head_q;
   logic      [      15:0] sec_len_q;
   logic      [WORD_W-1:0] sec_pos_q;  // word of the CRC field
@@ -771,7 +605,7 @@ module bnh_harq_rx_req
         sec_head_q.blocks    <= 16'(blocks_q);
         sec_head_q.ranges    <= 16'(ranges_q);
         sec_pos_q            <= pos_q;
-        crc_q                <= crc_out ^ fix_q;
+        crc_q                <= crc_value;
         if ((phase_q == PH_EMPTY) || ((blocks_q == '0) && (ranges_q == '0))) begin
           sec_len_q <= '0;
         end else begin

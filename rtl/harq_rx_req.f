@@ -5,4 +5,5 @@ rtl/bnh_ram_1r1w.sv
 rtl/bnh_crc32.sv
 rtl/bnh_harq_rx_req_bank.sv
 rtl/bnh_harq_rx_req_scan.sv
+rtl/bnh_harq_rx_req_crc.sv
 rtl/bnh_harq_rx_req.sv
