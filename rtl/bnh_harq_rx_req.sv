@@ -598,18 +598,18 @@ module bnh_harq_rx_req
       if (rxc_hqr_ack_done || (alloc_ok && (alloc_bank == sec_bank_q))) begin
         sec_valid_q <= 1'b0;
       end else if (build_end) begin
-        sec_valid_q          <= 1'b1;
-        sec_bank_q           <= build_bank_q;
-        sec_head_q           <= '0;
-        sec_head_q.burst_num <= burst_num_q;
-        sec_head_q.blocks    <= 16'(blocks_q);
-        sec_head_q.ranges    <= 16'(ranges_q);
-        sec_pos_q            <= pos_q;
-        crc_q                <= crc_value;
+        sec_valid_q <= 1'b1;
+        sec_bank_q  <= build_bank_q;
+        sec_head_q  <= '0;
+        sec_pos_q   <= pos_q;
+        crc_q       <= crc_value;
         if ((phase_q == PH_EMPTY) || ((blocks_q == '0) && (ranges_q == '0))) begin
           sec_len_q <= '0;
         end else begin
-          sec_len_q <= 16'({pos_q, 2'b00}) + 16'(CRC32_BYTES);
+          sec_head_q.burst_num <= burst_num_q;
+          sec_head_q.blocks    <= 16'(blocks_q);
+          sec_head_q.ranges    <= 16'(ranges_q);
+          sec_len_q            <= 16'({pos_q, 2'b00}) + 16'(CRC32_BYTES);
         end
       end
     end

@@ -7,3 +7,4 @@ rtl/bnh_harq_rx_req_bank.sv
 rtl/bnh_harq_rx_req_scan.sv
 rtl/bnh_harq_rx_req_crc.sv
 rtl/bnh_harq_rx_req.sv
+rtl/bnh_harq_rx_req_chk.sv

@@ -574,7 +574,8 @@ module tb_harq_rx_req;
 
   // Link-down while a burst arrives, and while its section is built
   task automatic cut_by_link_down(int unsigned num);
-    burst_c b;
+    burst_c      b;
+    int unsigned base;
     b = make_burst(num, 0);
     bst_all_harq = 1'b1;
     start_burst(b);
@@ -587,8 +588,9 @@ module tb_harq_rx_req;
     join
     start_burst(b);
     drive_events(b, 1, 1, 0);
-    make_bitmap(rnd(65536), WINDOW, 1);
-    ack_done(rnd(65536), WINDOW, 0);
+    base = rnd(65536);
+    make_bitmap(base, WINDOW, 1);
+    ack_done(base, WINDOW, 0);
     repeat (1 + rnd(60)) @(negedge clk);
     link_down();
     repeat (100) @(negedge clk);

@@ -1,0 +1,153 @@
+// Bound assertions for the HARQ request section: one section per ack_done, length, sizes and reads.
+module bnh_harq_rx_req_chk
+  import bnh_pkg::*;
+#(
+    parameter int unsigned HARQ_KEEP = 16,
+    parameter int unsigned HARQ_HELD = 32
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             bst_all_linkdown,
+    input logic             hrx_hqr_start,
+    input logic             rxc_hqr_ack_done,
+    input logic             hqr_rxc_held_rd_en,
+    input logic      [ 7:0] hqr_rxc_held_rd_addr,
+    input logic             rxc_hqr_held_rd_gnt,
+    input logic             hqr_bst_req_valid,
+    input logic      [15:0] hqr_bst_req_len,
+    input logic             bst_hqr_req_rd_en,
+    input logic      [ 6:0] bst_hqr_req_rd_addr,
+    input logic             bst_hqr_req_taken,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input req_head_t        sec_head,              // burst_num is the model's to check
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic             order_ready,
+    input logic             req_ready,
+    input logic             scan_valid,
+    input logic             scan_taking,
+    input logic      [ 4:0] scan_count,
+    input logic      [ 4:0] take,
+    input logic             cq_overflow
+);
+
+  logic       in_reset;
+  logic [2:0] owed_q;  // ack_done pulses not yet answered by a section
+  logic       valid_q;
+  logic       rise;
+
+  assign in_reset = !rst_n;
+  assign rise     = hqr_bst_req_valid && !valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q  <= '0;
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= hqr_bst_req_valid;
+      if (bst_all_linkdown) begin
+        owed_q <= '0;
+      end else begin
+        owed_q <= owed_q + 3'(rxc_hqr_ack_done) - 3'(rise && (owed_q != '0));
+      end
+    end
+  end
+
+  // SECTIONS
+  a_rise_owed :
+  assert property (@(posedge clk) disable iff (in_reset) rise |-> owed_q != '0)
+  else $error("bnh_harq_rx_req: section offered without an ack_done");
+
+  a_len_rule :
+  assert property (@(posedge clk) disable iff (in_reset)
+      hqr_bst_req_valid && (hqr_bst_req_len != '0) |->
+          32'(hqr_bst_req_len) ==
+          REQ_HEAD_BYTES + CRC32_BYTES + 4 * (32'(sec_head.blocks) + 32'(sec_head.ranges)))
+  else $error("bnh_harq_rx_req: req_len is not 12 + 4 * (B + R)");
+
+  a_not_empty :
+  assert property (@(posedge clk) disable iff (in_reset)
+      hqr_bst_req_valid && (hqr_bst_req_len != '0) |->
+          (sec_head.blocks != '0) || (sec_head.ranges != '0))
+  else $error("bnh_harq_rx_req: a section with no entry is not empty");
+
+  a_sizes :
+  assert property (@(posedge clk) disable iff (in_reset)
+      hqr_bst_req_valid |-> (32'(sec_head.blocks) <= HARQ_KEEP) &&
+          (32'(sec_head.ranges) <= HARQ_HELD) && (sec_head.zero == '0))
+  else $error("bnh_harq_rx_req: more block or range entries than can be held");
+
+  a_linkdown :
+  assert property (@(posedge clk) disable iff (in_reset) bst_all_linkdown |=> !hqr_bst_req_valid)
+  else $error("bnh_harq_rx_req: section still offered after link-down");
+
+  a_no_range_cut :
+  assert property (@(posedge clk) disable iff (in_reset)
+      scan_valid && scan_taking |-> take == scan_count)
+  else $error("bnh_harq_rx_req: held ranges beyond HARQ_HELD cut from the section");
+
+  // PLANNER READS
+  a_read_valid :
+  assert property (@(posedge clk) disable iff (in_reset) bst_hqr_req_rd_en |-> hqr_bst_req_valid)
+  else $error("bnh_harq_rx_req: section read while none is offered");
+
+  a_read_inside :
+  assert property (@(posedge clk) disable iff (in_reset)
+      bst_hqr_req_rd_en |-> 32'(bst_hqr_req_rd_addr) * BEAT_BYTES < 32'(hqr_bst_req_len))
+  else $error("bnh_harq_rx_req: section read past its length");
+
+  a_taken_valid :
+  assert property (@(posedge clk) disable iff (in_reset) bst_hqr_req_taken |-> hqr_bst_req_valid)
+  else $error("bnh_harq_rx_req: section taken while none is offered");
+
+  // HELD BITMAP READS
+  a_held_retry :
+  assert property (@(posedge clk) disable iff (in_reset)
+      hqr_rxc_held_rd_en && !rxc_hqr_held_rd_gnt && !bst_all_linkdown |=>
+          bst_all_linkdown || (hqr_rxc_held_rd_en && $stable(
+      hqr_rxc_held_rd_addr
+  )))
+  else $error("bnh_harq_rx_req: refused held bitmap read not asked again");
+
+  a_chunk_room :
+  assert property (@(posedge clk) disable iff (in_reset) !cq_overflow)
+  else $error("bnh_harq_rx_req: chunk queue overflow");
+
+  // QUEUES
+  a_order_room :
+  assert property (@(posedge clk) disable iff (in_reset) hrx_hqr_start |-> order_ready)
+  else $error("bnh_harq_rx_req: more than four bursts started without their ack_done");
+
+  a_request_room :
+  assert property (@(posedge clk) disable iff (in_reset) rxc_hqr_ack_done |-> req_ready)
+  else $error("bnh_harq_rx_req: a third ack_done while two builds wait");
+
+endmodule
+
+`ifndef SYNTHESIS
+bind bnh_harq_rx_req bnh_harq_rx_req_chk #(
+    .HARQ_KEEP(HARQ_KEEP),
+    .HARQ_HELD(HARQ_HELD)
+) u_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .bst_all_linkdown    (bst_all_linkdown),
+    .hrx_hqr_start       (hrx_hqr_start),
+    .rxc_hqr_ack_done    (rxc_hqr_ack_done),
+    .hqr_rxc_held_rd_en  (hqr_rxc_held_rd_en),
+    .hqr_rxc_held_rd_addr(hqr_rxc_held_rd_addr),
+    .rxc_hqr_held_rd_gnt (rxc_hqr_held_rd_gnt),
+    .hqr_bst_req_valid   (hqr_bst_req_valid),
+    .hqr_bst_req_len     (hqr_bst_req_len),
+    .bst_hqr_req_rd_en   (bst_hqr_req_rd_en),
+    .bst_hqr_req_rd_addr (bst_hqr_req_rd_addr),
+    .bst_hqr_req_taken   (bst_hqr_req_taken),
+    .sec_head            (sec_head_q),
+    .order_ready         (order_ready),
+    .req_ready           (req_ready),
+    .scan_valid          (scan_valid),
+    .scan_taking         (phase_q == PH_SCAN),
+    .scan_count          (scan_count),
+    .take                (take),
+    .cq_overflow         (u_scan.cq_overflow)
+);
+`endif
