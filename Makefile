@@ -34,14 +34,16 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim \
-        clean $(addprefix lint-,$(ALL_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch
+.PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch harq-rx-req adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim \
+        clean $(addprefix lint-,$(ALL_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch \
+        lint-harq_rx_req
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
-lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch
+lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch \
+      lint-harq_rx_req
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -107,6 +109,18 @@ lint-harq_patch:
 	done
 	@echo "lint: harq_patch clean"
 
+# The HARQ request section on its own, at the largest buffer and depth and at the smallest
+RX_REQ_F := rtl/harq_rx_req.f -f $(MODELS_F)
+RX_REQ_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
+lint-harq_rx_req:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for p in $(RX_REQ_SETS); do \
+	  g=$$(echo $$p | sed 's/^/-G/; s/+/ -G/g'); n=_$$(echo $$p | sed 's/BUF_BYTES=//; s/+IRS_DEPTH=/_/'); \
+	  { $(call verilator_lint_unit,-f $(RX_REQ_F) $$g,bnh_harq_rx_req); } > $(BUILD)/lint/verilator_harq_rx_req$$n.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_rx_req$$n.log; exit 1; }; \
+	  { $(call slang_lint_unit,-f $(RX_REQ_F) $$g,bnh_harq_rx_req); } > $(BUILD)/lint/slang_harq_rx_req$$n.log 2>&1 || { cat $(BUILD)/lint/slang_harq_rx_req$$n.log; exit 1; }; \
+	done
+	@echo "lint: harq_rx_req clean"
+
 # Regression of CI's list, or of the full list with LIST=full, or one test with TEST=name; PARAMS=name
 # alone runs the rows of that set
 test:
@@ -142,17 +156,29 @@ harq-patch:
 	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_patch.sh; fi; \
 	done
 
+# Testbench of the HARQ request section at the smallest buffer with depth 8 and the largest with
+# depth 16, in the simulator or SIM=verilator
+harq-rx-req:
+	@set -e; for p in "65536 8" "2097152 16"; do set -- $$p; \
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_rx_req.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_rx_req.sh; fi; \
+	done
+
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
 adapt:
 	@dv/scripts/adapt.sh
 
-# Elaboration rules: no latch, loop, undriven or multiply driven net, on the top and on the HARQ
-# sender
+# Elaboration rules: no latch, loop, undriven or multiply driven net, on the top, on the HARQ
+# sender, the replay decoder and the request section
 elab:
 	@mkdir -p $(BUILD); set -e; $(foreach p,$(CHECK_SETS),echo "elab: $(p)"; $(call elab_rules,$(p));)
 	@set -e; $(foreach p,$(CHECK_SETS),echo "elab: harq_tx at $(p)"; \
 	  $(call elab_rules_unit,bnh_harq_tx,$(HARQ_TX_RTL),$(call harq_tx_params,$(p)),$(BUILD)/elab_harq_tx_$(p).log);)
 	@echo "elab: replay"; $(call elab_rules_unit,bnh_harq_replay,-f $(REPLAY_F),,$(BUILD)/elab_replay.log)
+	@echo "elab: harq_rx_req at 2 MiB, depth 16"; \
+	  $(call elab_rules_unit,bnh_harq_rx_req,-f rtl/harq_rx_req.f,BUF_BYTES=2097152 IRS_DEPTH=16,$(BUILD)/elab_harq_rx_req_max.log)
+	@echo "elab: harq_rx_req at 64 KiB, depth 8"; \
+	  $(call elab_rules_unit,bnh_harq_rx_req,-f rtl/harq_rx_req.f,BUF_BYTES=65536 IRS_DEPTH=8,$(BUILD)/elab_harq_rx_req_min.log)
 
 # Protocol models, outside CI: the message model with and without link-downs,
 # then the transmit-store pipeline model, then the HARQ model at three sizes

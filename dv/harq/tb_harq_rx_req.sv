@@ -187,6 +187,10 @@ module tb_harq_rx_req;
     end else begin
       nblocks = 1 + rnd((rnd(4) == 0) ? 4 * HARQ_KEEP : HARQ_KEEP + 4);
     end
+    // Region offsets are BYTE_CNT_W bits wide
+    if (nblocks * s > (1 << BYTE_CNT_W) - 2 * FRAG_BYTES_MAX) begin
+      nblocks = ((1 << BYTE_CNT_W) - 2 * FRAG_BYTES_MAX) / s;
+    end
     region = nblocks * s;
     keep_pct = (shape == 1) ? 100 : (shape == 2) ? 0 : 5 + rnd(80);
     held_pct = (shape == 1) ? 100 : 10 + rnd(90);
