@@ -191,13 +191,41 @@ module tb_harq_rx_req;
     if (nblocks * s > (1 << BYTE_CNT_W) - 2 * FRAG_BYTES_MAX) begin
       nblocks = ((1 << BYTE_CNT_W) - 2 * FRAG_BYTES_MAX) / s;
     end
-    region = nblocks * s;
+    region   = nblocks * s;
     keep_pct = (shape == 1) ? 100 : (shape == 2) ? 0 : 5 + rnd(80);
     held_pct = (shape == 1) ? 100 : 10 + rnd(90);
 
+    // Fragments at block edges: the last byte of the CRC field on a block's first byte, or the
+    // first payload byte on a block's last byte, each over one kept block with a kept block just
+    // after it that nothing covers
+    if (shape == 3) begin
+      for (
+          int unsigned j = 2 + (FRAG_BYTES_MAX + 64) / s;
+          (j + 2 < nblocks) && (2 * b.kept_block.size() + 2 <= HARQ_KEEP);
+          j += 4 + (FRAG_BYTES_MAX + 64) / s
+      ) begin
+        int unsigned len_m1;
+        len_m1 = rnd(FRAG_BYTES_MAX);
+        if (rnd(2) == 0) begin
+          b.frag_off.push_back(j * s - (4 * (len_m1 / 4) + 7));
+          b.kept_block.push_back(j);
+        end else begin
+          b.frag_off.push_back(j * s - 1);
+          b.kept_block.push_back(j - 1);
+          if (len_m1 + 8 >= s) len_m1 = s - 9;
+        end
+        b.frag_len_m1.push_back(len_m1);
+        b.kept_lanes.push_back(1 << rnd(IRS_DEPTH));
+        b.kept_block.push_back(j + 1 + ((len_m1 + 8 >= s) ? 1 : 0));
+        b.kept_lanes.push_back(1 << rnd(IRS_DEPTH));
+      end
+      keep_pct = 0;
+      held_pct = 0;
+    end
+
     // Kept blocks and their lanes, at most HARQ_KEEP codewords
     cws = 0;
-    for (int unsigned k = 0; k < nblocks; k++) begin
+    for (int unsigned k = 0; (k < nblocks) && (shape != 3); k++) begin
       if ((rnd(100) < keep_pct) && (cws < HARQ_KEEP)) begin
         int unsigned lanes;
         lanes = 0;
@@ -221,7 +249,7 @@ module tb_harq_rx_req;
 
     // Fragment slots from after an ACK section; only held ones are reported
     pos = 40 + 4 * rnd(60);
-    while (b.frag_off.size() < HARQ_HELD) begin
+    while ((b.frag_off.size() < HARQ_HELD) && (shape != 3)) begin
       int unsigned len;
       int unsigned slot;
       len  = (shape == 1) ? 4096 : (rnd(3) == 0) ? 1 + rnd(300) : 1 + rnd(4096);
@@ -652,7 +680,12 @@ module tb_harq_rx_req;
     // RANDOM BURSTS
     for (int unsigned i = 0; i < bursts; i++) begin
       gnt_pct = 40 + rnd(61);
-      one_burst(num++, (rnd(10) == 0) ? 2 : 0, 1, "random");
+      one_burst(num++, (rnd(10) == 0) ? 2 : (rnd(10) == 0) ? 3 : 0, 1, "random");
+    end
+
+    // FRAGMENTS AT BLOCK EDGES
+    for (int unsigned i = 0; i < 12; i++) begin
+      one_burst(num++, 3, 1, "block edges");
     end
 
     // HARQ INACTIVE AND EMPTY SECTIONS
