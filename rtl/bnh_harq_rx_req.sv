@@ -248,19 +248,25 @@ module bnh_harq_rx_req
   end
 
   always_ff @(posedge clk) begin
-    d0_bank_q <= order_head.bank;
-    d0_mode_q <= order_head.mode;
-    d0_first_q <= OFF_W'(rxc_hqr_hold.offset);
-    d0_last_q     <= OFF_W'(rxc_hqr_hold.offset) +
-                     OFF_W'({rxc_hqr_hold.len_m1[LEN_W-1:2], 2'b00}) + OFF_W'(7);
-    d1_bank_q <= d0_bank_q;
-    d1_first_lo_q <= d0_first_q * d0_recip[RECIP_LO_W-1:0];
-    d1_last_lo_q <= d0_last_q * d0_recip[RECIP_LO_W-1:0];
-    d1_first_hi_q <= d0_first_q * d0_recip[RECIP_W-1:RECIP_LO_W];
-    d1_last_hi_q <= d0_last_q * d0_recip[RECIP_W-1:RECIP_LO_W];
-    d2_bank_q <= d1_bank_q;
-    d2_first_q <= first_prod[RECIP_SHIFT+:IRS_BLK_W];
-    d2_last_q <= last_prod[RECIP_SHIFT+:IRS_BLK_W];
+    if (rxc_hqr_hold_valid) begin
+      d0_bank_q <= order_head.bank;
+      d0_mode_q <= order_head.mode;
+      d0_first_q <= OFF_W'(rxc_hqr_hold.offset);
+      d0_last_q  <= OFF_W'(rxc_hqr_hold.offset) +
+                    OFF_W'({rxc_hqr_hold.len_m1[LEN_W-1:2], 2'b00}) + OFF_W'(7);
+    end
+    if (d0_valid_q) begin
+      d1_bank_q     <= d0_bank_q;
+      d1_first_lo_q <= d0_first_q * d0_recip[RECIP_LO_W-1:0];
+      d1_last_lo_q  <= d0_last_q * d0_recip[RECIP_LO_W-1:0];
+      d1_first_hi_q <= d0_first_q * d0_recip[RECIP_W-1:RECIP_LO_W];
+      d1_last_hi_q  <= d0_last_q * d0_recip[RECIP_W-1:RECIP_LO_W];
+    end
+    if (d1_valid_q) begin
+      d2_bank_q  <= d1_bank_q;
+      d2_first_q <= first_prod[RECIP_SHIFT+:IRS_BLK_W];
+      d2_last_q  <= last_prod[RECIP_SHIFT+:IRS_BLK_W];
+    end
   end
 
   assign first_prod = ((OFF_W + RECIP_W)'(d1_first_hi_q) << RECIP_LO_W) +

@@ -364,7 +364,9 @@ module bnh_harq_rx_req_scan
   end
 
   always_ff @(posedge clk) begin
-    out_words <= words;
+    if (s3_valid_q) begin
+      out_words <= words;
+    end
   end
 
   // Reached only by a wrong stream; the bound checker reports it
