@@ -367,11 +367,13 @@ module tb_harq_rx_req;
   int unsigned run_first[$];
   int unsigned run_count[$];
 
-  function automatic void expected(burst_c b, bit harq, bit has_burst, ref byte unsigned sec[$]);
+  // A burst without a bank of its own has no block entries; without a burst, burst_num is zero
+  function automatic void expected(burst_c b, bit harq, bit has_burst, ref byte unsigned sec[$],
+                                   input bit has_bank = 1);
     int unsigned blocks[$];
     int unsigned lanes [$];
     sec.delete();
-    if (has_burst && (b.mode != 0)) begin
+    if (has_burst && has_bank && (b.mode != 0)) begin
       for (int unsigned i = 0; i < b.kept_block.size(); i++) begin
         bit marked;
         marked = 0;
@@ -604,6 +606,39 @@ module tb_harq_rx_req;
     bst_all_harq = 1'b1;
   endtask
 
+  // A third burst starts while both banks wait for their build, then a done pulse comes without
+  // any burst started, as for a burst whose header failed
+  task automatic three_started(int unsigned num);
+    burst_c       bursts [3];
+    byte unsigned exp    [$];
+    int unsigned  base;
+    int unsigned  span;
+    int unsigned  cycles;
+    for (int i = 0; i < 3; i++) bursts[i] = make_burst(num + i, 0);
+    bst_all_harq = 1'b1;
+    start_burst(bursts[0]);
+    drive_events(bursts[0], 1, 1, 10);
+    start_burst(bursts[1]);
+    drive_events(bursts[1], 1, 0, 10);
+    start_burst(bursts[2]);
+    drive_events(bursts[2], 1, 0, 10);
+    for (int i = 0; i < 3; i++) begin
+      if (i != 0) drive_events(bursts[i], 0, 1, 10);
+      base = rnd(65536);
+      span = rnd(WINDOW + 1);
+      make_bitmap(base, span, 0);
+      expected(bursts[i], 1, 1, exp, i != 2);
+      ack_done(base, span, 10);
+      check_section(exp, (i == 2) ? "third burst, no bank" : "three started", cycles);
+    end
+    base = rnd(65536);
+    span = rnd(WINDOW + 1);
+    make_bitmap(base, span, 0);
+    expected(bursts[0], 1, 0, exp);
+    ack_done(base, span, 10);
+    check_section(exp, "done pulse without a burst", cycles);
+  endtask
+
   // Link-down while a burst arrives, and while its section is built
   task automatic cut_by_link_down(int unsigned num);
     burst_c      b;
@@ -698,6 +733,12 @@ module tb_harq_rx_req;
     for (int unsigned i = 0; i < 8; i++) begin
       overlapping(num);
       num += 2;
+    end
+
+    // THIRD BURST WITHOUT A BANK, DONE PULSE WITHOUT A BURST
+    for (int unsigned i = 0; i < 6; i++) begin
+      three_started(num);
+      num += 3;
     end
 
     // LINK-DOWN
