@@ -116,6 +116,7 @@ module bnh_harq_rx_req
   logic               build_ok;
   logic               build_bank;
   logic               build_has_bank_q;
+  logic               build_claim_q;  // the build holds a bank of its own or a spare
   logic               build_bank_q;
 
   assign linkdown = bst_all_linkdown;
@@ -191,7 +192,7 @@ module bnh_harq_rx_req
           bank_queued_q[b] <= 1'b1;
         end else if (begin_build && build_ok && (build_bank == 1'(b))) begin
           bank_queued_q[b] <= 1'b1;
-        end else if (build_end && build_has_bank_q && (build_bank_q == 1'(b))) begin
+        end else if (build_end && build_claim_q && (build_bank_q == 1'(b))) begin
           bank_queued_q[b] <= 1'b0;
         end
       end
@@ -450,6 +451,7 @@ module bnh_harq_rx_req
       burst_num_q      <= '0;
       final_q          <= 1'b0;
       build_has_bank_q <= 1'b0;
+      build_claim_q    <= 1'b0;
       build_bank_q     <= 1'b0;
     end else if (linkdown) begin
       phase_q          <= PH_IDLE;
@@ -459,10 +461,12 @@ module bnh_harq_rx_req
       blocks_q         <= '0;
       final_q          <= 1'b0;
       build_has_bank_q <= 1'b0;
+      build_claim_q    <= 1'b0;
     end else begin
       if (begin_build) begin
         phase_q          <= build_ok ? PH_SCAN : PH_EMPTY;
         build_has_bank_q <= build_ok;
+        build_claim_q    <= build_ok || req_head.has_bank;
         build_bank_q     <= build_bank;
         burst_num_q      <= req_head.burst_num;
         ranges_q         <= '0;
