@@ -37,7 +37,7 @@ ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 .PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch rxchk-harq adapt coverage formal \
         mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS)) \
         lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch harq-rx lint-harq_rx \
-        txbuf-harq
+        txbuf-harq harq-rx-req lint-harq_rx_req
 
 all: lint test elab
 
@@ -45,6 +45,7 @@ all: lint test elab
 # checkers; the builds run side by side
 lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch \
       lint-harq_rx
+      lint-harq_rx_req
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -124,6 +125,14 @@ lint-harq_rx:
 	  { $(call slang_lint_unit,-f $(HARQ_RX_F) $$g,bnh_harq_rx); } > $(BUILD)/lint/slang_harq_rx$$n.log 2>&1 || { cat $(BUILD)/lint/slang_harq_rx$$n.log; exit 1; }; \
 	done
 	@echo "lint: harq_rx clean"
+# The HARQ request section on its own, at the largest buffer and depth and at the smallest
+RX_REQ_F := rtl/harq_rx_req.f -f $(MODELS_F)
+RX_REQ_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
+lint-harq_rx_req:
+	@set -e; for p in $(RX_REQ_SETS); do \
+	  { $(call verilator_lint_unit,-f $(RX_REQ_F) $$g,bnh_harq_rx_req); } > $(BUILD)/lint/verilator_harq_rx_req$$n.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_rx_req$$n.log; exit 1; }; \
+	  { $(call slang_lint_unit,-f $(RX_REQ_F) $$g,bnh_harq_rx_req); } > $(BUILD)/lint/slang_harq_rx_req$$n.log 2>&1 || { cat $(BUILD)/lint/slang_harq_rx_req$$n.log; exit 1; }; \
+	@echo "lint: harq_rx_req clean"
 
 # Regression of CI's list, or of the full list with LIST=full, or one test with TEST=name; PARAMS=name
 # alone runs the rows of that set
@@ -177,6 +186,11 @@ harq-rx:
 txbuf-harq:
 	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_txbuf.sh; \
 	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_txbuf.sh; fi; \
+# Testbench of the HARQ request section at the smallest buffer with depth 8 and the largest with
+# depth 16, in the simulator or SIM=verilator
+harq-rx-req:
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_rx_req.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_rx_req.sh; fi; \
 	done
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
@@ -185,6 +199,8 @@ adapt:
 
 # Elaboration rules: no latch, loop, undriven or multiply driven net, on the top, the HARQ sender,
 # the replay decoder and the HARQ receiver
+# Elaboration rules: no latch, loop, undriven or multiply driven net, on the top, on the HARQ
+# sender, the replay decoder and the request section
 elab:
 	@mkdir -p $(BUILD); set -e; $(foreach p,$(CHECK_SETS),echo "elab: $(p)"; $(call elab_rules,$(p));)
 	@set -e; $(foreach p,$(CHECK_SETS),echo "elab: harq_tx at $(p)"; \
@@ -192,6 +208,10 @@ elab:
 	@echo "elab: replay"; $(call elab_rules_unit,bnh_harq_replay,-f $(REPLAY_F),,$(BUILD)/elab_replay.log)
 	@set -e; $(foreach p,$(HARQ_RX_SETS),echo "elab: harq_rx at $(p)"; \
 	  $(call elab_rules_unit,bnh_harq_rx,-f $(HARQ_RX_RTL),$(subst +, ,$(p)),$(BUILD)/elab_harq_rx.log);)
+	@echo "elab: harq_rx_req at 2 MiB, depth 16"; \
+	  $(call elab_rules_unit,bnh_harq_rx_req,-f rtl/harq_rx_req.f,BUF_BYTES=2097152 IRS_DEPTH=16,$(BUILD)/elab_harq_rx_req_max.log)
+	@echo "elab: harq_rx_req at 64 KiB, depth 8"; \
+	  $(call elab_rules_unit,bnh_harq_rx_req,-f rtl/harq_rx_req.f,BUF_BYTES=65536 IRS_DEPTH=8,$(BUILD)/elab_harq_rx_req_min.log)
 
 # Protocol models, outside CI: the message model with and without link-downs,
 # then the transmit-store pipeline model, then the HARQ model at three sizes

@@ -98,6 +98,7 @@ unit_bench() {
     rxchk_harq) echo dv/harq/run_rxchk.sh ;;
     harq_rx) echo dv/harq/run_rx.sh ;;
     txbuf_harq) echo dv/harq/run_txbuf.sh ;;
+    harq_rx_req) echo dv/harq/run_rx_req.sh ;;
     harq_replay) echo dv/irs/run_replay.sh ;;
     irs_enc) echo dv/irs/run_enc.sh ;;
   esac
