@@ -35,17 +35,16 @@ include tools/flow.mk
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
 .PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch rxchk-harq adapt coverage formal \
-        mutants model synth pnr gl gl-netlist gl-sim clean $(addprefix lint-,$(ALL_SETS)) \
+        mutants model synth pnr gl gl-netlist gl-sim txbuf-harq clean $(addprefix lint-,$(ALL_SETS)) \
         lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch harq-rx lint-harq_rx \
-        txbuf-harq harq-rx-req lint-harq_rx_req
+        harq-rx-req lint-harq_rx_req
 
 all: lint test elab
 
 # Lint every shipped build, first the synthesized text, then with the bound
 # checkers; the builds run side by side
 lint: $(addprefix lint-,$(CHECK_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch \
-      lint-harq_rx
-      lint-harq_rx_req
+      lint-harq_rx lint-harq_rx_req
 
 $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -111,10 +110,8 @@ lint-harq_patch:
 	done
 	@echo "lint: harq_patch clean"
 
-# The HARQ receiver on its own, at the largest buffer and depth and at the smallest. Its request
-# builder is taken from rtl/ once it is there, and from the testbench's port stub until then.
-HARQ_RX_REQ := $(firstword $(wildcard rtl/bnh_harq_rx_req.sv) dv/harq/bnh_harq_rx_req_stub.sv)
-HARQ_RX_RTL := rtl/harq_rx.f $(HARQ_RX_REQ)
+# The HARQ receiver on its own, at the largest buffer and depth and at the smallest
+HARQ_RX_RTL := rtl/harq_rx.f
 HARQ_RX_F := $(HARQ_RX_RTL) -f $(MODELS_F)
 HARQ_RX_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
 lint-harq_rx:
@@ -129,9 +126,12 @@ lint-harq_rx:
 RX_REQ_F := rtl/harq_rx_req.f -f $(MODELS_F)
 RX_REQ_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
 lint-harq_rx_req:
+	@mkdir -p $(BUILD)/lint
 	@set -e; for p in $(RX_REQ_SETS); do \
+	  g=$$(echo $$p | sed 's/^/-G/; s/+/ -G/g'); n=_$$(echo $$p | sed 's/BUF_BYTES=//; s/+IRS_DEPTH=/_/'); \
 	  { $(call verilator_lint_unit,-f $(RX_REQ_F) $$g,bnh_harq_rx_req); } > $(BUILD)/lint/verilator_harq_rx_req$$n.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_rx_req$$n.log; exit 1; }; \
 	  { $(call slang_lint_unit,-f $(RX_REQ_F) $$g,bnh_harq_rx_req); } > $(BUILD)/lint/slang_harq_rx_req$$n.log 2>&1 || { cat $(BUILD)/lint/slang_harq_rx_req$$n.log; exit 1; }; \
+	done
 	@echo "lint: harq_rx_req clean"
 
 # Regression of CI's list, or of the full list with LIST=full, or one test with TEST=name; PARAMS=name
@@ -139,59 +139,24 @@ lint-harq_rx_req:
 test:
 	@LIST="$(LIST)" dv/scripts/regress.sh "$(TEST)" "$(SEED)" "$(BER)" "$(if $(filter command line,$(origin PARAMS)),$(PARAMS))"
 
-# Testbench of the encoder's redundancy values at both depths, in the simulator or SIM=verilator
-irs-enc:
-	@set -e; for d in 8 16; do \
-	  if [ "$(SIM)" = verilator ]; then SIM=verilator IRS_DEPTH=$$d SEED=$(SEED) dv/irs/run_enc.sh; \
-	  else SIM=tools SIM_CMD=tools/simulate IRS_DEPTH=$$d SEED=$(SEED) dv/irs/run_enc.sh; fi; \
+# Unit testbenches of the HARQ parts, each at two builds given as BUF_BYTES:IRS_DEPTH, in the
+# simulator or SIM=verilator: target, run script, builds
+define unit_bench
+$(1):
+	@set -e; for p in $(3); do b=$$$${p%:*}; d=$$$${p#*:}; \
+	  if [ "$$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$$$b IRS_DEPTH=$$$$d SEED=$$(SEED) $(2); \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$$$b IRS_DEPTH=$$$$d SEED=$$(SEED) $(2); fi; \
 	done
-
-# Testbench of the held-record CRC table at the largest and smallest buffers, in the simulator or
-# SIM=verilator
-harq-crc:
-	@set -e; for b in 2097152 65536; do \
-	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_crc.sh; \
-	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_crc.sh; fi; \
-	done
-
-# Testbench of the HARQ kept store at the smallest and the largest buffer, in the simulator or SIM=verilator
-harq-kept:
-	@set -e; for p in "65536 8" "2097152 16"; do set -- $$p; \
-	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_kept.sh; \
-	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_kept.sh; fi; \
-	done
-
-# Testbench of the HARQ patch mapper at the smallest buffer with depth 8 and the largest with depth
-# 16, in the simulator or SIM=verilator
-harq-patch:
-	@set -e; for p in "65536 8" "2097152 16"; do set -- $$p; \
-	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_patch.sh; \
-	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_patch.sh; fi; \
-	done
-
-# Testbench of the receive check with HARQ at the smallest and the largest buffer, in the simulator
-# or SIM=verilator
-rxchk-harq:
-	@set -e; for b in 65536 2097152; do \
-	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_rxchk.sh; \
-	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_rxchk.sh; fi; \
-# Testbench of the HARQ receiver at the smallest buffer with depth 8 and the largest with depth 16,
-# in the simulator or SIM=verilator
-harq-rx:
-	@set -e; for p in "65536 8" "2097152 16"; do set -- $$p; \
-	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_rx.sh; \
-	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_rx.sh; fi; \
-# Testbench of the transmit store with a peer-held list, at the smallest and the largest buffer, in
-# the simulator or SIM=verilator
-txbuf-harq:
-	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_txbuf.sh; \
-	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_txbuf.sh; fi; \
-# Testbench of the HARQ request section at the smallest buffer with depth 8 and the largest with
-# depth 16, in the simulator or SIM=verilator
-harq-rx-req:
-	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_rx_req.sh; \
-	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_rx_req.sh; fi; \
-	done
+endef
+UNIT_BENCH_SIZES := 65536:8 2097152:16
+$(eval $(call unit_bench,irs-enc,dv/irs/run_enc.sh,$(UNIT_BENCH_SIZES)))
+$(eval $(call unit_bench,harq-crc,dv/harq/run_crc.sh,$(UNIT_BENCH_SIZES)))
+$(eval $(call unit_bench,harq-kept,dv/harq/run_kept.sh,$(UNIT_BENCH_SIZES)))
+$(eval $(call unit_bench,harq-patch,dv/harq/run_patch.sh,$(UNIT_BENCH_SIZES)))
+$(eval $(call unit_bench,harq-rx,dv/harq/run_rx.sh,$(UNIT_BENCH_SIZES)))
+$(eval $(call unit_bench,harq-rx-req,dv/harq/run_rx_req.sh,$(UNIT_BENCH_SIZES)))
+$(eval $(call unit_bench,rxchk-harq,dv/harq/run_rxchk.sh,$(UNIT_BENCH_SIZES)))
+$(eval $(call unit_bench,txbuf-harq,dv/harq/run_txbuf.sh,$(UNIT_BENCH_SIZES)))
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
 adapt:

@@ -900,40 +900,6 @@ held queue ``bnh_harq_rx_held`` and the request builder ``bnh_harq_rx_req``. The
 its bank events to the held queue: a bank given to a burst, the bank being filled, a bank waiting
 for IR, and the start of a replay. Its output stream goes to the patch mapper, whose payload patches
 and done records go to the held queue.
-bnh_harq_rx: request section
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-``bnh_harq_rx_req`` builds the request section for every ``rxc_hqr_ack_done``. The block entries of
-a burst are found while the burst arrives, and only the range entries and the CRC are left for
-after the done pulse. The unit is split into a bank module (``bnh_harq_rx_req_bank``, one per
-bank), the held bitmap scan (``bnh_harq_rx_req_scan``) and the CRC (``bnh_harq_rx_req_crc``).
-Every burst with a region (``hrx_hqr_start``) joins a four-entry order queue with its burst_num and
-mode, and takes one of two banks when HARQ is active and a bank is neither filling nor waiting for
-its build. Offers from the decoder go to the bank of the newest start, as in the kept store. Holds
-and the next done pulse belong to the oldest burst in the queue. The done pulse pops it, and a
-build request with base and end goes to a two-entry queue. A bank that holds the section on offer
-can be taken by a new burst, and the section is then withdrawn (valid falls), because a newer done
-pulse will replace it.
-We keep a bank's block entries in three steps:
-- Offers of one block are gathered into a lane mask, and each finished block goes to a kept list
-  (``HARQ_KEEP`` entries of block and lanes in a ``bnh_ram_1r1w``, never wrapped in a burst), read
-  through a two-entry head queue.
-- A hold record becomes a span of blocks, from the block of its first payload byte to the block of
-  the last byte of its CRC field (at ``offset + 4 * floor(len_m1 / 4) + 7``, after the padding).
-  The block is ``offset / (IRS_DEPTH * k)``, taken as a multiply by a rounded-up reciprocal of
-  ``2^35`` in two 23 x 13 and 23 x 12 products and a sum, three cycles after the hold. The product
-  is exact for every offset below ``2^23`` at the three modes and both depths. Spans that overlap or
-  touch are merged, and the others wait in a 16-entry FIFO.
-- A join compares the head of the kept list with the oldest span, or with the span still growing
-  when the FIFO is empty. A block inside the span is written as an entry, one below it is dropped,
-  because later spans only start higher, and a span below the block is popped. A block above the
-  growing span waits, since that span can still grow.
-The entries are written into the bank's section RAM from word 2, a beat at a time from a register
-of 16 words. The bank is sealed 8 cycles after the done pulse and the last span, and once no offer
-has come for ``IRS_DEPTH + 2`` cycles, because the last block's offers can trail the last verdict.
-The seal closes the open block and span, and the bank is done once the span FIFO or the kept list
-is empty. The blocks left in the kept list are then not held over.
-The build waits for its bank to be done and for ``req_held_busy`` to fall, then takes the bank's
-word position and partial beat and scans ``[base, end)`` of the held bitmap:
 
 .. list-table::
    :header-rows: 1
@@ -1006,6 +972,50 @@ and taken only for a live record not yet queried, that a query is taken only for
 no patch left in the held queue or offered to it, that each answer follows its query after exactly
 five cycles and ends a live record, that the verdict queue never overflows and holds its output
 while stalled, and that every record of a bank has ended when its resolution ends.
+bnh_harq_rx: request section
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bnh_harq_rx_req`` builds the request section for every ``rxc_hqr_ack_done``. The block entries of
+a burst are found while the burst arrives, and only the range entries and the CRC are left for
+after the done pulse. The unit is split into a bank module (``bnh_harq_rx_req_bank``, one per
+bank), the held bitmap scan (``bnh_harq_rx_req_scan``) and the CRC (``bnh_harq_rx_req_crc``).
+
+Every burst with a region (``hrx_hqr_start``) joins a four-entry order queue with its burst_num and
+mode, and takes one of two banks when HARQ is active and a bank is neither filling nor waiting for
+its build. Offers from the decoder go to the bank of the newest start, as in the kept store. Holds
+and the next done pulse belong to the oldest burst in the queue. The done pulse pops it, and a
+build request with base and end goes to a two-entry queue. A bank that holds the section on offer
+can be taken by a new burst, and the section is then withdrawn (valid falls), because a newer done
+pulse will replace it.
+
+We keep a bank's block entries in three steps:
+
+- Offers of one block are gathered into a lane mask, and each finished block goes to a kept list
+  (``HARQ_KEEP`` entries of block and lanes in a ``bnh_ram_1r1w``, never wrapped in a burst), read
+  through a two-entry head queue.
+- A hold record becomes a span of blocks, from the block of its first payload byte to the block of
+  the last byte of its CRC field (at ``offset + 4 * floor(len_m1 / 4) + 7``, after the padding).
+  The block is ``offset / (IRS_DEPTH * k)``, taken as a multiply by a rounded-up reciprocal of
+  ``2^35`` in two 23 x 13 and 23 x 12 products and a sum, three cycles after the hold. The product
+  is exact for every offset below ``2^23`` at the three modes and both depths. Spans that overlap or
+  touch are merged, and the others wait in a 16-entry FIFO.
+- A join compares the head of the kept list with the oldest span, or with the span still growing
+  when the FIFO is empty. A block inside the span is written as an entry, one below it is dropped,
+  because later spans only start higher, and a span below the block is popped. A block above the
+  growing span waits, since that span can still grow.
+
+The entries are written into the bank's section RAM from word 2, a beat at a time from a register
+of 16 words. The bank is sealed 8 cycles after the done pulse and the last span, and once no offer
+has come for ``IRS_DEPTH + 2`` cycles, because the last block's offers can trail the last verdict.
+The seal closes the open block and span, and the bank is done once the span FIFO or the kept list
+is empty. The blocks left in the kept list are then not held over.
+
+The build waits for its bank to be done and for ``req_held_busy`` to fall, then takes the bank's
+word position and partial beat and scans ``[base, end)`` of the held bitmap:
+
+.. list-table::
+   :header-rows: 1
+
    * - Stage
      - Work
    * - Read
@@ -1022,9 +1032,11 @@ while stalled, and that every record of a bank has ended when its resolution end
      - Entries of first seq and count, the start of the run open from before in entry 0
    * - Pack
      - Up to 16 entries a cycle at the word position, a beat written when full
+
 Range entries are held to ``HARQ_HELD``, which is also the most seqs the held queue can hold, so
 the section always fits its RAM of ``ceil((12 + 4 * (HARQ_KEEP + HARQ_HELD)) / 64)`` beats (97 at
 2 MiB, 4 at 64 KiB).
+
 The CRC is run as the beats are written, each beat read back once a later one has been started, so
 that the last beat is known when it is read. Beat 0 goes in with its head, but with R as zero,
 since R is only known at the end. R's share is then added by linearity: its two bytes run from a
@@ -1032,6 +1044,7 @@ zero register, and the result is advanced over the ``2 + 4 * (B + R)`` bytes aft
 conditional constant matrices of ``4 * 2^j`` zero bytes, one a cycle for eleven cycles, while the
 last beats go through the CRC. The head and the CRC are put into the beats as they are read, so
 the RAM never holds them.
+
 The build of the largest section at 2 MiB and depth 16 (512 block entries, 1,024 ranges over a full
 window from an unaligned base) takes 195 to 201 cycles from the done pulse to valid with the bitmap
 port free, and 224 to 241 with the port granted on 70 % of cycles, over seeds 1 to 8 of the
@@ -1040,12 +1053,15 @@ cycles after ``bb_rx_last``, which leaves 241 cycles of the 384-cycle ACK budget
 testbench fails a build of the largest section with the port free that takes longer. Of the cycles,
 up to 18 are the seal's wait, 129 the bitmap words and 32 the second passes of the 32 chunks that
 hold 32 runs each.
+
 The bound checker asserts that valid rises only for a done pulse not yet answered, that a section
 with entries is ``12 + 4 * (B + R)`` bytes with B and R within ``HARQ_KEEP`` and ``HARQ_HELD``,
 that no range is cut, that the planner reads and takes only while valid and inside the length,
 that valid falls after link-down, that a refused bitmap read is asked again for the same word, and
 that the order, build and chunk queues never overflow.
+
 These limits are known and not handled:
+
 - A done pulse is paired with the oldest burst started. A burst whose header failed has a done
   pulse but no start, so when one comes between a burst cut off by the next and that next burst,
   its done pulse takes the next burst's blocks. A flag with the done pulse, set when the burst had

@@ -362,7 +362,6 @@ module bnh_harq_rx
       .dec_hqr_cw          (dec_hqr_cw),
       .rxc_hqr_hold_valid  (rxc_hqr_hold_valid),
       .rxc_hqr_hold        (rxc_hqr_hold),
-      .req_held_busy       (1'b0),
       .rxc_hqr_ack_done    (rxc_hqr_ack_done),
       .rxc_hqr_ack_base    (rxc_hqr_ack_base),
       .rxc_hqr_ack_end     (rxc_hqr_ack_end),

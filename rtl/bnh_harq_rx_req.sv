@@ -21,7 +21,6 @@ module bnh_harq_rx_req
     input logic       rxc_hqr_hold_valid,
     input hold_rec_t  rxc_hqr_hold,        // offset and length only
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       req_held_busy,
 
     // Burst verdicts final
     input logic             rxc_hqr_ack_done,
@@ -379,7 +378,7 @@ module bnh_harq_rx_req
   // A burst without a bank of its own is built in a free one, or sent empty when none is free
   assign bank_ready = !req_head.has_bank || bank_done[req_head.bank];
   assign begin_build = req_valid && (phase_q == PH_IDLE) && !linkdown &&
-                       (!req_head.harq || (!req_held_busy && bank_ready));
+                       (!req_head.harq || bank_ready);
   assign spare_ok = |bank_free;
   assign spare_bank = !bank_free[0];
   assign build_ok = req_head.harq && (req_head.has_bank || spare_ok);
@@ -594,15 +593,16 @@ module bnh_harq_rx_req
   logic      [WORD_W-1:0] sec_pos_q;  // word of the CRC field
 
   always_ff @(posedge clk or negedge rst_n) begin
+    // An empty section is on offer after reset and link-down, as the ACK builder offers its own
     if (!rst_n) begin
-      sec_valid_q <= 1'b0;
+      sec_valid_q <= 1'b1;
       sec_bank_q  <= 1'b0;
       sec_head_q  <= '0;
       sec_len_q   <= '0;
       sec_pos_q   <= '0;
       crc_q       <= '0;
     end else if (linkdown) begin
-      sec_valid_q <= 1'b0;
+      sec_valid_q <= 1'b1;
       sec_len_q   <= '0;
     end else begin
       if (rxc_hqr_ack_done || (alloc_ok && (alloc_bank == sec_bank_q))) begin

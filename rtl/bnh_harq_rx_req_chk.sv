@@ -41,7 +41,7 @@ module bnh_harq_rx_req_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q  <= '0;
-      valid_q <= 1'b0;
+      valid_q <= 1'b1;
     end else begin
       valid_q <= hqr_bst_req_valid;
       if (bst_all_linkdown) begin
@@ -54,8 +54,9 @@ module bnh_harq_rx_req_chk
 
   // SECTIONS
   a_rise_owed :
-  assert property (@(posedge clk) disable iff (in_reset) rise |-> owed_q != '0)
-  else $error("bnh_harq_rx_req: section offered without an ack_done");
+  assert property (@(posedge clk) disable iff (in_reset)
+      rise |-> (owed_q != '0) || $past(bst_all_linkdown))
+  else $error("bnh_harq_rx_req: section offered without an ack_done or a link-down");
 
   a_len_rule :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -77,8 +78,9 @@ module bnh_harq_rx_req_chk
   else $error("bnh_harq_rx_req: more block or range entries than can be held");
 
   a_linkdown :
-  assert property (@(posedge clk) disable iff (in_reset) bst_all_linkdown |=> !hqr_bst_req_valid)
-  else $error("bnh_harq_rx_req: section still offered after link-down");
+  assert property (@(posedge clk) disable iff (in_reset)
+      bst_all_linkdown |=> hqr_bst_req_valid && (hqr_bst_req_len == '0))
+  else $error("bnh_harq_rx_req: a section other than the empty one offered after link-down");
 
   a_no_range_cut :
   assert property (@(posedge clk) disable iff (in_reset)

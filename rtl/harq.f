@@ -12,6 +12,11 @@ rtl/bnh_harq_patch.sv
 rtl/bnh_harq_patch_chk.sv
 rtl/bnh_harq_crc.sv
 rtl/bnh_harq_crc_chk.sv
+rtl/bnh_harq_rx_req_bank.sv
+rtl/bnh_harq_rx_req_scan.sv
+rtl/bnh_harq_rx_req_crc.sv
+rtl/bnh_harq_rx_req.sv
+rtl/bnh_harq_rx_req_chk.sv
 rtl/bnh_harq_rx_held.sv
 rtl/bnh_harq_rx.sv
 rtl/bnh_harq_rx_chk.sv

@@ -4,8 +4,7 @@
 #   SIM=tools SIM_CMD="<simulator command from tools/>" SEED=3 dv/harq/run_rx.sh
 #   BUF_BYTES=2097152 IRS_DEPTH=16 dv/harq/run_rx.sh
 # SIM_CMD takes the file list, top, parameters and plusargs that follow it. Further arguments are
-# plusargs, such as +TRACE for the replay events of the rate runs. The request builder comes from
-# rtl/ when it is there, and from the port stub beside this script until then.
+# plusargs, such as +TRACE for the replay events of the rate runs.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -18,18 +17,12 @@ IRS_DEPTH=${IRS_DEPTH:-8}
 BUILD=${BUILD:-build/harq_rx}
 JOBS=${JOBS:-2}
 
-if [ -f rtl/bnh_harq_rx_req.sv ]; then
-  req=rtl/bnh_harq_rx_req.sv
-else
-  req=dv/harq/bnh_harq_rx_req_stub.sv
-fi
-
 mkdir -p "$BUILD"
 case "$SIM" in
   verilator)
     obj="$BUILD/verilator_${BUF_BYTES}_${IRS_DEPTH}"
     verilator --binary --timing --assert -Wall -Wno-fatal -Wno-BLKSEQ -Wno-WIDTHEXPAND \
-      -f dv/harq/tb_harq_rx.f "$req" --top-module tb_harq_rx \
+      -f dv/harq/tb_harq_rx.f --top-module tb_harq_rx \
       -GBUF_BYTES="$BUF_BYTES" -GIRS_DEPTH="$IRS_DEPTH" \
       -Mdir "$obj" -j "$JOBS" -CFLAGS -O1 >"$obj.build.log" 2>&1 ||
       {
@@ -40,7 +33,7 @@ case "$SIM" in
     ;;
   tools)
     : "${SIM_CMD:?SIM_CMD must name the simulator command}"
-    $SIM_CMD -f dv/harq/tb_harq_rx.f "$req" --top tb_harq_rx --seed "$SEED" \
+    $SIM_CMD -f dv/harq/tb_harq_rx.f --top tb_harq_rx --seed "$SEED" \
       -G BUF_BYTES="$BUF_BYTES" -G IRS_DEPTH="$IRS_DEPTH" +SEED="$SEED" +VEC="$VEC" "$@"
     ;;
   *)

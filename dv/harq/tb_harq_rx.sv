@@ -617,11 +617,29 @@ module tb_harq_rx;
       rxc_hqr_ir_valid = 1'b0;
       if (rnd(5) == 0) repeat (1 + rnd(3)) @(negedge clk);
     end
-    rxc_hqr_ir_end = 1'b1;
-    ir_end_cyc = cyc;
+    rxc_hqr_ir_end   = 1'b1;
+    rxc_hqr_ack_done = 1'b1;
+    ir_end_cyc       = cyc;
     @(negedge clk);
-    rxc_hqr_ir_end = 1'b0;
+    rxc_hqr_ir_end   = 1'b0;
+    rxc_hqr_ack_done = 1'b0;
   endtask
+
+  // The planner copies the sections that answer each burst some time after they are built, and
+  // late verdicts wait until then
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rxc_hqr_ack_done) begin
+        @(negedge clk);
+        while (!hqr_bst_req_valid) @(negedge clk);
+        repeat (rnd(40)) @(negedge clk);
+        bst_hqr_req_taken = hqr_bst_req_valid;
+        @(negedge clk);
+        bst_hqr_req_taken = 1'b0;
+      end
+    end
+  end
 
   // MONITORS
   int unsigned patch_pct;

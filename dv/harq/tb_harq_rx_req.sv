@@ -40,7 +40,6 @@ module tb_harq_rx_req;
   keep_cw_t                dec_hqr_cw;
   logic                    rxc_hqr_hold_valid;
   hold_rec_t               rxc_hqr_hold;
-  logic                    req_held_busy;
   logic                    rxc_hqr_ack_done;
   logic       [ SEQ_W-1:0] rxc_hqr_ack_base;
   logic       [ SEQ_W-1:0] rxc_hqr_ack_end;
@@ -69,7 +68,6 @@ module tb_harq_rx_req;
       .dec_hqr_cw          (dec_hqr_cw),
       .rxc_hqr_hold_valid  (rxc_hqr_hold_valid),
       .rxc_hqr_hold        (rxc_hqr_hold),
-      .req_held_busy       (req_held_busy),
       .rxc_hqr_ack_done    (rxc_hqr_ack_done),
       .rxc_hqr_ack_base    (rxc_hqr_ack_base),
       .rxc_hqr_ack_end     (rxc_hqr_ack_end),
@@ -461,10 +459,6 @@ module tb_harq_rx_req;
     int unsigned start;
     waited = 0;
     start  = cyc;
-    while (req_held_busy) begin
-      @(negedge clk);
-      start = cyc;
-    end
     while (!hqr_bst_req_valid) begin
       @(negedge clk);
       waited++;
@@ -509,23 +503,14 @@ module tb_harq_rx_req;
     bst_hqr_req_taken = 1'b0;
   endtask
 
-  task automatic ack_done(int unsigned base, int unsigned span, int unsigned busy_max);
-    int unsigned busy;
+  task automatic ack_done(int unsigned base, int unsigned span);
     rxc_hqr_ack_done = 1'b1;
     rxc_hqr_ack_base = SEQ_W'(base);
     rxc_hqr_ack_end  = SEQ_W'(base + span);
-    busy             = rnd(busy_max + 1);
-    req_held_busy    = busy != 0;
     @(negedge clk);
     rxc_hqr_ack_done = 1'b0;
     rxc_hqr_ack_base = SEQ_W'(rnd(65536));
     rxc_hqr_ack_end  = SEQ_W'(rnd(65536));
-    fork
-      begin
-        repeat (busy) @(negedge clk);
-        req_held_busy = 1'b0;
-      end
-    join_none
   endtask
 
   // One burst heard and answered
@@ -548,7 +533,7 @@ module tb_harq_rx_req;
     span = (shape == 1) ? WINDOW : (rnd(6) == 0) ? 0 : rnd(WINDOW + 1);
     make_bitmap(base, span, (shape == 2) ? 2 : (shape == 1) ? 1 : (rnd(10) == 0) ? 2 : 0);
     expected(b, harq, 1, exp);
-    ack_done(base, span, (shape == 1) ? 0 : 30);
+    ack_done(base, span);
     check_section(exp, what, cycles);
     if ((shape == 1) && (gnt_pct == 100) && (cycles > build_largest)) build_largest = cycles;
     if ((shape == 1) && (gnt_pct != 100) && (cycles > build_shared)) build_shared = cycles;
@@ -582,14 +567,14 @@ module tb_harq_rx_req;
     span = rnd(WINDOW + 1);
     make_bitmap(base, span, 0);
     expected(first, 1, 1, exp);
-    ack_done(base, span, 10);
+    ack_done(base, span);
     check_section(exp, "overlapping, first", cycles);
     drive_events(second, 0, 1, 30);
     base = rnd(65536);
     span = rnd(WINDOW + 1);
     make_bitmap(base, span, 0);
     expected(second, 1, 1, exp);
-    ack_done(base, span, 10);
+    ack_done(base, span);
     check_section(exp, "overlapping, second", cycles);
   endtask
 
@@ -598,8 +583,8 @@ module tb_harq_rx_req;
     @(negedge clk);
     bst_all_linkdown = 1'b0;
     bst_all_harq     = 1'b0;
-    if (hqr_bst_req_valid !== 1'b0) begin
-      $error("tb_harq_rx_req: section still offered after link-down");
+    if (hqr_bst_req_valid !== 1'b1 || hqr_bst_req_len !== '0) begin
+      $error("tb_harq_rx_req: the empty section is not offered after link-down");
       errors++;
     end
     repeat (2 + rnd(10)) @(negedge clk);
@@ -628,14 +613,14 @@ module tb_harq_rx_req;
       span = rnd(WINDOW + 1);
       make_bitmap(base, span, 0);
       expected(bursts[i], 1, 1, exp, i != 2);
-      ack_done(base, span, 10);
+      ack_done(base, span);
       check_section(exp, (i == 2) ? "third burst, no bank" : "three started", cycles);
     end
     base = rnd(65536);
     span = rnd(WINDOW + 1);
     make_bitmap(base, span, 0);
     expected(bursts[0], 1, 0, exp);
-    ack_done(base, span, 10);
+    ack_done(base, span);
     check_section(exp, "done pulse without a burst", cycles);
   endtask
 
@@ -657,11 +642,11 @@ module tb_harq_rx_req;
     drive_events(b, 1, 1, 0);
     base = rnd(65536);
     make_bitmap(base, WINDOW, 1);
-    ack_done(base, WINDOW, 0);
+    ack_done(base, WINDOW);
     repeat (1 + rnd(60)) @(negedge clk);
     link_down();
     repeat (100) @(negedge clk);
-    if (hqr_bst_req_valid !== 1'b0) begin
+    if (hqr_bst_req_valid !== 1'b1 || hqr_bst_req_len !== '0) begin
       $error("tb_harq_rx_req: a section cut by link-down was offered");
       errors++;
     end
@@ -685,7 +670,6 @@ module tb_harq_rx_req;
     dec_hqr_cw          = '0;
     rxc_hqr_hold_valid  = 1'b0;
     rxc_hqr_hold        = '0;
-    req_held_busy       = 1'b0;
     rxc_hqr_ack_done    = 1'b0;
     rxc_hqr_ack_base    = '0;
     rxc_hqr_ack_end     = '0;
