@@ -22,8 +22,9 @@ module bnh_harq_rx_req
     input hold_rec_t  rxc_hqr_hold,        // offset and length only
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Burst verdicts final
+    // Burst verdicts final, and whether that burst's header decoded, so it had its start
     input logic             rxc_hqr_ack_done,
+    input logic             rxc_hqr_ack_hdr_ok,
     input logic [SEQ_W-1:0] rxc_hqr_ack_base,
     input logic [SEQ_W-1:0] rxc_hqr_ack_end,
 
@@ -117,6 +118,8 @@ module bnh_harq_rx_req
   logic               build_has_bank_q;
   logic               build_claim_q;  // the build holds a bank of its own or a spare
   logic               build_bank_q;
+  logic               ack_own;  // the done pulse belongs to a burst in the order queue
+  logic               order_match;
 
   assign linkdown = bst_all_linkdown;
 
@@ -146,7 +149,11 @@ module bnh_harq_rx_req
   assign order_push.bank      = alloc_bank;
   assign order_push.mode      = hrx_hqr_hdr.mode;
   assign order_push.burst_num = hrx_hqr_hdr.burst_num;
-  assign order_pop            = rxc_hqr_ack_done && order_valid;
+  // A burst whose header failed has no start, so its done pulse leaves the order queue alone.
+  // With HARQ inactive every done pulse pops, as the header flag may then be held low.
+  assign ack_own              = rxc_hqr_ack_hdr_ok || !bst_all_harq;
+  assign order_match          = order_valid && ack_own;
+  assign order_pop            = rxc_hqr_ack_done && order_match;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic       order_ready;  // four bursts never wait at once
@@ -317,9 +324,9 @@ module bnh_harq_rx_req
   logic       req_pop;
 
   assign req_push.harq      = bst_all_harq;
-  assign req_push.has_bank  = order_valid && order_head.has_bank;
+  assign req_push.has_bank  = order_match && order_head.has_bank;
   assign req_push.bank      = order_head.bank;
-  assign req_push.burst_num = order_valid ? order_head.burst_num : '0;
+  assign req_push.burst_num = order_match ? order_head.burst_num : '0;
   assign req_push.base      = rxc_hqr_ack_base;
   assign req_push.end_seq   = rxc_hqr_ack_end;
 
@@ -605,9 +612,11 @@ module bnh_harq_rx_req
       sec_valid_q <= 1'b1;
       sec_len_q   <= '0;
     end else begin
+      // A build that ends behind a newer done pulse is not offered, because that pulse's own
+      // section replaces it and the planner must not copy the older one in between
       if (rxc_hqr_ack_done || (alloc_ok && (alloc_bank == sec_bank_q))) begin
         sec_valid_q <= 1'b0;
-      end else if (build_end) begin
+      end else if (build_end && !req_valid) begin
         sec_valid_q <= 1'b1;
         sec_bank_q  <= build_bank_q;
         sec_head_q  <= '0;

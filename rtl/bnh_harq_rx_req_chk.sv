@@ -1,4 +1,4 @@
-// Bound assertions for the HARQ request section: one section per ack_done, length, sizes and reads.
+// Bound assertions for the HARQ request section: offers per ack_done, length, sizes and reads.
 module bnh_harq_rx_req_chk
   import bnh_pkg::*;
 #(
@@ -30,33 +30,57 @@ module bnh_harq_rx_req_chk
     input logic             cq_overflow
 );
 
-  logic       in_reset;
-  logic [2:0] owed_q;  // ack_done pulses not yet answered by a section
-  logic       valid_q;
-  logic       rise;
+  logic             in_reset;
+  logic             owed_q;  // an ack_done not yet answered by a section
+  logic             valid_q;
+  logic             rise;
+  logic             linkdown_q;
+  logic             steady;  // offered in this cycle and the last, no link-down between
+  logic      [15:0] len_q;
+  req_head_t        head_q;
 
   assign in_reset = !rst_n;
   assign rise     = hqr_bst_req_valid && !valid_q;
+  assign steady   = hqr_bst_req_valid && valid_q && !linkdown_q;
 
+  always_ff @(posedge clk) begin
+    len_q  <= hqr_bst_req_len;
+    head_q <= sec_head;
+  end
+
+  // A section answers the newest ack_done, so one rise can answer several
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed_q  <= '0;
-      valid_q <= 1'b1;
+      owed_q     <= 1'b0;
+      valid_q    <= 1'b1;
+      linkdown_q <= 1'b0;
     end else begin
-      valid_q <= hqr_bst_req_valid;
+      valid_q    <= hqr_bst_req_valid;
+      linkdown_q <= bst_all_linkdown;
       if (bst_all_linkdown) begin
-        owed_q <= '0;
-      end else begin
-        owed_q <= owed_q + 3'(rxc_hqr_ack_done) - 3'(rise && (owed_q != '0));
+        owed_q <= 1'b0;
+      end else if (rxc_hqr_ack_done) begin
+        owed_q <= 1'b1;
+      end else if (rise) begin
+        owed_q <= 1'b0;
       end
     end
   end
 
   // SECTIONS
   a_rise_owed :
-  assert property (@(posedge clk) disable iff (in_reset)
-      rise |-> (owed_q != '0) || $past(bst_all_linkdown))
+  assert property (@(posedge clk) disable iff (in_reset) rise |-> owed_q || linkdown_q)
   else $error("bnh_harq_rx_req: section offered without an ack_done or a link-down");
+
+  a_done_withdraws :
+  assert property (@(posedge clk) disable iff (in_reset)
+      rxc_hqr_ack_done && !bst_all_linkdown |=> !hqr_bst_req_valid)
+  else $error("bnh_harq_rx_req: a section still offered after a newer ack_done");
+
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      steady |-> (hqr_bst_req_len == len_q) && (sec_head == head_q))
+  else $error("bnh_harq_rx_req: the section on offer changed while valid");
 
   a_len_rule :
   assert property (@(posedge clk) disable iff (in_reset)

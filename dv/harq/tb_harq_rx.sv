@@ -48,6 +48,7 @@ module tb_harq_rx;
   logic          [IR_ENTRY_BYTES*8-1:0] rxc_hqr_ir_entry;
   logic                                 rxc_hqr_ir_end;
   logic                                 rxc_hqr_ack_done;
+  logic                                 rxc_hqr_ack_hdr_ok;
   logic          [           SEQ_W-1:0] rxc_hqr_ack_base;
   logic          [           SEQ_W-1:0] rxc_hqr_ack_end;
   logic                                 hqr_rxc_held_rd_en;
@@ -93,6 +94,7 @@ module tb_harq_rx;
       .rxc_hqr_ir_entry     (rxc_hqr_ir_entry),
       .rxc_hqr_ir_end       (rxc_hqr_ir_end),
       .rxc_hqr_ack_done     (rxc_hqr_ack_done),
+      .rxc_hqr_ack_hdr_ok   (rxc_hqr_ack_hdr_ok),
       .rxc_hqr_ack_base     (rxc_hqr_ack_base),
       .rxc_hqr_ack_end      (rxc_hqr_ack_end),
       .hqr_rxc_held_rd_en   (hqr_rxc_held_rd_en),
@@ -617,12 +619,14 @@ module tb_harq_rx;
       rxc_hqr_ir_valid = 1'b0;
       if (rnd(5) == 0) repeat (1 + rnd(3)) @(negedge clk);
     end
-    rxc_hqr_ir_end   = 1'b1;
-    rxc_hqr_ack_done = 1'b1;
-    ir_end_cyc       = cyc;
+    rxc_hqr_ir_end     = 1'b1;
+    rxc_hqr_ack_done   = 1'b1;
+    rxc_hqr_ack_hdr_ok = 1'b1;
+    ir_end_cyc         = cyc;
     @(negedge clk);
-    rxc_hqr_ir_end   = 1'b0;
-    rxc_hqr_ack_done = 1'b0;
+    rxc_hqr_ir_end     = 1'b0;
+    rxc_hqr_ack_done   = 1'b0;
+    rxc_hqr_ack_hdr_ok = 1'b0;
   endtask
 
   // The planner copies the sections that answer each burst some time after they are built, and
@@ -838,6 +842,19 @@ module tb_harq_rx;
     end
   endtask
 
+  // A bank with no held record can still be replaying once every record has its verdict, and
+  // its replay starts only after the planner took the sections answering the last burst. Wait
+  // for the failed-again count to reach the model's, then for a quiet spell in which a count too
+  // many would show.
+  task automatic wait_replays();
+    int unsigned start;
+    start = cyc;
+    while (failed_again_seen < failed_again_exp && (cyc - start < DRAIN_LIMIT)) begin
+      @(negedge clk);
+    end
+    repeat (500) @(negedge clk);
+  endtask
+
   task automatic link_down();
     bst_all_linkdown = 1'b1;
     @(negedge clk);
@@ -928,6 +945,7 @@ module tb_harq_rx;
     rxc_hqr_ir_entry = '0;
     rxc_hqr_ir_end = 1'b0;
     rxc_hqr_ack_done = 1'b0;
+    rxc_hqr_ack_hdr_ok = 1'b0;
     rxc_hqr_ack_base = '0;
     rxc_hqr_ack_end = '0;
     rxc_hqr_held_rd_gnt = 1'b0;
@@ -966,6 +984,7 @@ module tb_harq_rx;
     end
     run_burst(num++, 1'b0, 100);
     wait_drained("back to back");
+    wait_replays();
 
     if (failed_again_seen != failed_again_exp) begin
       $error("tb_harq_rx: %0d codewords failed again, expected %0d", failed_again_seen,

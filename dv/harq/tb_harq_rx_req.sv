@@ -41,6 +41,7 @@ module tb_harq_rx_req;
   logic                    rxc_hqr_hold_valid;
   hold_rec_t               rxc_hqr_hold;
   logic                    rxc_hqr_ack_done;
+  logic                    rxc_hqr_ack_hdr_ok;
   logic       [ SEQ_W-1:0] rxc_hqr_ack_base;
   logic       [ SEQ_W-1:0] rxc_hqr_ack_end;
   logic                    hqr_rxc_held_rd_en;
@@ -69,6 +70,7 @@ module tb_harq_rx_req;
       .rxc_hqr_hold_valid  (rxc_hqr_hold_valid),
       .rxc_hqr_hold        (rxc_hqr_hold),
       .rxc_hqr_ack_done    (rxc_hqr_ack_done),
+      .rxc_hqr_ack_hdr_ok  (rxc_hqr_ack_hdr_ok),
       .rxc_hqr_ack_base    (rxc_hqr_ack_base),
       .rxc_hqr_ack_end     (rxc_hqr_ack_end),
       .hqr_rxc_held_rd_en  (hqr_rxc_held_rd_en),
@@ -503,14 +505,17 @@ module tb_harq_rx_req;
     bst_hqr_req_taken = 1'b0;
   endtask
 
-  task automatic ack_done(int unsigned base, int unsigned span);
-    rxc_hqr_ack_done = 1'b1;
-    rxc_hqr_ack_base = SEQ_W'(base);
-    rxc_hqr_ack_end  = SEQ_W'(base + span);
+  // hdr_ok low is a burst whose header failed, which had no start
+  task automatic ack_done(int unsigned base, int unsigned span, bit hdr_ok = 1'b1);
+    rxc_hqr_ack_done   = 1'b1;
+    rxc_hqr_ack_hdr_ok = hdr_ok;
+    rxc_hqr_ack_base   = SEQ_W'(base);
+    rxc_hqr_ack_end    = SEQ_W'(base + span);
     @(negedge clk);
     rxc_hqr_ack_done = 1'b0;
+    rxc_hqr_ack_hdr_ok = 1'b0;
     rxc_hqr_ack_base = SEQ_W'(rnd(65536));
-    rxc_hqr_ack_end  = SEQ_W'(rnd(65536));
+    rxc_hqr_ack_end = SEQ_W'(rnd(65536));
   endtask
 
   // One burst heard and answered
@@ -620,8 +625,44 @@ module tb_harq_rx_req;
     span = rnd(WINDOW + 1);
     make_bitmap(base, span, 0);
     expected(bursts[0], 1, 0, exp);
-    ack_done(base, span);
+    ack_done(base, span, 1'b0);
     check_section(exp, "done pulse without a burst", cycles);
+  endtask
+
+  // A burst whose header failed ends after the next burst has started and kept codewords, so its
+  // done pulse comes while that burst waits in the order queue and must leave it there
+  task automatic failed_header(int unsigned num);
+    burst_c       first;
+    burst_c       next;
+    byte unsigned exp    [$];
+    int unsigned  base;
+    int unsigned  span;
+    int unsigned  cycles;
+    first = make_burst(num, 0);
+    next = make_burst(num + 2, 0);
+    bst_all_harq = 1'b1;
+    start_burst(first);
+    drive_events(first, 1, 1, 10);
+    base = rnd(65536);
+    span = rnd(WINDOW + 1);
+    make_bitmap(base, span, 0);
+    expected(first, 1, 1, exp);
+    ack_done(base, span);
+    check_section(exp, "before a failed header", cycles);
+    start_burst(next);
+    drive_events(next, 1, 1, 10);
+    base = rnd(65536);
+    span = rnd(WINDOW + 1);
+    make_bitmap(base, span, 0);
+    expected(next, 1, 0, exp);
+    ack_done(base, span, 1'b0);
+    check_section(exp, "failed header, next burst started", cycles);
+    base = rnd(65536);
+    span = rnd(WINDOW + 1);
+    make_bitmap(base, span, 0);
+    expected(next, 1, 1, exp);
+    ack_done(base, span);
+    check_section(exp, "after a failed header", cycles);
   endtask
 
   // Link-down while a burst arrives, and while its section is built
@@ -671,6 +712,7 @@ module tb_harq_rx_req;
     rxc_hqr_hold_valid  = 1'b0;
     rxc_hqr_hold        = '0;
     rxc_hqr_ack_done    = 1'b0;
+    rxc_hqr_ack_hdr_ok  = 1'b0;
     rxc_hqr_ack_base    = '0;
     rxc_hqr_ack_end     = '0;
     bst_hqr_req_rd_en   = 1'b0;
@@ -722,6 +764,12 @@ module tb_harq_rx_req;
     // THIRD BURST WITHOUT A BANK, DONE PULSE WITHOUT A BURST
     for (int unsigned i = 0; i < 6; i++) begin
       three_started(num);
+      num += 3;
+    end
+
+    // DONE PULSE OF A FAILED HEADER BEHIND A STARTED BURST
+    for (int unsigned i = 0; i < 6; i++) begin
+      failed_header(num);
       num += 3;
     end
 
