@@ -629,18 +629,30 @@ module tb_harq_rx;
     rxc_hqr_ack_hdr_ok = 1'b0;
   endtask
 
-  // The planner copies the sections that answer each burst some time after they are built, and
-  // late verdicts wait until then
-  initial begin
-    forever begin
-      @(negedge clk);
-      if (rxc_hqr_ack_done) begin
-        @(negedge clk);
-        while (!hqr_bst_req_valid) @(negedge clk);
-        repeat (rnd(40)) @(negedge clk);
-        bst_hqr_req_taken = hqr_bst_req_valid;
-        @(negedge clk);
-        bst_hqr_req_taken = 1'b0;
+  // The planner copies the sections that answer the newest burst some time after they are offered,
+  // and late verdicts wait until then. A done pulse that comes before the copy restarts the wait,
+  // and a section withdrawn before the copy is waited for again.
+  bit          done_q;
+  bit          take_owed;
+  int unsigned take_count;
+
+  always @(posedge clk) begin
+    done_q <= rst_n && rxc_hqr_ack_done;
+  end
+
+  always @(negedge clk) begin
+    bst_hqr_req_taken = 1'b0;
+    if (!rst_n || bst_all_linkdown) begin
+      take_owed = 1'b0;
+    end else if (done_q) begin
+      take_owed  = 1'b1;
+      take_count = rnd(40);
+    end else if (take_owed && hqr_bst_req_valid) begin
+      if (take_count == 0) begin
+        bst_hqr_req_taken = 1'b1;
+        take_owed = 1'b0;
+      end else begin
+        take_count--;
       end
     end
   end
@@ -952,7 +964,6 @@ module tb_harq_rx;
     rxc_hqr_held_rd_data = '0;
     bst_hqr_req_rd_en = 1'b0;
     bst_hqr_req_rd_addr = '0;
-    bst_hqr_req_taken = 1'b0;
     enc_valid = 1'b0;
     enc_fields = '0;
 
