@@ -851,9 +851,15 @@ End of holding
 The held fragments of N are resolved when the IR section for N has been replayed. The first burst
 heard after N with a decoded burst header ends the wait for IR: its accepted entries for N are
 combined, and every kept codeword of N without an entry fails again at that burst's end. If it
-carries no accepted IR entry for N, the held fragments of N are all released at that burst's end,
-before the ACK section that answers it is built. A mode change between N and N + 1 changes nothing, because each kept
-codeword and each IR entry carries the mode of N.
+carries no accepted IR entry for N, the held fragments of N are all released. A mode change between
+N and N + 1 changes nothing, because each kept codeword and each IR entry carries the mode of N.
+
+No late verdict takes effect between the end of a burst heard and the moment our burst answering
+it has taken its ACK section and its request section, so both sections show the same state of every
+held seq. The held fragments of N released at a burst without IR for N are therefore still listed
+as held in the request section that answers that burst, and unresolved in its ACK section. The
+sender keeps them back once more and sends them again one exchange later, after the sections of
+our next burst.
 
 A kept-store bank, and the held records of its burst, are reused only once the replay of that burst
 has ended. A SKIP for a held seq resolves it as skipped, but its slot keeps its blocks and delivery

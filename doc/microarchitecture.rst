@@ -343,18 +343,24 @@ is. The table fixes the connections that the units on either side rely on.
    * - ``rxc_hqr_ack_done`` (``rxc_ack_done``), ``rxc_ack_base``, ``rxc_ack_end``
      - The request section for the burst just heard is built from this pulse on, in parallel with the
        ACK section, from the held bitmap in ``[base, end)`` and the kept codewords of that burst.
+   * - ``rxc_hqr_ack_hdr_ok``
+     - With ``rxc_hqr_ack_done``: the burst's header decoded, so the burst had its
+       ``hrx_hqr_start``. Only such a done pulse is paired with the oldest burst started. It is read
+       only while HARQ is active.
    * - ``hqr_bst_req_valid``, ``hqr_bst_req_len``, ``bst_hqr_req_rd_*``, ``hqr_bst_req_rd_data``,
        ``bst_hqr_req_taken``
-     - The request section, with the rules of the ACK section's port: ``valid`` rises for each
-       ``rxc_ack_done`` once the section is built (length zero when nothing is held), the planner reads
+     - The request section, with the rules of the ACK section's port: ``valid`` falls with each
+       ``rxc_ack_done`` and rises once the section for the newest one is built (length zero when
+       nothing is held). After reset and link-down the empty section is on offer. The planner reads
        it by beat (byte 0 in byte 0 of beat 0) after its ACK section, and ``taken`` pulses when it has
-       copied both. The planner waits for both sections before it decides a burst.
+       copied both. The planner waits for both sections before it decides a burst, SETUP included.
    * - ``hqr_rxc_verdict_valid``, ``hqr_rxc_verdict`` (``harq_verdict_t``), ``rxc_hqr_verdict_ready``
      - The late verdict on a held seq, valid/ready, recovered (``deliver``) or released, exactly one for
        every held record that the flush does not end, and only after every patch write of its
-       payload was taken by bnh_reorder. bnh_rxchk sets the bitmap bit of a recovered seq that is
-       still held, clears the held bit, counts the verdict unless a SKIP resolved the seq first, and
-       passes it on to bnh_reorder.
+       payload was taken by bnh_reorder. No verdict is newly offered from an ``rxc_hqr_ack_done``
+       until the next ``bst_hqr_req_taken``, and one already offered stays offered. bnh_rxchk sets
+       the bitmap bit of a recovered seq that is still held, clears the held bit, counts the verdict
+       unless a SKIP resolved the seq first, and passes it on to bnh_reorder.
    * - ``rxc_ror_verdict_hold``
      - With ``rxc_ror_verdict_valid``: the fragment is held. Its slot keeps its blocks and stays a hole
        until its late verdict. ``rxc_ror_verdict_ok`` is low with it.
@@ -901,6 +907,11 @@ its bank events to the held queue: a bank given to a burst, the bank being fille
 for IR, and the start of a replay. Its output stream goes to the patch mapper, whose payload patches
 and done records go to the held queue.
 
+Late verdicts are held from each ``rxc_hqr_ack_done`` until ``bst_hqr_req_taken``, so that the ACK
+section and the request section answering a burst are built from one state of the receive and held
+bitmaps. Without the hold, a seq recovered between the two builds reads as neither received nor
+held at the peer, and is sent again. The hold is cleared by link-down and while HARQ is inactive.
+
 .. list-table::
    :header-rows: 1
 
@@ -916,14 +927,13 @@ and done records go to the held queue.
 bnh_harq_rx: held queue
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each bank has ``HARQ_KEEP`` records, half of ``HARQ_HELD``, at indices ``bank * HARQ_KEEP`` upward in
-arrival order. A hold goes to the bank of the burst being received. ``hqr_rxc_hold_room`` is high
-while that burst has a bank that has taken a codeword, the bank has a free record, the held queue
-is not still resolving the bank's last replay, and the bank's patch table is not being emptied in
-that cycle. A hold loads the patch mapper's table and the CRC table in the same cycle (both always
-take a load). Class, seq and class_seq go to a ``HARQ_HELD`` x 34 table read by the verdicts, and
-class and class_seq to a ``HARQ_HELD`` x 18 table read by the patch addressing, so neither read
-waits for the other.
+Each bank has ``HARQ_KEEP`` records, half of ``HARQ_HELD``, at indices ``bank * HARQ_KEEP`` upward
+in arrival order. A hold goes to the bank of the burst being received. ``hqr_rxc_hold_room`` is high
+while that burst has a bank, the bank has a free record, the held queue is not still resolving the
+bank's last replay, and the bank's patch table is not being emptied in that cycle. A hold loads the
+patch mapper's table and the CRC table in the same cycle (both always take a load). Class, seq and
+class_seq go to a ``HARQ_HELD`` x 34 table read by the verdicts, and class and class_seq to a
+``HARQ_HELD`` x 18 table read by the patch addressing, so neither read waits for the other.
 
 A bank's patch table is emptied when the bank is given to a new burst. When the kept store frees a
 bank while the held queue still resolves it, the table is emptied when that resolution ends
@@ -953,9 +963,13 @@ yet sent, so an answer always finds room.
 A bank whose IR section never came resolves the same way: every codeword fails again without a
 decode, and every record is released.
 
-``req_held_busy`` tells the request builder to wait. It rises with ``rxc_hqr_ir_end`` while a bank
-waits for IR and falls after that bank's last verdict, so the request section is built after the
-bank's releases have cleared their held bits.
+Room does not wait for the bank's first kept codeword, because a fragment in the first block can
+end before that block's offers arrive. While the verdict hold is set, the verdict queue offers
+nothing new, but a verdict already offered stays on offer until it is taken, as valid/ready
+requires. Queries go on meanwhile until eight verdicts wait, as above. Since the next replay
+starts only after the last verdict of this one, a replay can wait for the planner's copy. The
+releases of a bank that got no IR are therefore sent after the sections answering that burst
+are copied, and those sections still list the records as held.
 
 A payload patch from the patch mapper names its record index and beat. The held queue reads the
 record's class and class_seq in one stage and sends ``hqr_ror_patch_*`` from an output register,
@@ -983,10 +997,17 @@ bank), the held bitmap scan (``bnh_harq_rx_req_scan``) and the CRC (``bnh_harq_r
 Every burst with a region (``hrx_hqr_start``) joins a four-entry order queue with its burst_num and
 mode, and takes one of two banks when HARQ is active and a bank is neither filling nor waiting for
 its build. Offers from the decoder go to the bank of the newest start, as in the kept store. Holds
-and the next done pulse belong to the oldest burst in the queue. The done pulse pops it, and a
-build request with base and end goes to a two-entry queue. A bank that holds the section on offer
-can be taken by a new burst, and the section is then withdrawn (valid falls), because a newer done
-pulse will replace it.
+belong to the oldest burst in the queue. A done pulse with ``rxc_hqr_ack_hdr_ok`` pops that burst,
+and one without it, from a burst whose header failed, leaves the queue alone and asks for a section
+with range entries only. Either way a build request with base and end goes to a two-entry queue.
+While HARQ is inactive every done pulse pops, and every section is empty.
+
+Valid falls with every done pulse. A build that ends while a newer request waits is not offered,
+because the newer section replaces it, so valid rises only with the section of the newest done
+pulse and the section never changes while offered. A bank that holds the section on offer can be
+taken by a new burst, and the section is then withdrawn (valid falls), because a newer done pulse
+will replace it. After reset and link-down the empty section is on offer, as the ACK builder offers
+its own, because the planner waits for both sections before any burst.
 
 We keep a bank's block entries in three steps:
 
@@ -1010,8 +1031,8 @@ has come for ``IRS_DEPTH + 2`` cycles, because the last block's offers can trail
 The seal closes the open block and span, and the bank is done once the span FIFO or the kept list
 is empty. The blocks left in the kept list are then not held over.
 
-The build waits for its bank to be done and for ``req_held_busy`` to fall, then takes the bank's
-word position and partial beat and scans ``[base, end)`` of the held bitmap:
+The build waits for its bank to be done, then takes the bank's word position and partial beat and
+scans ``[base, end)`` of the held bitmap:
 
 .. list-table::
    :header-rows: 1
@@ -1054,18 +1075,18 @@ testbench fails a build of the largest section with the port free that takes lon
 up to 18 are the seal's wait, 129 the bitmap words and 32 the second passes of the 32 chunks that
 hold 32 runs each.
 
-The bound checker asserts that valid rises only for a done pulse not yet answered, that a section
+The bound checker asserts that valid rises only after a done pulse or a link-down, that a done
+pulse withdraws the section on offer, that the section on offer does not change, that a section
 with entries is ``12 + 4 * (B + R)`` bytes with B and R within ``HARQ_KEEP`` and ``HARQ_HELD``,
 that no range is cut, that the planner reads and takes only while valid and inside the length,
-that valid falls after link-down, that a refused bitmap read is asked again for the same word, and
-that the order, build and chunk queues never overflow.
+that the empty section is offered after link-down, that a refused bitmap read is asked again for
+the same word, and that the order, build and chunk queues never overflow.
 
 These limits are known and not handled:
 
-- A done pulse is paired with the oldest burst started. A burst whose header failed has a done
-  pulse but no start, so when one comes between a burst cut off by the next and that next burst,
-  its done pulse takes the next burst's blocks. A flag with the done pulse, set when the burst had
-  a region, would remove this.
+- The pairing of done pulses with bursts started relies on ``rxc_hqr_ack_hdr_ok`` being high
+  exactly for the bursts that had an ``hrx_hqr_start``. A burst whose header decoded but whose
+  region never reached the decoder would break it.
 - The seal's two waits are taken from the decoder's offer round (one lane a cycle) and not from a
   measured bound on how late the last offer can follow the last verdict.
 - A burst that starts while both banks wait for their build gets no bank, and its section has no
