@@ -18,6 +18,8 @@ module bnh_burst
     output logic                      bst_all_linkdown,
     output logic                      bst_all_linked,
     output logic        [EPOCH_W-1:0] bst_all_epoch,
+    output logic                      bst_all_harq,
+    output logic                      bst_hrx_harq,
 
     // Ingress
     input  logic      [NUM_CLASSES_MAX-1:0]                  ing_bst_head_valid,
@@ -66,10 +68,34 @@ module bnh_burst
     input  logic        [NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] ack_bst_peer_freed,
     input  logic        [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ack_bst_peer_caps,
 
+    // HARQ request section
+    input  logic              hqr_bst_req_valid,
+    input  logic [      15:0] hqr_bst_req_len,
+    output logic              bst_hqr_req_rd_en,
+    output logic [       6:0] bst_hqr_req_rd_addr,
+    input  logic [BEAT_W-1:0] hqr_bst_req_rd_data,
+    output logic              bst_hqr_req_taken,
+
+    // HARQ sender
+    output logic                   bst_hqt_burst_sent,
+    output logic [BURST_NUM_W-1:0] bst_hqt_sent_num,
+    output logic [    EPOCH_W-1:0] bst_hqt_sent_epoch,
+    input  logic                   hqt_bst_ir_count_valid,
+    input  logic [   IR_CNT_W-1:0] hqt_bst_ir_count,
+    output logic                   bst_hqt_ir_take,
+    output logic [   IR_CNT_W-1:0] bst_hqt_ir_take_count,
+    input  logic                   hqt_bst_ir_valid,
+    input  logic [     BEAT_W-1:0] hqt_bst_ir_data,
+    // The entry count is known from the take
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                   hqt_bst_ir_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   bst_hqt_ir_ready,
+
     // Burst header front end
     input logic       hrx_bst_hdr_valid,
     input logic       hrx_bst_hdr_ok,
-    // Only type, epoch and the peer requests are read here
+    // Only type, epoch, the harq bit and the peer requests are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input burst_hdr_t hrx_bst_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -112,6 +138,18 @@ module bnh_burst
   logic                          cnt_link_down;
   logic                          cnt_epoch_drop;
   logic                          cnt_restart;
+  logic                          harq;
+  logic                          harq_offer;
+  logic                          sec_valid;
+  logic        [           15:0] req_len;
+  logic                          hdr_harq;
+
+  // Both sections must be ready before a burst is decided. The request
+  // section is sent only in DATA and ACK_REQ bursts while HARQ is active.
+  assign sec_valid = ack_bst_sec_valid && hqr_bst_req_valid;
+  assign req_len = (harq && ((tx_type == BURST_DATA) || (tx_type == BURST_ACK_REQ))) ?
+      hqr_bst_req_len : '0;
+  assign hdr_harq = ((tx_type == BURST_SETUP) || (tx_type == BURST_SETUP_ACK)) && harq_offer;
 
   bnh_burst_fsm u_fsm (
       .clk           (clk),
@@ -121,13 +159,14 @@ module bnh_burst
       .hrx_hdr_ok    (hrx_bst_hdr_ok),
       .hrx_btype     (hrx_bst_hdr.btype),
       .hrx_epoch     (hrx_bst_hdr.epoch),
+      .hrx_harq      (hrx_bst_hdr.harq),
       .hrx_rx_active (hrx_bst_rx_active),
       .hrx_rx_end    (hrx_bst_rx_end),
       .ack_peer_done (ack_bst_peer_done),
       .ack_peer_ok   (ack_bst_peer_ok),
       .ack_peer_type (ack_bst_peer_type),
       .ack_peer_epoch(ack_bst_peer_epoch),
-      .ack_sec_valid (ack_bst_sec_valid),
+      .ack_sec_valid (sec_valid),
       .tx_start      (tx_start),
       .tx_type       (tx_type),
       .tx_frags      (tx_frags),
@@ -143,6 +182,8 @@ module bnh_burst
       .caps_load     (caps_load),
       .freed_load    (freed_load),
       .req_load      (req_load),
+      .harq          (harq),
+      .harq_offer    (harq_offer),
       .cnt_timeout   (cnt_timeout),
       .cnt_link_down (cnt_link_down),
       .cnt_epoch_drop(cnt_epoch_drop),
@@ -159,6 +200,7 @@ module bnh_burst
   logic      cnt_frag_sent;
   logic      cnt_frag_resent;
   logic      cnt_skip_sent;
+  logic      ir_decide;
 
   bnh_burst_plan #(
       .BUF_BYTES  (BUF_BYTES),
@@ -180,6 +222,13 @@ module bnh_burst
       .plan_frags       (tx_frags),
       .plan_prepare     (tx_prepare),
       .ack_len          (ack_bst_sec_len),
+      .req_len          (req_len),
+      .harq             (harq),
+      .ir_count_valid   (hqt_bst_ir_count_valid),
+      .ir_count         (hqt_bst_ir_count),
+      .ir_decide        (ir_decide),
+      .ir_take          (bst_hqt_ir_take),
+      .ir_take_count    (bst_hqt_ir_take_count),
       .ing_head_valid   (ing_bst_head_valid),
       .ing_head_nblk    (ing_bst_head_nblk),
       .ing_class_ok     (bst_ing_class_ok),
@@ -215,6 +264,7 @@ module bnh_burst
 
   // ASSEMBLER
   logic hdr_go;
+  logic ir_placed;
 
   bnh_burst_asm u_asm (
       .clk           (clk),
@@ -229,6 +279,11 @@ module bnh_burst
       .req_mode      (la_bst_req_mode),
       .req_frag      (la_bst_req_frag),
       .ack_len       (ack_bst_sec_len),
+      .req_len       (req_len),
+      .hdr_harq      (hdr_harq),
+      .harq          (harq),
+      .ir_decide     (ir_decide),
+      .ir_count      (bst_hqt_ir_take_count),
       .slot_valid    (slot_valid),
       .slot_hdr      (slot_hdr),
       .slot_ready    (slot_ready),
@@ -236,6 +291,14 @@ module bnh_burst
       .ack_rd_addr   (bst_ack_sec_rd_addr),
       .ack_rd_data   (ack_bst_sec_rd_data),
       .ack_taken     (bst_ack_sec_taken),
+      .req_rd_en     (bst_hqr_req_rd_en),
+      .req_rd_addr   (bst_hqr_req_rd_addr),
+      .req_rd_data   (hqr_bst_req_rd_data),
+      .req_taken     (bst_hqr_req_taken),
+      .ir_valid      (hqt_bst_ir_valid),
+      .ir_data       (hqt_bst_ir_data),
+      .ir_ready      (bst_hqt_ir_ready),
+      .ir_placed     (ir_placed),
       .data_valid    (buf_bst_data_valid),
       .data          (buf_bst_data),
       .data_ready    (bst_buf_data_ready),
@@ -257,6 +320,14 @@ module bnh_burst
   assign bst_all_linkdown   = linkdown;
   assign bst_all_linked     = linked;
   assign bst_all_epoch      = epoch;
+  assign bst_all_harq       = harq;
+  assign bst_hrx_harq       = harq;
+
+  // HARQ SENDER
+  // The header encode starts two cycles before the header beat
+  assign bst_hqt_burst_sent = hdr_go;
+  assign bst_hqt_sent_num   = burst_num;
+  assign bst_hqt_sent_epoch = epoch;
 
   // COUNTERS
   burst_type_e go_type_q;
@@ -286,6 +357,7 @@ module bnh_burst
       bst_csr_cnt[CNT_ACK_ONLY_TX] <= CNT_INC_W'(hdr_go && !has_slot);
       bst_csr_cnt[CNT_SETUP_TX]    <= CNT_INC_W'(hdr_go && (go_type_q == BURST_SETUP));
       bst_csr_cnt[CNT_RESTART]     <= CNT_INC_W'(cnt_restart);
+      bst_csr_cnt[CNT_IR_SENT]     <= CNT_INC_W'(ir_placed);
     end
   end
 

@@ -6,16 +6,21 @@ module bnh_burst_asm
     input logic rst_n,
 
     // Burst control
-    input logic                           tx_start,
-    input burst_type_e                    tx_type,
-    input logic                           tx_turn_ok,
-    input logic        [     EPOCH_W-1:0] epoch,
-    input logic        [ BURST_NUM_W-1:0] burst_num,
-    input fec_mode_e                      data_mode,
-    input logic                           has_slot,
-    input fec_mode_e                      req_mode,
-    input logic        [FRAG_UNITS_W-1:0] req_frag,
-    input logic        [            15:0] ack_len,
+    input logic tx_start,
+    input burst_type_e tx_type,
+    input logic tx_turn_ok,
+    input logic [EPOCH_W-1:0] epoch,
+    input logic [BURST_NUM_W-1:0] burst_num,
+    input fec_mode_e data_mode,
+    input logic has_slot,
+    input fec_mode_e req_mode,
+    input logic [FRAG_UNITS_W-1:0] req_frag,
+    input logic [15:0] ack_len,
+    input logic [15:0] req_len,  // zero unless the request is sent
+    input logic hdr_harq,  // harq bit of a SETUP or SETUP_ACK
+    input logic harq,
+    input logic ir_decide,  // the planner's IR count, a cycle after tx_start
+    input logic [IR_CNT_W-1:0] ir_count,
 
     // Slots from the planner
     input  logic      slot_valid,
@@ -27,6 +32,18 @@ module bnh_burst_asm
     output logic [       4:0] ack_rd_addr,
     input  logic [BEAT_W-1:0] ack_rd_data,
     output logic              ack_taken,
+
+    // Request section
+    output logic              req_rd_en,
+    output logic [       6:0] req_rd_addr,
+    input  logic [BEAT_W-1:0] req_rd_data,
+    output logic              req_taken,
+
+    // IR entries, one a beat
+    input  logic              ir_valid,
+    input  logic [BEAT_W-1:0] ir_data,
+    output logic              ir_ready,
+    output logic              ir_placed,
 
     // Payload from the transmit store
     input  logic              data_valid,
@@ -50,7 +67,9 @@ module bnh_burst_asm
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam logic [LEVEL_W-1:0] PRIME_LEVEL = LEVEL_W'(96);  // beats before the header goes
   localparam logic [LEVEL_W-1:0] ISSUE_LEVEL = LEVEL_W'(FIFO_DEPTH - 3);  // two beats in flight
-  localparam int unsigned POS_W = 13;  // signed word positions from the start of the beat built
+  localparam int unsigned POS_W = 19;  // signed word positions from the start of the beat built
+  localparam int unsigned REQ_BEATS_W = 11;  // request beats, up to 1024
+  localparam int unsigned IR_WORDS_LOG = $clog2(IR_ENTRY_BYTES / 4);
   localparam int unsigned SLOT_W = 11;  // slot and payload words, up to 1033
   localparam int unsigned HDR_WORDS = CODE_BLOCK_BYTES / 4;
   localparam int unsigned SLOT_MIN_WORDS = SLOT_MIN_BYTES / 4;
@@ -89,6 +108,11 @@ module bnh_burst_asm
     logic       last;
     logic       ack_last;
     word_mask_t ack;
+    word_mask_t req;
+    logic       req_rd;       // a request beat was read for this beat
+    logic       req_done;     // the ACK and request sections are copied
+    word_mask_t ir;
+    logic       ir_rd;        // an IR entry was taken for this beat
     word_mask_t hdr;
     logic       hdr_new;      // header encoded for this beat
     logic [3:0] hdr_rot;
@@ -140,6 +164,8 @@ module bnh_burst_asm
   burst_type_e                    type_q;
   fec_mode_e                      mode_q;
   logic        [            15:0] ack_len_q;
+  logic        [    IR_CNT_W-1:0] ir_count_q;
+  logic                           harq_bit_q;
   logic        [CODE_BLOCK_W-1:0] burst_block_q;
   logic                           region_done_q;
   logic        [     LEVEL_W-1:0] fifo_level;
@@ -246,6 +272,17 @@ module bnh_burst_asm
   logic      [PAY_BEATS_W-1:0] cur_beats_q;  // store beats not yet taken
   logic                        cur_crc_q;  // CRC not yet placed
   logic      [            4:0] ack_index_q;
+  logic                        hold_q;  // the IR count is not known yet
+  pos_t                        ack_end_q;
+  pos_t                        req_end_q;
+  pos_t                        req_pos_q;  // where the next request beat starts
+  logic      [REQ_BEATS_W-1:0] req_left_q;
+  logic      [            6:0] req_addr_q;
+  pos_t                        ir_pos_q;  // where the next IR entry starts
+  logic      [   IR_CNT_W-1:0] ir_left_q;
+  logic      [            3:0] req_rot_q;
+  logic      [            3:0] ir_rot_q;
+  logic      [           15:0] req_len_q;
   logic      [            6:0] end_bytes_q;  // region bytes in the beat holding END
 
   // STAGE A: COMPOSE ONE BEAT
@@ -266,6 +303,9 @@ module bnh_burst_asm
   logic      [            4:0] cur_hi;
   compose_t                    a_beat;
   logic      [            6:0] a_end_bytes;
+  logic                        req_rd;
+  logic                        ir_need;
+  logic                        ir_ok;
 
   assign space_ok = (fifo_level <= ISSUE_LEVEL);
 
@@ -282,23 +322,40 @@ module bnh_burst_asm
   assign in_need = 2'(cur_take) + 2'(nxt_take);
   assign crc_need = 2'(cur_crc_here) + 2'(nxt_crc_here);
 
+  // An IR entry that HARQ going inactive has cut off is sent as zeros, so that
+  // the burst still ends
+  assign req_rd = (req_left_q != '0) && (req_pos_q < pos_t'(WORDS));
+  assign ir_need = (ir_left_q != '0) && (ir_pos_q < pos_t'(WORDS));
+  assign ir_ok = !ir_need || ir_valid || !harq;
+
   assign issue = run_q && space_ok && (!need_nxt || nxt_valid_q) &&
-      ({1'b0, in_need} <= in_count) && (crc_need <= crc_count);
+      ({1'b0, in_need} <= in_count) && (crc_need <= crc_count) && !hold_q && ir_ok;
   assign nxt_used = issue && need_nxt;
 
   assign in_pop = issue ? in_need : '0;
   assign crc_pop = issue ? crc_need : '0;
-  assign ack_rd_en = issue && (cur_kind_q == C_ACK) && (cur_end_q > 0);
+  assign ack_rd_en = issue && (cur_kind_q == C_ACK) && (ack_end_q > 0);
   assign ack_rd_addr = ack_index_q;
+  assign req_rd_en = issue && req_rd;
+  assign req_rd_addr = req_addr_q;
+  assign ir_ready = issue && ir_need;
+  assign ir_placed = ir_ready && ir_valid;
 
   assign cur_lo = clamp(cur_pay_start_q);
   assign cur_hi = clamp(cur_pay_end_q);
 
   always_comb begin
-    a_beat             = '0;
-    a_beat.last        = (cur_kind_q == C_END) || nxt_end_here;
-    a_beat.ack         = (cur_kind_q == C_ACK) ? span('0, clamp(cur_end_q)) : '0;
-    a_beat.ack_last    = ack_rd_en && cur_ends;
+    a_beat          = '0;
+    a_beat.last     = (cur_kind_q == C_END) || nxt_end_here;
+    a_beat.ack_last = ack_rd_en && (ack_end_q <= pos_t'(WORDS));
+    a_beat.req_rd   = req_rd;
+    a_beat.req_done = (req_len_q == '0) ? a_beat.ack_last : (req_rd && (req_left_q == 1));
+    a_beat.ir_rd    = ir_need;
+    if (cur_kind_q == C_ACK) begin
+      a_beat.ack = span('0, clamp(ack_end_q));
+      a_beat.req = span(clamp(ack_end_q), clamp(req_end_q));
+      a_beat.ir  = span(clamp(req_end_q), clamp(cur_end_q));
+    end
     a_beat.hdr_new     = need_nxt;
     a_beat.hdr_rot     = start[3:0];
     a_beat.res         = span(cur_lo, (cur_hi < {1'b0, cur_rot_q}) ? cur_hi : {1'b0, cur_rot_q});
@@ -341,7 +398,7 @@ module bnh_burst_asm
     end else if (tx_start) begin
       run_q           <= 1'b1;
       cur_kind_q      <= C_ACK;
-      cur_end_q       <= pos_t'(ack_len[15:2]);
+      cur_end_q       <= pos_t'(ack_len[15:2]) + pos_t'(req_len[15:2]);
       cur_pay_start_q <= '0;
       cur_pay_end_q   <= '0;
       cur_hdr_end_q   <= '0;
@@ -349,6 +406,8 @@ module bnh_burst_asm
       cur_beats_q     <= '0;
       cur_crc_q       <= 1'b0;
       ack_index_q     <= '0;
+    end else if (ir_decide) begin
+      cur_end_q <= cur_end_q + pos_t'({ir_count, IR_WORDS_LOG'(0)});
     end else if (issue) begin
       if (ack_rd_en) begin
         ack_index_q <= ack_index_q + 5'd1;
@@ -373,6 +432,49 @@ module bnh_burst_asm
         cur_beats_q     <= cur_beats_q - PAY_BEATS_W'(cur_take);
         cur_crc_q       <= cur_crc_q && !cur_crc_here;
       end
+    end
+  end
+
+  // SECTIONS
+  // The ACK, request and IR sections follow each other from word 0 of the
+  // region. Each request beat and IR entry is rotated to its word offset, and
+  // the words that spill into the next beat are kept as a residue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q     <= 1'b0;
+      ack_end_q  <= '0;
+      req_end_q  <= '0;
+      req_pos_q  <= '0;
+      req_left_q <= '0;
+      req_addr_q <= '0;
+      ir_pos_q   <= '0;
+      ir_left_q  <= '0;
+      req_rot_q  <= '0;
+      ir_rot_q   <= '0;
+      req_len_q  <= '0;
+    end else if (tx_start) begin
+      hold_q     <= harq && (tx_type == BURST_DATA);
+      ack_end_q  <= pos_t'(ack_len[15:2]);
+      req_end_q  <= pos_t'(ack_len[15:2]) + pos_t'(req_len[15:2]);
+      req_pos_q  <= pos_t'(ack_len[15:2]);
+      req_left_q <= REQ_BEATS_W'(req_len[15:6]) + REQ_BEATS_W'(req_len[5:0] != '0);
+      req_addr_q <= '0;
+      ir_pos_q   <= pos_t'(ack_len[15:2]) + pos_t'(req_len[15:2]);
+      ir_left_q  <= '0;
+      req_rot_q  <= ack_len[5:2];
+      ir_rot_q   <= ack_len[5:2] + req_len[5:2];
+      req_len_q  <= req_len;
+    end else if (ir_decide) begin
+      hold_q    <= 1'b0;
+      ir_left_q <= ir_count;
+    end else if (issue) begin
+      ack_end_q  <= ack_end_q - pos_t'(WORDS);
+      req_end_q  <= req_end_q - pos_t'(WORDS);
+      req_pos_q  <= req_rd ? req_pos_q : req_pos_q - pos_t'(WORDS);
+      req_left_q <= req_left_q - REQ_BEATS_W'(req_rd);
+      req_addr_q <= req_addr_q + 7'(req_rd);
+      ir_pos_q   <= ir_need ? ir_pos_q : ir_pos_q - pos_t'(WORDS);
+      ir_left_q  <= ir_left_q - IR_CNT_W'(ir_need);
     end
   end
 
@@ -405,6 +507,13 @@ module bnh_burst_asm
   logic        [BEAT_W-1:0] hdr_words;
   logic        [BEAT_W-1:0] rot_cur;
   logic        [BEAT_W-1:0] rot_nxt;
+  logic        [BEAT_W-1:0] b_ir_q;
+  logic        [BEAT_W-1:0] req_res_q;
+  logic        [BEAT_W-1:0] ir_res_q;
+  logic        [BEAT_W-1:0] rot_req;
+  logic        [BEAT_W-1:0] rot_ir;
+  beat_words_t              req_words;
+  beat_words_t              ir_words;
   beat_words_t              merged;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -425,6 +534,7 @@ module bnh_burst_asm
       b_in_nxt_q  <= cur_take ? in_second : in_first;
       b_crc_cur_q <= crc_first;
       b_crc_nxt_q <= cur_crc_here ? crc_second : crc_first;
+      b_ir_q      <= ir_placed ? ir_data : '0;
     end
   end
 
@@ -432,10 +542,22 @@ module bnh_burst_asm
   assign hdr_words = b_beat_q.hdr_new ? hdr_now : hdr_rot_q;
   assign rot_cur   = rotate(b_in_cur_q, b_beat_q.cur_rot);
   assign rot_nxt   = rotate(b_in_nxt_q, b_beat_q.nxt_rot);
+  assign rot_req   = rotate(req_rd_data, req_rot_q);
+  assign rot_ir    = rotate(b_ir_q, ir_rot_q);
+
+  // Words below the rotation belong to the beat or entry before
+  always_comb begin
+    for (int w = 0; w < WORDS; w++) begin
+      req_words[w] = (4'(w) >= req_rot_q) ? rot_req[32*w+:32] : req_res_q[32*w+:32];
+      ir_words[w]  = (4'(w) >= ir_rot_q) ? rot_ir[32*w+:32] : ir_res_q[32*w+:32];
+    end
+  end
 
   always_comb begin
     for (int w = 0; w < WORDS; w++) begin
       merged[w] = ({32{b_beat_q.ack[w]}} & ack_rd_data[32*w+:32]) |
+          ({32{b_beat_q.req[w]}} & req_words[w]) |
+          ({32{b_beat_q.ir[w]}} & ir_words[w]) |
           ({32{b_beat_q.hdr[w]}} & hdr_words[32*w+:32]) |
           ({32{b_beat_q.res[w]}} & residue_q[32*w+:32]) |
           ({32{b_beat_q.cur[w]}} & rot_cur[32*w+:32]) |
@@ -452,9 +574,16 @@ module bnh_burst_asm
     if (b_valid_q && b_beat_q.res_load) begin
       residue_q <= b_beat_q.res_nxt ? rot_nxt : rot_cur;
     end
+    if (b_valid_q && b_beat_q.req_rd) begin
+      req_res_q <= rot_req;
+    end
+    if (b_valid_q && b_beat_q.ir_rd) begin
+      ir_res_q <= rot_ir;
+    end
   end
 
   assign ack_taken = b_valid_q && b_beat_q.ack_last;
+  assign req_taken = b_valid_q && b_beat_q.req_done;
 
   // STAGE C: REGION BEAT TO THE PREFETCH FIFO
   logic              c_valid_q;
@@ -520,6 +649,9 @@ module bnh_burst_asm
     burst_fields.req_mode  = req_mode;
     burst_fields.req_frag  = req_frag;
     burst_fields.ack_len   = ack_len_q;
+    burst_fields.req_len   = req_len_q;
+    burst_fields.ir_count  = ir_count_q;
+    burst_fields.harq      = harq_bit_q;
   end
 
   bnh_hdr_enc u_hdr_burst (
@@ -538,13 +670,20 @@ module bnh_burst_asm
       type_q     <= BURST_DATA;
       mode_q     <= MODE_RS223;
       ack_len_q  <= '0;
+      ir_count_q <= '0;
+      harq_bit_q <= 1'b0;
     end else begin
+      if (ir_decide) begin
+        ir_count_q <= ir_count;
+      end
       case (tx_state_q)
         T_IDLE: begin
           if (tx_start) begin
             tx_state_q <= T_FILL;
             type_q     <= tx_type;
             ack_len_q  <= ack_len;
+            ir_count_q <= '0;
+            harq_bit_q <= hdr_harq;
           end
         end
         T_FILL: begin

@@ -35,18 +35,30 @@ module bnh_burst_chk
     input logic   [                4:0] bst_ack_sec_rd_addr,
 
     // Link, credit and window
-    input logic                                      bst_all_linkup,
-    input logic                                      bst_all_linkdown,
-    input logic                                      bst_all_linked,
+    input logic bst_all_linkup,
+    input logic bst_all_linkdown,
+    input logic bst_all_linked,
+    input logic bst_all_harq,
+
+    // HARQ request section and entries
+    input logic hqr_bst_req_valid,
+    input logic bst_hqr_req_rd_en,
+    input logic bst_hqr_req_taken,
+    input logic bst_ack_sec_taken,
+    input logic hqt_bst_ir_count_valid,
+    input logic [IR_CNT_W-1:0] hqt_bst_ir_count,
+    input logic bst_hqt_ir_take,
+    input logic [IR_CNT_W-1:0] bst_hqt_ir_take_count,
+    input logic ir_pending,  // entries of the burst not yet placed
     // Classes past NUM_CLASSES are not checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] credit_reserved,
-    input logic [NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] credit_freed,
+    input logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] credit_reserved,
+    input logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] credit_freed,
     input logic [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] credit_cap,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [          SEQ_W-1:0]                bst_buf_next_seq,
-    input logic [          SEQ_W-1:0]                buf_bst_oldest_seq,
-    input logic                                      buf_bst_drain,
+    input logic [SEQ_W-1:0] bst_buf_next_seq,
+    input logic [SEQ_W-1:0] buf_bst_oldest_seq,
+    input logic buf_bst_drain,
 
     // Link counters and the mode of the next data burst
     input logic        cnt_link_down,
@@ -74,6 +86,8 @@ module bnh_burst_chk
     input logic [15:0] word_res,
     input logic [15:0] word_cur,
     input logic [15:0] word_nxt,
+    input logic [15:0] word_req,
+    input logic [15:0] word_ir,
     input logic        crc_cur,
     input logic [ 3:0] crc_cur_pos,
     input logic        crc_nxt,
@@ -197,6 +211,58 @@ module bnh_burst_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       send_q && (send_type == BURST_ACK_REQ) |-> bst_all_linked);
 
+  // HARQ
+  // Active only while linked, and raised only by the link-up
+  logic harq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      harq_q <= 1'b0;
+    end else begin
+      harq_q <= bst_all_harq;
+    end
+  end
+
+  ap_harq_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) bst_all_harq |-> bst_all_linked);
+
+  ap_harq_rise_linkup :
+  assert property (@(posedge clk) disable iff (!rst_n) bst_all_harq && !harq_q |-> bst_all_linkup);
+
+  ap_harq_fall_linkdown :
+  assert property (@(posedge clk) disable iff (!rst_n) !bst_all_harq && harq_q |-> bst_all_linkdown);
+
+  ap_req_read_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) bst_hqr_req_rd_en |-> hqr_bst_req_valid);
+
+  ap_req_taken_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) bst_hqr_req_taken |-> hqr_bst_req_valid);
+
+  // The request is taken once both sections are copied, so never before the ACK section
+  logic ack_copied_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_copied_q <= 1'b0;
+    end else if (bst_hqr_req_taken) begin
+      ack_copied_q <= 1'b0;
+    end else if (bst_ack_sec_taken) begin
+      ack_copied_q <= 1'b1;
+    end
+  end
+
+  ap_req_taken_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_hqr_req_taken |-> ack_copied_q || bst_ack_sec_taken);
+
+  ap_ir_take_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_hqt_ir_take |-> bst_all_harq && hqt_bst_ir_count_valid &&
+      (bst_hqt_ir_take_count <= hqt_bst_ir_count));
+
+  ap_ir_take_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) bst_hqt_ir_take |-> !ir_pending);
+
   // MODE CHANGE
   // Last cycle's link, mode and FEC settings
   logic      linked_q;
@@ -273,7 +339,16 @@ module bnh_burst_chk
     if (crc_nxt) word_crc[crc_nxt_pos] = 1'b1;
     for (int w = 0; w < 16; w++) begin
       if (($countones(
-              {word_ack[w], word_hdr[w], word_res[w], word_cur[w], word_nxt[w], word_crc[w]}
+              {
+                word_ack[w],
+                word_req[w],
+                word_ir[w],
+                word_hdr[w],
+                word_res[w],
+                word_cur[w],
+                word_nxt[w],
+                word_crc[w]
+              }
           ) > 1)) begin
         word_clash = 1'b1;
       end
@@ -300,67 +375,79 @@ bind bnh_burst bnh_burst_chk #(
     .BUF_BYTES  (BUF_BYTES),
     .NUM_CLASSES(NUM_CLASSES)
 ) u_burst_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .bst_enc_valid      (bst_enc_valid),
-    .enc_bst_ready      (enc_bst_ready),
-    .bst_enc_data       (bst_enc_data),
-    .bst_enc_first      (bst_enc_first),
-    .bst_enc_last       (bst_enc_last),
-    .bst_enc_last_bytes (bst_enc_last_bytes),
-    .bst_enc_mode       (bst_enc_mode),
-    .bst_buf_fetch_valid(bst_buf_fetch_valid),
-    .bst_buf_fetch      (bst_buf_fetch),
-    .buf_bst_fetch_ready(buf_bst_fetch_ready),
-    .bst_buf_rtx_take   (bst_buf_rtx_take),
-    .buf_bst_rtx_valid  (buf_bst_rtx_valid),
-    .bst_ing_new_take   (bst_ing_new_take),
-    .ing_bst_new_valid  (ing_bst_new_valid),
-    .ing_bst_new_cls    (ing_bst_new.cls),
-    .bst_ing_class_ok   (bst_ing_class_ok),
-    .bst_buf_data_ready (bst_buf_data_ready),
-    .buf_bst_data_valid (buf_bst_data_valid),
-    .buf_bst_data_last  (buf_bst_data_last),
-    .pay_last           (u_asm.pay_last),
-    .bst_ack_sec_rd_en  (bst_ack_sec_rd_en),
-    .bst_ack_sec_rd_addr(bst_ack_sec_rd_addr),
-    .bst_all_linkup     (bst_all_linkup),
-    .bst_all_linkdown   (bst_all_linkdown),
-    .bst_all_linked     (bst_all_linked),
-    .cnt_link_down      (cnt_link_down),
-    .cnt_restart        (cnt_restart),
-    .cnt_timeout        (cnt_timeout),
-    .send_q             (u_fsm.send_q),
-    .send_type          (u_fsm.send_type_q),
-    .bst_csr_tx_mode    (bst_csr_tx_mode),
-    .bst_csr_mode_change(bst_csr_mode_change),
-    .fec_adaptive       (cfg.fec_adaptive),
-    .fec_fixed          (cfg.fec_fixed),
-    .credit_reserved    (u_plan.reserved_q),
-    .credit_freed       (u_plan.freed_q),
-    .credit_cap         (u_plan.caps_q),
-    .bst_buf_next_seq   (bst_buf_next_seq),
-    .buf_bst_oldest_seq (buf_bst_oldest_seq),
-    .buf_bst_drain      (buf_bst_drain),
-    .slot_push          (u_plan.queue_push),
-    .slot_pop           (u_plan.queue_pop),
-    .slot_count         (u_plan.queue_count),
-    .fifo_wr            (u_asm.fifo_wr),
-    .fifo_level         (u_asm.fifo_level),
-    .tx_start           (u_asm.tx_start),
-    .compose_valid      (u_asm.b_valid_q),
-    .word_ack           (u_asm.b_beat_q.ack),
-    .word_hdr           (u_asm.b_beat_q.hdr),
-    .word_res           (u_asm.b_beat_q.res),
-    .word_cur           (u_asm.b_beat_q.cur),
-    .word_nxt           (u_asm.b_beat_q.nxt),
-    .crc_cur            (u_asm.b_beat_q.crc_cur),
-    .crc_cur_pos        (u_asm.b_beat_q.crc_cur_pos),
-    .crc_nxt            (u_asm.b_beat_q.crc_nxt),
-    .crc_nxt_pos        (u_asm.b_beat_q.crc_nxt_pos),
-    .slot_ahead         (u_asm.nxt_valid_q),
-    .intake_beats       (u_asm.u_intake.beat_count_q),
-    .intake_crcs        (u_asm.u_intake.crc_count_q),
-    .intake_lens        (u_asm.u_intake.len_count)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .bst_enc_valid         (bst_enc_valid),
+    .enc_bst_ready         (enc_bst_ready),
+    .bst_enc_data          (bst_enc_data),
+    .bst_enc_first         (bst_enc_first),
+    .bst_enc_last          (bst_enc_last),
+    .bst_enc_last_bytes    (bst_enc_last_bytes),
+    .bst_enc_mode          (bst_enc_mode),
+    .bst_buf_fetch_valid   (bst_buf_fetch_valid),
+    .bst_buf_fetch         (bst_buf_fetch),
+    .buf_bst_fetch_ready   (buf_bst_fetch_ready),
+    .bst_buf_rtx_take      (bst_buf_rtx_take),
+    .buf_bst_rtx_valid     (buf_bst_rtx_valid),
+    .bst_ing_new_take      (bst_ing_new_take),
+    .ing_bst_new_valid     (ing_bst_new_valid),
+    .ing_bst_new_cls       (ing_bst_new.cls),
+    .bst_ing_class_ok      (bst_ing_class_ok),
+    .bst_buf_data_ready    (bst_buf_data_ready),
+    .buf_bst_data_valid    (buf_bst_data_valid),
+    .buf_bst_data_last     (buf_bst_data_last),
+    .pay_last              (u_asm.pay_last),
+    .bst_ack_sec_rd_en     (bst_ack_sec_rd_en),
+    .bst_ack_sec_rd_addr   (bst_ack_sec_rd_addr),
+    .bst_all_linkup        (bst_all_linkup),
+    .bst_all_linkdown      (bst_all_linkdown),
+    .bst_all_linked        (bst_all_linked),
+    .bst_all_harq          (bst_all_harq),
+    .hqr_bst_req_valid     (hqr_bst_req_valid),
+    .bst_hqr_req_rd_en     (bst_hqr_req_rd_en),
+    .bst_hqr_req_taken     (bst_hqr_req_taken),
+    .bst_ack_sec_taken     (bst_ack_sec_taken),
+    .hqt_bst_ir_count_valid(hqt_bst_ir_count_valid),
+    .hqt_bst_ir_count      (hqt_bst_ir_count),
+    .bst_hqt_ir_take       (bst_hqt_ir_take),
+    .bst_hqt_ir_take_count (bst_hqt_ir_take_count),
+    .ir_pending            (u_asm.ir_left_q != '0),
+    .cnt_link_down         (cnt_link_down),
+    .cnt_restart           (cnt_restart),
+    .cnt_timeout           (cnt_timeout),
+    .send_q                (u_fsm.send_q),
+    .send_type             (u_fsm.send_type_q),
+    .bst_csr_tx_mode       (bst_csr_tx_mode),
+    .bst_csr_mode_change   (bst_csr_mode_change),
+    .fec_adaptive          (cfg.fec_adaptive),
+    .fec_fixed             (cfg.fec_fixed),
+    .credit_reserved       (u_plan.reserved_q),
+    .credit_freed          (u_plan.freed_q),
+    .credit_cap            (u_plan.caps_q),
+    .bst_buf_next_seq      (bst_buf_next_seq),
+    .buf_bst_oldest_seq    (buf_bst_oldest_seq),
+    .buf_bst_drain         (buf_bst_drain),
+    .slot_push             (u_plan.queue_push),
+    .slot_pop              (u_plan.queue_pop),
+    .slot_count            (u_plan.queue_count),
+    .fifo_wr               (u_asm.fifo_wr),
+    .fifo_level            (u_asm.fifo_level),
+    .tx_start              (u_asm.tx_start),
+    .compose_valid         (u_asm.b_valid_q),
+    .word_ack              (u_asm.b_beat_q.ack),
+    .word_hdr              (u_asm.b_beat_q.hdr),
+    .word_res              (u_asm.b_beat_q.res),
+    .word_cur              (u_asm.b_beat_q.cur),
+    .word_nxt              (u_asm.b_beat_q.nxt),
+    .word_req              (u_asm.b_beat_q.req),
+    .word_ir               (u_asm.b_beat_q.ir),
+    .crc_cur               (u_asm.b_beat_q.crc_cur),
+    .crc_cur_pos           (u_asm.b_beat_q.crc_cur_pos),
+    .crc_nxt               (u_asm.b_beat_q.crc_nxt),
+    .crc_nxt_pos           (u_asm.b_beat_q.crc_nxt_pos),
+    .slot_ahead            (u_asm.nxt_valid_q),
+    .intake_beats          (u_asm.u_intake.beat_count_q),
+    .intake_crcs           (u_asm.u_intake.crc_count_q),
+    .intake_lens           (u_asm.u_intake.len_count)
 );
 `endif

@@ -14,6 +14,7 @@ module bnh_burst_fsm
     input logic                      hrx_hdr_ok,
     input burst_type_e               hrx_btype,
     input logic        [EPOCH_W-1:0] hrx_epoch,
+    input logic                      hrx_harq,
     input logic                      hrx_rx_active,
     input logic                      hrx_rx_end,
     input logic                      ack_peer_done,
@@ -40,6 +41,8 @@ module bnh_burst_fsm
     output logic                          caps_load,   // take the peer capacities now
     output logic                          freed_load,  // take the peer freed counts now
     output logic                          req_load,    // take the peer requests now
+    output logic                          harq,        // HARQ active on the link
+    output logic                          harq_offer,  // harq bit of our SETUP or SETUP_ACK
 
     // Counter events
     output logic cnt_timeout,
@@ -75,6 +78,10 @@ module bnh_burst_fsm
   logic                          rx_tail_q;  // burst over at the input, its end not yet reported
 
   logic                          heard_setup_q;  // last burst header heard was a good SETUP
+  logic                          peer_harq_q;  // harq bit of the last good SETUP or SETUP_ACK heard
+  logic                          offer_q;  // harq bit of our last SETUP
+  logic                          harq_q;
+  logic                          restart_harq_q;  // HARQ agreed by the SETUP of a pending restart
 
   // EVENTS
   logic                          link_en;
@@ -278,6 +285,44 @@ module bnh_burst_fsm
     end
   end
 
+  // HARQ ACTIVATION
+  // The harq bit is taken from the header broadcast, because the section
+  // result that brings the link up carries only the type and epoch of its
+  // burst. Only SETUP and SETUP_ACK headers move it, so a later DATA header
+  // heard before a section's late result does not change it. The initiator
+  // offers FEC.HARQ in every SETUP and the responder's SETUP_ACK answers with
+  // the agreement, so both ends take the same level at their link-up.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_harq_q    <= 1'b0;
+      offer_q        <= 1'b0;
+      harq_q         <= 1'b0;
+      restart_harq_q <= 1'b0;
+    end else begin
+      if (hdr_good && ((hrx_btype == BURST_SETUP) || (hrx_btype == BURST_SETUP_ACK))) begin
+        peer_harq_q <= hrx_harq;
+      end
+
+      if (tx_start && (tx_type == BURST_SETUP)) begin
+        offer_q <= cfg.fec_harq;
+      end
+
+      if (setup_restart) begin
+        restart_harq_q <= cfg.fec_harq && peer_harq_q;
+      end
+
+      if (ev_down || ev_disable || ev_init) begin
+        harq_q <= 1'b0;
+      end else if (restart_q) begin
+        harq_q <= restart_harq_q;
+      end else if (setup_linkup) begin
+        harq_q <= cfg.fec_harq && peer_harq_q;
+      end else if (setup_ack_good) begin
+        harq_q <= offer_q && peer_harq_q;
+      end
+    end
+  end
+
   // ANSWER AND SEND REQUESTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,6 +430,8 @@ module bnh_burst_fsm
   assign linkup = linkup_q;
   assign linkdown = linkdown_q;
   assign burst_num = burst_num_q;
+  assign harq = harq_q;
+  assign harq_offer = responder ? harq_q : cfg.fec_harq;
   assign req_load       = hdr_good && (state_q == LINK_UP) && hdr_current &&
       ((hrx_btype == BURST_DATA) || (hrx_btype == BURST_ACK_REQ));
 

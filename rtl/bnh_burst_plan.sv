@@ -26,6 +26,15 @@ module bnh_burst_plan
     input logic                                           plan_frags,
     input logic                                           plan_prepare,
     input logic      [      ACK_LEN_W-1:0]                ack_len,
+    input logic      [               15:0]                req_len,       // zero unless sent
+
+    // HARQ entries to serve
+    input  logic                harq,
+    input  logic                ir_count_valid,
+    input  logic [IR_CNT_W-1:0] ir_count,
+    output logic                ir_decide,       // the IR count is decided this cycle
+    output logic                ir_take,
+    output logic [IR_CNT_W-1:0] ir_take_count,
 
     // Ingress
     input  logic      [NUM_CLASSES_MAX-1:0]                  ing_head_valid,
@@ -87,7 +96,8 @@ module bnh_burst_plan
   typedef enum logic [1:0] {
     P_IDLE = 2'd0,
     P_TAKE = 2'd1,
-    P_END  = 2'd2
+    P_END  = 2'd2,
+    P_IR   = 2'd3
   } plan_state_e;
 
   // STATE
@@ -184,8 +194,10 @@ module bnh_burst_plan
   assign idle_out   = (state_q == P_TAKE) && !take_rtx && !take_new &&
       ((can_take && buf_rtx_valid && !rtx_fits) || (idle_q >= idle_limit));
 
-  // The END header is reserved with the ACK section
-  assign room_used = BYTE_CNT_W'(ack_len) + BYTE_CNT_W'(CODE_BLOCK_BYTES);
+  // The END header is reserved with the ACK and request sections. A request
+  // is never cut, so one that leaves no room takes the room of the IR entries
+  // and fragments, and the burst can then pass BURST_MAX by its overshoot.
+  assign room_used = BYTE_CNT_W'(ack_len) + BYTE_CNT_W'(req_len) + BYTE_CNT_W'(CODE_BLOCK_BYTES);
   assign room_start = (room_used >= cfg.burst_max) ? '0 : (cfg.burst_max - room_used);
   assign window_span = next_seq_q - buf_oldest_seq;
 
@@ -220,6 +232,24 @@ module bnh_burst_plan
   assign queue_push = take_rtx || take_new || ((state_q == P_END) && queue_room);
   assign queue_pop  = slot_valid && slot_ready;
 
+  // IR ENTRIES
+  // A DATA burst with HARQ active spends one cycle on the entries before its
+  // first candidate: as many as the room after the sections and END holds, none
+  // while the count is not final. Without HARQ the state is never entered.
+  localparam int unsigned IR_ENTRY_LOG = $clog2(IR_ENTRY_BYTES);
+  localparam int unsigned IR_ROOM_W = BYTE_CNT_W - IR_ENTRY_LOG;
+
+  logic [IR_ROOM_W-1:0] ir_room;
+  logic [ IR_CNT_W-1:0] ir_fit_count;
+
+  assign ir_room = room_q[BYTE_CNT_W-1:IR_ENTRY_LOG];
+  assign ir_fit_count = !ir_count_valid ? '0 :
+      (IR_ROOM_W'(ir_count) <= ir_room) ? ir_count : IR_CNT_W'(ir_room);
+
+  assign ir_decide = (state_q == P_IR);
+  assign ir_take = ir_decide && ir_count_valid;
+  assign ir_take_count = ir_fit_count;
+
   // PLAN STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,7 +268,7 @@ module bnh_burst_plan
       case (state_q)
         P_IDLE: begin
           if (plan_start) begin
-            state_q    <= plan_frags ? P_TAKE : P_END;
+            state_q    <= !plan_frags ? P_END : (harq ? P_IR : P_TAKE);
             room_q     <= room_start;
             has_slot_q <= 1'b0;
             if (!prep_q) begin
@@ -249,6 +279,10 @@ module bnh_burst_plan
           end else if (plan_prepare && prep_idle) begin
             idle_q <= idle_q + IDLE_W'(1);
           end
+        end
+        P_IR: begin
+          state_q <= P_TAKE;
+          room_q  <= room_q - BYTE_CNT_W'({ir_fit_count, IR_ENTRY_LOG'(0)});
         end
         P_TAKE: begin
           if (take_rtx || take_new) begin

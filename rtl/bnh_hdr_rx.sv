@@ -23,6 +23,8 @@ module bnh_hdr_rx
     // Decoder output, watched for the end of each region
     input logic dec_hrx_valid,
     input logic dec_hrx_last,
+    // HARQ active on the link: DATA and ACK_REQ may name a request and IR entries
+    input logic bst_hrx_harq,
     // Header broadcast
     output logic hrx_hdr_valid,
     output logic hrx_hdr_ok,
@@ -35,12 +37,18 @@ module bnh_hdr_rx
     // Header of the region leaving the decoder
     output logic hrx_region_valid,
     output burst_hdr_t hrx_region_hdr,
+    // Header of every burst whose region goes to the decoder, ahead of its first beat
+    output logic hrx_hqr_start,
+    output burst_hdr_t hrx_hqr_hdr,
     // Registers
     output fec_mode_e hrx_csr_rx_mode,
     output cnt_inc_t hrx_csr_cnt
 );
 
-  localparam int unsigned SPARE_LSB = 50;  // burst header spare bits 103:50
+  localparam int unsigned SPARE_LSB = 79;  // burst header spare bits 103:79
+  localparam int unsigned HARQ_BIT = 78;
+  localparam int unsigned SECTION_LSB = 50;  // req_len and ir_count, bits 77:50
+  localparam int unsigned REGION_W = HARQ_BIT;  // every field up to ir_count
   localparam int unsigned REGION_DEPTH = 16;  // regions held by the decoder, see the microarchitecture
 
   // Delay line slot, one per baseband cycle
@@ -151,8 +159,21 @@ module bnh_hdr_rx
   burst_hdr_t       hdr_pick;
   logic       [5:0] bits_pick;
 
-  assign copy_a_good = dec_a_ok && (dec_a_fields[HDR_FIELD_W-1:SPARE_LSB] == '0);
-  assign copy_b_good = dec_b_ok && (dec_b_fields[HDR_FIELD_W-1:SPARE_LSB] == '0);
+  // FIELD RULES
+  // The harq bit belongs to SETUP and SETUP_ACK, and a request or IR section
+  // only to DATA and ACK_REQ while HARQ is active. Otherwise those bits fail
+  // the header like the spare bits.
+  function automatic logic fields_legal(logic [HDR_FIELD_W-1:0] fields, logic harq);
+    burst_type_e btype;
+    logic        setup_type;
+    btype      = burst_type_e'(fields[1:0]);
+    setup_type = (btype == BURST_SETUP) || (btype == BURST_SETUP_ACK);
+    return (fields[HDR_FIELD_W-1:SPARE_LSB] == '0) && (setup_type || !fields[HARQ_BIT]) &&
+        ((harq && !setup_type) || (fields[HARQ_BIT-1:SECTION_LSB] == '0));
+  endfunction
+
+  assign copy_a_good = dec_a_ok && fields_legal(dec_a_fields, bst_hrx_harq);
+  assign copy_b_good = dec_b_ok && fields_legal(dec_b_fields, bst_hrx_harq);
   assign hdr_good = copy_a_good || copy_b_good;
 
   always_comb begin
@@ -285,21 +306,21 @@ module bnh_hdr_rx
   // leaves when the region's last beat comes out. The receive check and the
   // ACK parser read the head at the region's first beat, so a burst cut off
   // before its region has left the decoder keeps its own header.
-  logic                 region_push;
-  logic [SPARE_LSB-1:0] region_in;
-  logic                 region_pop;
-  logic [SPARE_LSB-1:0] region_head;
+  logic                region_push;
+  logic [REGION_W-1:0] region_in;
+  logic                region_pop;
+  logic [REGION_W-1:0] region_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                 region_room;  // checked by the bound assertions
-  logic [          4:0] region_count;
+  logic                region_room;  // checked by the bound assertions
+  logic [         4:0] region_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign region_push = emit && first_pending;
-  assign region_in   = dec_a_valid ? hdr_pick[SPARE_LSB-1:0] : hrx_hdr[SPARE_LSB-1:0];
+  assign region_in   = dec_a_valid ? hdr_pick[REGION_W-1:0] : hrx_hdr[REGION_W-1:0];
   assign region_pop  = dec_hrx_valid && dec_hrx_last;
 
   bnh_fifo #(
-      .WIDTH(SPARE_LSB),
+      .WIDTH(REGION_W),
       .DEPTH(REGION_DEPTH)
   ) u_region_fifo (
       .clk       (clk),
@@ -315,6 +336,13 @@ module bnh_hdr_rx
   );
 
   assign hrx_region_hdr = burst_hdr_t'(HDR_FIELD_W'(region_head));
+
+  // HARQ RECEIVE START
+  // The decision comes out of the decoders in the cycle that the region's
+  // first beat leaves the delay line, one cycle before hrx_dec_first. The slot
+  // after a header beat that carried bb_rx_last is the one leaving now.
+  assign hrx_hqr_start = dec_a_valid && hdr_good && !slot_s2.empty;
+  assign hrx_hqr_hdr = hdr_pick;
 
   // COUNTERS
   logic cnt_burst;

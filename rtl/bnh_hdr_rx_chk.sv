@@ -2,29 +2,34 @@
 module bnh_hdr_rx_chk
   import bnh_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 bb_rx_valid,
-    input logic                 bb_rx_first,
-    input logic                 hrx_dec_valid,
-    input logic [   BEAT_W-1:0] hrx_dec_data,
-    input logic                 hrx_dec_first,
-    input logic                 hrx_dec_last,
-    input logic                 hrx_dec_trunc,
-    input logic                 hrx_hdr_valid,
-    input logic                 hrx_hdr_ok,
-    input logic [         53:0] hrx_hdr_spare,
-    input logic                 hrx_rx_active,
-    input logic                 hrx_rx_end,
-    input logic                 hrx_rx_end_region,
-    input logic                 slot_empty,
-    input logic                 region_push,
-    input logic                 region_pop,
-    input logic                 region_valid,
-    input logic [          4:0] region_count,
-    input logic [CNT_INC_W-1:0] cnt_burst_rx,
-    input logic [CNT_INC_W-1:0] cnt_hdr_fail,
-    input logic [CNT_INC_W-1:0] cnt_trunc_rx
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        bb_rx_valid,
+    input logic                        bb_rx_first,
+    input logic                        hrx_dec_valid,
+    input logic        [   BEAT_W-1:0] hrx_dec_data,
+    input logic                        hrx_dec_first,
+    input logic                        hrx_dec_last,
+    input logic                        hrx_dec_trunc,
+    input logic                        hrx_hdr_valid,
+    input logic                        hrx_hdr_ok,
+    input logic        [         24:0] hrx_hdr_spare,
+    input logic                        hrx_hdr_harq,
+    input logic        [         27:0] hrx_hdr_sections,   // req_len and ir_count
+    input burst_type_e                 hrx_hdr_btype,
+    input logic                        bst_hrx_harq,
+    input logic                        hrx_hqr_start,
+    input logic                        hrx_rx_active,
+    input logic                        hrx_rx_end,
+    input logic                        hrx_rx_end_region,
+    input logic                        slot_empty,
+    input logic                        region_push,
+    input logic                        region_pop,
+    input logic                        region_valid,
+    input logic        [          4:0] region_count,
+    input logic        [CNT_INC_W-1:0] cnt_burst_rx,
+    input logic        [CNT_INC_W-1:0] cnt_hdr_fail,
+    input logic        [CNT_INC_W-1:0] cnt_trunc_rx
 );
 
   localparam int unsigned HDR_LAT = HDR_DEC_LAT + 1;
@@ -83,6 +88,51 @@ module bnh_hdr_rx_chk
   hdr_spare_a :
   assert property (@(posedge clk) disable iff (!armed)
     hrx_hdr_valid && hrx_hdr_ok |-> hrx_hdr_spare == '0);
+
+  // HARQ FIELDS
+  // The decision is registered, so the HARQ level it used is last cycle's
+  logic harq_q;
+  logic setup_type;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      harq_q <= 1'b0;
+    end else begin
+      harq_q <= bst_hrx_harq;
+    end
+  end
+
+  assign setup_type = (hrx_hdr_btype == BURST_SETUP) || (hrx_hdr_btype == BURST_SETUP_ACK);
+
+  hdr_harq_bit_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_hdr_valid && hrx_hdr_ok && hrx_hdr_harq |-> setup_type);
+
+  hdr_sections_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_hdr_valid && hrx_hdr_ok && (hrx_hdr_sections != '0) |-> harq_q && !setup_type);
+
+  // The HARQ receive start comes with a good decision, at least a cycle
+  // before the region's first beat
+  logic start_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen <= 1'b0;
+    end else if (hrx_hqr_start) begin
+      start_seen <= 1'b1;
+    end else if (hrx_dec_valid && hrx_dec_first) begin
+      start_seen <= 1'b0;
+    end
+  end
+
+  hqr_start_good_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_hqr_start |=> hrx_hdr_valid && hrx_hdr_ok);
+
+  hqr_start_before_first_a :
+  assert property (@(posedge clk) disable iff (!armed)
+    hrx_dec_valid && hrx_dec_first |-> start_seen);
 
   active_a :
   assert property (@(posedge clk) disable iff (!armed) $past(
@@ -170,7 +220,12 @@ bind bnh_hdr_rx bnh_hdr_rx_chk u_hdr_rx_chk (
     .hrx_dec_trunc    (hrx_dec_trunc),
     .hrx_hdr_valid    (hrx_hdr_valid),
     .hrx_hdr_ok       (hrx_hdr_ok),
-    .hrx_hdr_spare    ({hrx_hdr.spare, hrx_hdr.harq, hrx_hdr.ir_count, hrx_hdr.req_len}),
+    .hrx_hdr_spare    (hrx_hdr.spare),
+    .hrx_hdr_harq     (hrx_hdr.harq),
+    .hrx_hdr_sections ({hrx_hdr.ir_count, hrx_hdr.req_len}),
+    .hrx_hdr_btype    (hrx_hdr.btype),
+    .bst_hrx_harq     (bst_hrx_harq),
+    .hrx_hqr_start    (hrx_hqr_start),
     .hrx_rx_active    (hrx_rx_active),
     .hrx_rx_end       (hrx_rx_end),
     .hrx_rx_end_region(hrx_rx_end_region),
