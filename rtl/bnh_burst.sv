@@ -142,6 +142,7 @@ module bnh_burst
   logic                          harq_offer;
   logic                          sec_valid;
   logic        [           15:0] req_len;
+  logic        [           15:0] plan_req_len;
   logic                          hdr_harq;
 
   // Both sections must be ready before a burst is decided. The request
@@ -149,6 +150,10 @@ module bnh_burst
   assign sec_valid = ack_bst_sec_valid && hqr_bst_req_valid;
   assign req_len = (harq && ((tx_type == BURST_DATA) || (tx_type == BURST_ACK_REQ))) ?
       hqr_bst_req_len : '0;
+
+  // The planner uses its room only for DATA, so its length skips the type
+  // decode and stays off the decision's path
+  assign plan_req_len = harq ? hqr_bst_req_len : '0;
   assign hdr_harq = ((tx_type == BURST_SETUP) || (tx_type == BURST_SETUP_ACK)) && harq_offer;
 
   bnh_burst_fsm u_fsm (
@@ -222,7 +227,7 @@ module bnh_burst
       .plan_frags       (tx_frags),
       .plan_prepare     (tx_prepare),
       .ack_len          (ack_bst_sec_len),
-      .req_len          (req_len),
+      .req_len          (plan_req_len),
       .harq             (harq),
       .ir_count_valid   (hqt_bst_ir_count_valid),
       .ir_count         (hqt_bst_ir_count),

@@ -6,21 +6,21 @@ module bnh_burst_asm
     input logic rst_n,
 
     // Burst control
-    input logic tx_start,
-    input burst_type_e tx_type,
-    input logic tx_turn_ok,
-    input logic [EPOCH_W-1:0] epoch,
-    input logic [BURST_NUM_W-1:0] burst_num,
-    input fec_mode_e data_mode,
-    input logic has_slot,
-    input fec_mode_e req_mode,
-    input logic [FRAG_UNITS_W-1:0] req_frag,
-    input logic [15:0] ack_len,
-    input logic [15:0] req_len,  // zero unless the request is sent
-    input logic hdr_harq,  // harq bit of a SETUP or SETUP_ACK
-    input logic harq,
-    input logic ir_decide,  // the planner's IR count, a cycle after tx_start
-    input logic [IR_CNT_W-1:0] ir_count,
+    input logic                           tx_start,
+    input burst_type_e                    tx_type,
+    input logic                           tx_turn_ok,
+    input logic        [     EPOCH_W-1:0] epoch,
+    input logic        [ BURST_NUM_W-1:0] burst_num,
+    input fec_mode_e                      data_mode,
+    input logic                           has_slot,
+    input fec_mode_e                      req_mode,
+    input logic        [FRAG_UNITS_W-1:0] req_frag,
+    input logic        [            15:0] ack_len,
+    input logic        [            15:0] req_len,
+    input logic                           hdr_harq,
+    input logic                           harq,
+    input logic                           ir_decide,
+    input logic        [    IR_CNT_W-1:0] ir_count,
 
     // Slots from the planner
     input  logic      slot_valid,
