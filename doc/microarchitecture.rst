@@ -482,6 +482,52 @@ The timeout counter takes every expiry, the last of ``TRIES`` included, but only
 takes a new fragment and gives it a seq, and as resent when it takes a retransmission candidate
 that has not expired.
 
+HARQ is agreed in the SETUP exchange. The initiator puts ``FEC.HARQ`` in the ``harq`` bit of every
+SETUP and keeps the bit it sent. Each end takes the peer's bit from the last good SETUP or SETUP_ACK
+header heard, because the section result that brings the link up carries only the type and epoch of
+its burst. At the link-up the responder sets ``bst_all_harq`` to its own ``FEC.HARQ`` and the SETUP's
+bit and sends that level in its SETUP_ACK, and the initiator sets it to the bit it sent and the
+SETUP_ACK's bit. A restart takes the level agreed with the SETUP that caused it. The level drops with
+``bst_all_linkdown`` and does not change while linked, so a write of ``FEC.HARQ`` acts at the next
+link-up. If another SETUP or SETUP_ACK header arrives between a cut-off SETUP and its late section
+result, the later header's bit is used.
+
+With HARQ active a DATA or ACK_REQ burst carries the request section of ``hqr_bst_req_*`` after its
+ACK section, and a DATA burst carries the IR entries after that. The specification does not say
+whether an ACK_REQ carries IR entries, and we send none: an ACK_REQ follows our own timeout and not a
+request. SETUP and SETUP_ACK carry neither section. The exchange waits for ``hqr_bst_req_valid``
+together with ``ack_bst_sec_valid``. The request port is valid with length zero while HARQ is
+inactive, so the wait costs no cycle there.
+
+A DATA burst with HARQ active gives the planner one extra cycle before its first candidate, and
+without HARQ the planner never enters it. In that cycle the room that ``BURST_MAX`` leaves after the
+ACK section, the request section and END gives the number of entries that fit, at most
+``hqt_bst_ir_count``, and ``bst_hqt_ir_take`` pulses with it, zero included. The fragments then get
+the room that is left. The take is given only while ``hqt_bst_ir_count_valid`` is high. A burst
+decided while our own request is being judged carries no entry, and the sender's request is spent
+by ``bst_hqt_burst_sent`` as usual.
+
+The request section is never cut. When the ACK and request sections with END do not fit in
+``BURST_MAX``, the burst carries no entry and no fragment, and it exceeds ``BURST_MAX`` by the
+difference. A request section reaches 6,156 bytes at most (512 block entries and 1,024 ranges at
+2 MiB) and an ACK section 1,152, against a smallest ``BURST_MAX`` of 5,232 bytes, so this happens only
+with a setting near that minimum and a long request.
+
+The assembler treats the three sections as one run of words from word 0 of the region, and the first
+slot header starts where it ends. In each beat the ACK words come from the ACK section's read port,
+the request words from the request beat read for that beat, rotated by the ACK section's word
+offset, and the IR words from the entry taken for that beat, rotated by the offset of both sections
+together. The words that a rotated beat or entry pushes past the end of a beat are kept in one
+residue register per section. Word positions are 19 bits wide, which covers 4,095 entries. An entry
+is taken in the beat in which it starts, and the assembler stalls while ``hqt_bst_ir_valid`` is low.
+If HARQ drops while entries are still due, the rest are sent as zeros so that the burst still ends.
+The peer's link is then down or going down as well.
+
+``bst_hqr_req_taken`` pulses when the last request beat has been merged, or with
+``bst_ack_sec_taken`` when the request section is empty. ``bst_hqt_burst_sent`` is the start of the
+header encode, two cycles before the header beat, with the burst's number and epoch. Counter 41
+counts every IR entry taken from the stream.
+
 bnh_hdr
 ~~~~~~~
 
@@ -492,8 +538,15 @@ front end decodes both header copies at once, delays the coded beats by three cy
 reaches the decoder with the first coded beat, and ends a burst internally on the hold limit or a
 new ``bb_rx_first``.
 
-The region header queue is a ``bnh_fifo`` of 16 entries of 50 bits (the field bits below the
-spare bits). An entry is pushed as the region's first beat goes to the
+Each header copy is also checked against the HARQ field rules. The ``harq`` bit is allowed only in
+SETUP and SETUP_ACK, and a non-zero ``req_len`` or ``ir_count`` only in DATA and ACK_REQ while
+``bst_hrx_harq`` is high. Otherwise those bits fail the copy like a spare bit. ``hrx_hqr_start`` and
+``hrx_hqr_hdr`` come straight from the decoders' decision, in the cycle in which the region's first
+beat leaves the delay line, so the start comes one cycle ahead of ``hrx_dec_first``. A header beat
+that carried ``bb_rx_last`` sends no region and gives no start.
+
+The region header queue is a ``bnh_fifo`` of 16 entries of 78 bits (every field below the ``harq``
+bit, so the request and IR counts reach the receive side). An entry is pushed as the region's first beat goes to the
 decoder and popped when its last beat comes out, so the queue holds one entry for each region
 between those two points. We count them at the decoder's stages:
 
