@@ -520,8 +520,8 @@ offset, and the IR words from the entry taken for that beat, rotated by the offs
 together. The words that a rotated beat or entry pushes past the end of a beat are kept in one
 residue register per section. Word positions are 19 bits wide, which covers 4,095 entries. An entry
 is taken in the beat in which it starts, and the assembler stalls while ``hqt_bst_ir_valid`` is low.
-If HARQ drops while entries are still due, the rest are sent as zeros so that the burst still ends.
-The peer's link is then down or going down as well.
+HARQ cannot drop while a burst is built, because every link-down waits for our burst to end, so the
+stream always delivers every entry taken. A bound assertion checks this.
 
 ``bst_hqr_req_taken`` pulses when the last request beat has been merged, or with
 ``bst_ack_sec_taken`` when the request section is empty. ``bst_hqt_burst_sent`` is the start of the

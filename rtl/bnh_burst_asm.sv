@@ -322,11 +322,11 @@ module bnh_burst_asm
   assign in_need = 2'(cur_take) + 2'(nxt_take);
   assign crc_need = 2'(cur_crc_here) + 2'(nxt_crc_here);
 
-  // An IR entry that HARQ going inactive has cut off is sent as zeros, so that
-  // the burst still ends
+  // HARQ cannot fall while a burst is built, because every link-down waits
+  // for our burst to end, so the IR stream always delivers every entry taken
   assign req_rd = (req_left_q != '0) && (req_pos_q < pos_t'(WORDS));
   assign ir_need = (ir_left_q != '0) && (ir_pos_q < pos_t'(WORDS));
-  assign ir_ok = !ir_need || ir_valid || !harq;
+  assign ir_ok = !ir_need || ir_valid;
 
   assign issue = run_q && space_ok && (!need_nxt || nxt_valid_q) &&
       ({1'b0, in_need} <= in_count) && (crc_need <= crc_count) && !hold_q && ir_ok;
@@ -534,7 +534,7 @@ module bnh_burst_asm
       b_in_nxt_q  <= cur_take ? in_second : in_first;
       b_crc_cur_q <= crc_first;
       b_crc_nxt_q <= cur_crc_here ? crc_second : crc_first;
-      b_ir_q      <= ir_placed ? ir_data : '0;
+      b_ir_q      <= ir_data;
     end
   end
 

@@ -260,6 +260,9 @@ module bnh_burst_chk
       bst_hqt_ir_take |-> bst_all_harq && hqt_bst_ir_count_valid &&
       (bst_hqt_ir_take_count <= hqt_bst_ir_count));
 
+  ap_ir_harq_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ir_pending |-> bst_all_harq);
+
   ap_ir_take_idle :
   assert property (@(posedge clk) disable iff (!rst_n) bst_hqt_ir_take |-> !ir_pending);
 
