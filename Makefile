@@ -37,7 +37,7 @@ ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 .PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch rxchk-harq adapt coverage formal \
         mutants model synth pnr gl gl-netlist gl-sim txbuf-harq clean $(addprefix lint-,$(ALL_SETS)) \
         lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch harq-rx lint-harq_rx \
-        harq-rx-req lint-harq_rx_req
+        harq-rx-req lint-harq_rx_req burst-harq
 
 all: lint test elab
 
@@ -157,6 +157,14 @@ $(eval $(call unit_bench,harq-rx,dv/harq/run_rx.sh,$(UNIT_BENCH_SIZES)))
 $(eval $(call unit_bench,harq-rx-req,dv/harq/run_rx_req.sh,$(UNIT_BENCH_SIZES)))
 $(eval $(call unit_bench,rxchk-harq,dv/harq/run_rxchk.sh,$(UNIT_BENCH_SIZES)))
 $(eval $(call unit_bench,txbuf-harq,dv/harq/run_txbuf.sh,$(UNIT_BENCH_SIZES)))
+
+# Testbench of the burst unit's HARQ sections and exchange, with the header front end's field rules,
+# at the smallest and the largest buffer, in the simulator or SIM=verilator
+burst-harq:
+	@set -e; for b in 65536 2097152; do \
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_burst.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_burst.sh; fi; \
+	done
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
 adapt:

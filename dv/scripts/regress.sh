@@ -99,6 +99,7 @@ unit_bench() {
     harq_rx) echo dv/harq/run_rx.sh ;;
     txbuf_harq) echo dv/harq/run_txbuf.sh ;;
     harq_rx_req) echo dv/harq/run_rx_req.sh ;;
+    burst_harq) echo dv/harq/run_burst.sh ;;
     harq_replay) echo dv/irs/run_replay.sh ;;
     irs_enc) echo dv/irs/run_enc.sh ;;
   esac
