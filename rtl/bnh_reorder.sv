@@ -23,9 +23,22 @@ module bnh_reorder
     input  logic                                          rxc_ror_data_last,
     input  logic                                          rxc_ror_verdict_valid,
     input  logic                                          rxc_ror_verdict_ok,
+    input  logic                                          rxc_ror_verdict_hold,
     input  logic                                          rxc_ror_skip_valid,
     input  rx_skip_t                                      rxc_ror_skip,
     output logic     [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ror_rxc_free_blks,
+
+    // Late verdicts on held slots
+    input  logic          rxc_ror_late_valid,
+    input  harq_verdict_t rxc_ror_late,
+    output logic          ror_rxc_late_ready,
+
+    // Beat patches of held payloads
+    input  logic                                 hqr_ror_patch_valid,
+    input  patch_addr_t                          hqr_ror_patch_addr,
+    input  logic        [BEAT_BYTES-1:0]         hqr_ror_patch_mask,
+    input  logic        [    BEAT_W-1:0]         hqr_ror_patch_xor,
+    output logic                                 ror_hqr_patch_ready,
 
     // To bnh_ack
     output logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] ror_ack_freed,
@@ -49,6 +62,8 @@ module bnh_reorder
   localparam int unsigned SADDR_W = BI_W + 2;
   localparam int unsigned SLOT_W = 1 + 2 * BI_W + 2 * LEN_W + 2;
   localparam int unsigned RAW_DEPTH = 8;
+  localparam int unsigned HOLD_W = CLASS_W + SEQ_W + 2 * BI_W + 2 * FRAG_BLKS_W + 2 * LEN_W + 2 +
+      FRAG_BLKS_MAX * BI_W;
 
   // LINK STATE
   // Link-up and link-down both flush the store. Events that arrive while the
@@ -88,6 +103,8 @@ module bnh_reorder
   logic [            1:0][CLASS_W-1:0] rx_sl_wr_cls;
   logic [            1:0][  SEQ_W-1:0] rx_sl_wr_seq;
   logic [            1:0][ SLOT_W-1:0] rx_sl_wr_slot;
+  logic                                rx_hq_hold_valid;
+  logic [     HOLD_W-1:0]              rx_hq_hold;
   logic                                rx_all_rsv_valid;
   logic [    CLASS_W-1:0]              rx_all_rsv_cls;
   logic [FRAG_BLKS_W-1:0]              rx_all_rsv_blks;
@@ -122,6 +139,33 @@ module bnh_reorder
   logic [         NC-1:0][  SEQ_W-1:0] lk_dlv_job_seq;
   logic [         NC-1:0]              dlv_lk_job_pop;
 
+  logic                                alc_free_valid;
+  logic [    CLASS_W-1:0]              alc_free_cls;
+  logic [       BI_W-1:0]              alc_free_first;
+  logic [       BI_W-1:0]              alc_free_last;
+  logic [FRAG_BLKS_W-1:0]              alc_free_nblk;
+  logic [FRAG_BLKS_W-1:0]              alc_free_rel;
+  logic                                sl_wr1_valid;
+  logic [    CLASS_W-1:0]              sl_wr1_cls;
+  logic [      SEQ_W-1:0]              sl_wr1_seq;
+  logic [     SLOT_W-1:0]              sl_wr1_slot;
+  logic                                hq_alc_free_valid;
+  logic                                alc_hq_free_ready;
+  logic [    CLASS_W-1:0]              hq_alc_free_cls;
+  logic [       BI_W-1:0]              hq_alc_free_first;
+  logic [       BI_W-1:0]              hq_alc_free_last;
+  logic [FRAG_BLKS_W-1:0]              hq_alc_free_nblk;
+  logic [FRAG_BLKS_W-1:0]              hq_alc_free_rel;
+  logic                                hq_all_held_valid;
+  logic [    CLASS_W-1:0]              hq_all_cls;
+  logic                                hq_st_rd_valid;
+  logic                                st_hq_rd_ready;
+  logic [    SADDR_W-1:0]              hq_st_rd_addr;
+  logic                                hq_st_wr_valid;
+  logic                                st_hq_wr_ready;
+  logic [    SADDR_W-1:0]              hq_st_wr_addr;
+  logic [     BEAT_W-1:0]              hq_st_wr_data;
+
   logic                                dlv_st_rd_valid;
   logic                                st_dlv_rd_ready;
   logic [    SADDR_W-1:0]              dlv_st_rd_addr;
@@ -155,13 +199,23 @@ module bnh_reorder
   logic [         NC-1:0][  SEQ_W-1:0] dlv_all_done_seq;
   logic [         NC-1:0][  SEQ_W-1:0] dlv_all_dp;
   logic [         NC-1:0]              eg_chk_raw_overflow;
+  logic                                hq_chk_pool_empty;
+  logic                                hq_chk_end_valid;
+  logic [    CLASS_W-1:0]              hq_chk_end_cls;
+  logic [      SEQ_W-1:0]              hq_chk_end_seq;
+  logic [FRAG_BLKS_W-1:0]              hq_chk_end_nblk;
+  logic [FRAG_BLKS_MAX-1:0][BI_W-1:0]  hq_chk_end_blks;
+  logic                                hq_chk_late_miss;
+  logic                                hq_chk_patch_drop;
+  logic [            4:0]              hq_chk_patch_cnt;
   // verilator lint_on UNUSEDSIGNAL
 
   // RECEIVE SIDE
   bnh_reorder_rx #(
       .BLOCKS     (BLOCKS),
       .NUM_CLASSES(NC),
-      .SLOT_W     (SLOT_W)
+      .SLOT_W     (SLOT_W),
+      .HOLD_W     (HOLD_W)
   ) u_rx (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -174,6 +228,7 @@ module bnh_reorder
       .rxc_ror_data_last    (rxc_ror_data_last),
       .rxc_ror_verdict_valid(rxc_ror_verdict_valid),
       .rxc_ror_verdict_ok   (rxc_ror_verdict_ok),
+      .rxc_ror_verdict_hold (rxc_ror_verdict_hold),
       .rxc_ror_skip_valid   (rxc_ror_skip_valid),
       .rxc_ror_skip         (rxc_ror_skip),
       .rx_st_wr_valid       (rx_st_wr_valid),
@@ -195,6 +250,8 @@ module bnh_reorder
       .rx_sl_wr_cls         (rx_sl_wr_cls),
       .rx_sl_wr_seq         (rx_sl_wr_seq),
       .rx_sl_wr_slot        (rx_sl_wr_slot),
+      .rx_hq_hold_valid     (rx_hq_hold_valid),
+      .rx_hq_hold           (rx_hq_hold),
       .rx_all_rsv_valid     (rx_all_rsv_valid),
       .rx_all_rsv_cls       (rx_all_rsv_cls),
       .rx_all_rsv_blks      (rx_all_rsv_blks),
@@ -213,6 +270,12 @@ module bnh_reorder
   logic               st_wr_valid;
   logic [SADDR_W-1:0] st_wr_addr;
   logic [ BEAT_W-1:0] st_wr_data;
+  logic               st_rd_valid;
+  logic               st_rd_ready;
+  logic [SADDR_W-1:0] st_rd_addr;
+  logic [ BEAT_W-1:0] st_rd_data;
+  logic               rd_patch_turn;
+  logic               rd_patch_wins;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,11 +292,24 @@ module bnh_reorder
     end
   end
 
-  bnh_ram_banked #(
-      .DEPTH        (BLOCKS * BEATS_PER_BLOCK),
-      .WIDTH        (BEAT_W),
-      .BANKS        (4),
-      .READ_PRIORITY(0)
+  // Delivery and patch reads take turns when both ask
+  assign rd_patch_wins = hq_st_rd_valid && (!dlv_st_rd_valid || rd_patch_turn);
+  assign st_rd_valid = dlv_st_rd_valid || hq_st_rd_valid;
+  assign st_rd_addr = rd_patch_wins ? hq_st_rd_addr : dlv_st_rd_addr;
+  assign st_dlv_rd_ready = st_rd_ready && !rd_patch_wins;
+  assign st_hq_rd_ready = st_rd_ready && rd_patch_wins;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_patch_turn <= 1'b0;
+    end else if (dlv_st_rd_valid && hq_st_rd_valid && st_rd_ready) begin
+      rd_patch_turn <= !rd_patch_wins;
+    end
+  end
+
+  bnh_reorder_store #(
+      .DEPTH(BLOCKS * BEATS_PER_BLOCK),
+      .WIDTH(BEAT_W)
   ) u_store (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -241,12 +317,83 @@ module bnh_reorder
       .wr_ready     (st_rx_wr_ready),
       .wr_addr      (st_wr_addr),
       .wr_data      (st_wr_data),
-      .rd_valid     (dlv_st_rd_valid),
-      .rd_ready     (st_dlv_rd_ready),
-      .rd_addr      (dlv_st_rd_addr),
+      .pw_valid     (hq_st_wr_valid),
+      .pw_ready     (st_hq_wr_ready),
+      .pw_addr      (hq_st_wr_addr),
+      .pw_data      (hq_st_wr_data),
+      .rd_valid     (st_rd_valid),
+      .rd_ready     (st_rd_ready),
+      .rd_addr      (st_rd_addr),
       .rd_data_valid(st_dlv_rd_data_valid),
-      .rd_data      (st_dlv_rd_data)
+      .rd_data      (st_rd_data)
   );
+
+  assign st_dlv_rd_data = st_rd_data;
+
+  // HELD SLOTS AND PATCHES
+  bnh_reorder_harq #(
+      .BUF_BYTES  (BUF_BYTES),
+      .NUM_CLASSES(NC),
+      .SLOT_W     (SLOT_W),
+      .HOLD_W     (HOLD_W)
+  ) u_harq (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .flush              (flush),
+      .rx_hq_hold_valid   (rx_hq_hold_valid),
+      .rx_hq_hold         (rx_hq_hold),
+      .rx_hq_skip_valid   (rx_sl_wr_valid[1]),
+      .rx_hq_skip_cls     (rx_sl_wr_cls[1]),
+      .rx_hq_skip_seq     (rx_sl_wr_seq[1]),
+      .rx_hq_skip_slot    (rx_sl_wr_slot[1]),
+      .rxc_ror_late_valid (rxc_ror_late_valid),
+      .rxc_ror_late       (rxc_ror_late),
+      .ror_rxc_late_ready (ror_rxc_late_ready),
+      .hqr_ror_patch_valid(hqr_ror_patch_valid),
+      .hqr_ror_patch_addr (hqr_ror_patch_addr),
+      .hqr_ror_patch_mask (hqr_ror_patch_mask),
+      .hqr_ror_patch_xor  (hqr_ror_patch_xor),
+      .ror_hqr_patch_ready(ror_hqr_patch_ready),
+      .hq_sl_wr_valid     (sl_wr1_valid),
+      .hq_sl_wr_cls       (sl_wr1_cls),
+      .hq_sl_wr_seq       (sl_wr1_seq),
+      .hq_sl_wr_slot      (sl_wr1_slot),
+      .hq_alc_free_valid  (hq_alc_free_valid),
+      .alc_hq_free_ready  (alc_hq_free_ready),
+      .hq_alc_free_cls    (hq_alc_free_cls),
+      .hq_alc_free_first  (hq_alc_free_first),
+      .hq_alc_free_last   (hq_alc_free_last),
+      .hq_alc_free_nblk   (hq_alc_free_nblk),
+      .hq_alc_free_rel    (hq_alc_free_rel),
+      .hq_all_held_valid  (hq_all_held_valid),
+      .hq_all_cls         (hq_all_cls),
+      .hq_st_rd_valid     (hq_st_rd_valid),
+      .st_hq_rd_ready     (st_hq_rd_ready),
+      .hq_st_rd_addr      (hq_st_rd_addr),
+      .st_hq_rd_data      (st_rd_data),
+      .hq_st_wr_valid     (hq_st_wr_valid),
+      .st_hq_wr_ready     (st_hq_wr_ready),
+      .hq_st_wr_addr      (hq_st_wr_addr),
+      .hq_st_wr_data      (hq_st_wr_data),
+      .hq_chk_pool_empty  (hq_chk_pool_empty),
+      .hq_chk_end_valid   (hq_chk_end_valid),
+      .hq_chk_end_cls     (hq_chk_end_cls),
+      .hq_chk_end_seq     (hq_chk_end_seq),
+      .hq_chk_end_nblk    (hq_chk_end_nblk),
+      .hq_chk_end_blks    (hq_chk_end_blks),
+      .hq_chk_late_miss   (hq_chk_late_miss),
+      .hq_chk_patch_drop  (hq_chk_patch_drop),
+      .hq_chk_patch_cnt   (hq_chk_patch_cnt)
+  );
+
+  // Receive frees first, held slots' frees in a cycle without one
+  assign alc_hq_free_ready = !rx_alc_free_valid;
+  assign alc_free_valid = rx_alc_free_valid || hq_alc_free_valid;
+  assign alc_free_cls = rx_alc_free_valid ? rx_alc_free_cls : hq_alc_free_cls;
+  assign alc_free_first = rx_alc_free_valid ? rx_alc_free_first : hq_alc_free_first;
+  assign alc_free_last = rx_alc_free_valid ? rx_alc_free_last : hq_alc_free_last;
+  assign alc_free_nblk = rx_alc_free_valid ? rx_alc_free_nblk : hq_alc_free_nblk;
+  assign alc_free_rel = rx_alc_free_valid ? rx_alc_free_rel : hq_alc_free_rel;
 
   // BLOCK ALLOCATOR
   bnh_reorder_alloc #(
@@ -261,12 +408,12 @@ module bnh_reorder
       .rx_alc_link_valid (rx_alc_link_valid),
       .rx_alc_link_from  (rx_alc_link_from),
       .rx_alc_link_to    (rx_alc_link_to),
-      .rx_alc_free_valid (rx_alc_free_valid),
-      .rx_alc_free_cls   (rx_alc_free_cls),
-      .rx_alc_free_first (rx_alc_free_first),
-      .rx_alc_free_last  (rx_alc_free_last),
-      .rx_alc_free_nblk  (rx_alc_free_nblk),
-      .rx_alc_free_rel   (rx_alc_free_rel),
+      .rx_alc_free_valid (alc_free_valid),
+      .rx_alc_free_cls   (alc_free_cls),
+      .rx_alc_free_first (alc_free_first),
+      .rx_alc_free_last  (alc_free_last),
+      .rx_alc_free_nblk  (alc_free_nblk),
+      .rx_alc_free_rel   (alc_free_rel),
       .dlv_alc_free_valid(dlv_alc_free_valid),
       .alc_dlv_free_ready(alc_dlv_free_ready),
       .dlv_alc_free_cls  (dlv_alc_free_cls),
@@ -295,10 +442,10 @@ module bnh_reorder
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (flush),
-      .rx_sl_wr_valid(rx_sl_wr_valid),
-      .rx_sl_wr_cls  (rx_sl_wr_cls),
-      .rx_sl_wr_seq  (rx_sl_wr_seq),
-      .rx_sl_wr_slot (rx_sl_wr_slot),
+      .rx_sl_wr_valid({sl_wr1_valid, rx_sl_wr_valid[0]}),
+      .rx_sl_wr_cls  ({sl_wr1_cls, rx_sl_wr_cls[0]}),
+      .rx_sl_wr_seq  ({sl_wr1_seq, rx_sl_wr_seq[0]}),
+      .rx_sl_wr_slot ({sl_wr1_slot, rx_sl_wr_slot[0]}),
       .lk_sl_valid   (lk_sl_valid),
       .lk_sl_cls     (lk_sl_cls),
       .lk_sl_seq     (lk_sl_seq),
@@ -434,8 +581,8 @@ module bnh_reorder
         sub = (alc_all_rel_valid && (alc_all_rel_cls == CLASS_W'(c))) ?
             BLK_CNT_W'(alc_all_rel_blks) : '0;
         used[c] <= used[c] + add - sub;
-        held[c] <= held[c] + SEQ_W'(rx_all_held_valid && (rx_all_cls == CLASS_W'(c))) -
-            SEQ_W'(held_dec[c]);
+        held[c] <= held[c] + SEQ_W'(rx_all_held_valid && (rx_all_cls == CLASS_W'(c))) +
+            SEQ_W'(hq_all_held_valid && (hq_all_cls == CLASS_W'(c))) - SEQ_W'(held_dec[c]);
       end
     end
   end

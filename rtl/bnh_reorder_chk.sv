@@ -6,7 +6,11 @@ module bnh_reorder_chk
     parameter int unsigned NUM_CLASSES = 4,
     localparam int unsigned NC = NUM_CLASSES,
     localparam int unsigned BLOCKS = BUF_BYTES / BLOCK_BYTES,
-    localparam int unsigned BC_W = $clog2(BLOCKS) + 1
+    localparam int unsigned BI_W = $clog2(BLOCKS),
+    localparam int unsigned BC_W = BI_W + 1,
+    localparam int unsigned SADDR_W = BI_W + 2,
+    localparam int unsigned HOLD_W = CLASS_W + SEQ_W + 2 * BI_W + 2 * FRAG_BLKS_W + 2 * LEN_W + 2 +
+        FRAG_BLKS_MAX * BI_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,7 +52,39 @@ module bnh_reorder_chk
     input logic [  NC-1:0]                dlv_all_done,
     input logic [  NC-1:0][    SEQ_W-1:0] dlv_all_done_seq,
     input logic [  NC-1:0][    SEQ_W-1:0] dlv_all_dp,
-    input logic [  NC-1:0][BLK_CNT_W-1:0] used
+    input logic [  NC-1:0][BLK_CNT_W-1:0] used,
+
+    // Held slots and patches
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                                  hold_valid,
+    input logic [                  HOLD_W-1:0]   hold,
+    input logic                                  late_valid,
+    input logic                                  late_ready,
+    input harq_verdict_t                         late,
+    input logic                                  patch_valid,
+    input logic                                  patch_ready,
+    input patch_addr_t                           patch_addr,
+    input logic                                  patch_wr_valid,
+    input logic                                  patch_wr_ready,
+    input logic [                 SADDR_W-1:0]   patch_wr_addr,
+    input logic                                  rx_free_valid,
+    input logic [                    BI_W-1:0]   rx_free_first,
+    input logic                                  dlv_free_valid,
+    input logic                                  dlv_free_ready,
+    input logic [                    BI_W-1:0]   dlv_free_first,
+    input logic                                  hq_free_valid,
+    input logic                                  hq_free_ready,
+    input logic [                    BI_W-1:0]   hq_free_first,
+    input logic                                  hq_chk_pool_empty,
+    input logic                                  hq_chk_end_valid,
+    input logic [                 CLASS_W-1:0]   hq_chk_end_cls,
+    input logic [                   SEQ_W-1:0]   hq_chk_end_seq,
+    input logic [             FRAG_BLKS_W-1:0]   hq_chk_end_nblk,
+    input logic [FRAG_BLKS_MAX-1:0][   BI_W-1:0] hq_chk_end_blks,
+    input logic                                  hq_chk_late_miss,
+    input logic                                  hq_chk_patch_drop,
+    input logic [                           4:0] hq_chk_patch_cnt
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   // SHADOW STATE
@@ -89,6 +125,126 @@ module bnh_reorder_chk
       used_sum = used_sum + (BLK_CNT_W + 3)'(used[c]);
     end
   end
+
+  // HELD SLOTS
+  // Held fragment, same layout as in the design
+  typedef struct packed {
+    logic [CLASS_W-1:0]                 cls;
+    logic [SEQ_W-1:0]                   class_seq;
+    logic [BI_W-1:0]                    first;
+    logic [BI_W-1:0]                    last;
+    logic [FRAG_BLKS_W-1:0]             nblk;
+    logic [FRAG_BLKS_W-1:0]             rsv;
+    logic [LEN_W-1:0]                   len_m1;
+    logic                               ffo_valid;
+    logic [LEN_W-1:0]                   ffo;
+    logic                               brk;
+    logic [FRAG_BLKS_MAX-1:0][BI_W-1:0] blks;
+  } hold_t;
+
+  localparam int unsigned WIN_W = BI_W;
+
+  // verilator lint_off UNUSEDSIGNAL
+  hold_t                       hold_rec;
+  // verilator lint_on UNUSEDSIGNAL
+  logic  [NC*BLOCKS-1:0]       held_slot;  // by class and class_seq mod WINDOW
+  logic  [   BLOCKS-1:0]       blk_held;  // blocks of held slots
+  logic  [   BLOCKS-1:0]       blk_ended;  // blocks of ended held slots, not yet freed
+  logic  [          5:0]       pend_patches;  // accepted, not yet written or dropped
+  logic                        hold_take;
+  logic                        late_take;
+  logic                        patch_take;
+  logic                        patch_write;
+
+  assign hold_rec = hold_t'(hold);
+  assign hold_take = hold_valid && !flush;
+  assign late_take = late_valid && late_ready;
+  assign patch_take = patch_valid && patch_ready;
+  assign patch_write = patch_wr_valid && patch_wr_ready;
+
+  function automatic int unsigned slot_idx(logic [CLASS_W-1:0] cls, logic [WIN_W-1:0] idx);
+    return int'(cls) * BLOCKS + int'(idx);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_slot    <= '0;
+      blk_held     <= '0;
+      blk_ended    <= '0;
+      pend_patches <= '0;
+    end else if (flush) begin
+      held_slot    <= '0;
+      blk_held     <= '0;
+      blk_ended    <= '0;
+      pend_patches <= '0;
+    end else begin
+      if (hq_chk_end_valid) begin
+        held_slot[slot_idx(hq_chk_end_cls, hq_chk_end_seq[WIN_W-1:0])] <= 1'b0;
+        for (int i = 0; i < FRAG_BLKS_MAX; i++) begin
+          if (i < int'(hq_chk_end_nblk)) begin
+            blk_held[hq_chk_end_blks[i]]  <= 1'b0;
+            blk_ended[hq_chk_end_blks[i]] <= 1'b1;
+          end
+        end
+      end
+      if (hq_free_valid && hq_free_ready) begin
+        blk_ended[hq_free_first] <= 1'b0;
+      end
+      if (hold_take) begin
+        held_slot[slot_idx(hold_rec.cls, hold_rec.class_seq[WIN_W-1:0])] <= 1'b1;
+        for (int i = 0; i < FRAG_BLKS_MAX; i++) begin
+          if (i < int'(hold_rec.nblk)) begin
+            blk_held[hold_rec.blks[i]] <= 1'b1;
+          end
+        end
+      end
+      pend_patches <= pend_patches + 6'(patch_take) - 6'(patch_write) - 6'(hq_chk_patch_drop);
+    end
+  end
+
+  a_hold_has_index :
+  assert property (@(posedge clk) disable iff (!rst_n) !hq_chk_pool_empty);
+
+  a_hold_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_take |-> !held_slot[slot_idx(hold_rec.cls, hold_rec.class_seq[WIN_W-1:0])]);
+
+  a_patch_only_for_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      patch_take && !flush |-> held_slot[slot_idx(patch_addr.cls, patch_addr.class_seq[WIN_W-1:0])]);
+
+  a_late_only_for_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      late_take && !flush |-> held_slot[slot_idx(late.cls, late.class_seq[WIN_W-1:0])]);
+
+  a_late_finds_record :
+  assert property (@(posedge clk) disable iff (!rst_n) !hq_chk_late_miss);
+
+  a_late_after_patches_written :
+  assert property (@(posedge clk) disable iff (!rst_n) late_take |-> pend_patches == '0);
+
+  a_patch_write_into_held_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      patch_write |-> blk_held[patch_wr_addr[SADDR_W-1:2]]);
+
+  a_patch_write_was_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      patch_write || hq_chk_patch_drop |-> pend_patches != '0);
+
+  a_patch_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) 6'(hq_chk_patch_cnt) == pend_patches);
+
+  a_held_blocks_not_freed_by_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_free_valid && !flush |-> !blk_held[rx_free_first]);
+
+  a_held_blocks_not_freed_by_delivery :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dlv_free_valid && dlv_free_ready |-> !blk_held[dlv_free_first] && !blk_ended[dlv_free_first]);
+
+  a_held_blocks_freed_after_late_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_free_valid && hq_free_ready |-> blk_ended[hq_free_first]);
 
   // STORE AND FREE LIST
   a_store_write_never_refused :
@@ -242,6 +398,34 @@ bind bnh_reorder bnh_reorder_chk #(
     .dlv_all_done         (dlv_all_done),
     .dlv_all_done_seq     (dlv_all_done_seq),
     .dlv_all_dp           (dlv_all_dp),
-    .used                 (used)
+    .used                 (used),
+    .hold_valid           (rx_hq_hold_valid),
+    .hold                 (rx_hq_hold),
+    .late_valid           (rxc_ror_late_valid),
+    .late_ready           (ror_rxc_late_ready),
+    .late                 (rxc_ror_late),
+    .patch_valid          (hqr_ror_patch_valid),
+    .patch_ready          (ror_hqr_patch_ready),
+    .patch_addr           (hqr_ror_patch_addr),
+    .patch_wr_valid       (hq_st_wr_valid),
+    .patch_wr_ready       (st_hq_wr_ready),
+    .patch_wr_addr        (hq_st_wr_addr),
+    .rx_free_valid        (rx_alc_free_valid),
+    .rx_free_first        (rx_alc_free_first),
+    .dlv_free_valid       (dlv_alc_free_valid),
+    .dlv_free_ready       (alc_dlv_free_ready),
+    .dlv_free_first       (dlv_alc_free_first),
+    .hq_free_valid        (hq_alc_free_valid),
+    .hq_free_ready        (alc_hq_free_ready),
+    .hq_free_first        (hq_alc_free_first),
+    .hq_chk_pool_empty    (hq_chk_pool_empty),
+    .hq_chk_end_valid     (hq_chk_end_valid),
+    .hq_chk_end_cls       (hq_chk_end_cls),
+    .hq_chk_end_seq       (hq_chk_end_seq),
+    .hq_chk_end_nblk      (hq_chk_end_nblk),
+    .hq_chk_end_blks      (hq_chk_end_blks),
+    .hq_chk_late_miss     (hq_chk_late_miss),
+    .hq_chk_patch_drop    (hq_chk_patch_drop),
+    .hq_chk_patch_cnt     (hq_chk_patch_cnt)
 );
 `endif

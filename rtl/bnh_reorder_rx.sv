@@ -5,6 +5,7 @@ module bnh_reorder_rx
     parameter int unsigned BLOCKS = 8192,
     parameter int unsigned NUM_CLASSES = 4,
     parameter int unsigned SLOT_W = 64,
+    parameter int unsigned HOLD_W = 64,
     localparam int unsigned BI_W = $clog2(BLOCKS),
     localparam int unsigned SADDR_W = BI_W + 2
 ) (
@@ -21,6 +22,7 @@ module bnh_reorder_rx
     input logic                  rxc_ror_data_last,
     input logic                  rxc_ror_verdict_valid,
     input logic                  rxc_ror_verdict_ok,
+    input logic                  rxc_ror_verdict_hold,
     input logic                  rxc_ror_skip_valid,
     input rx_skip_t              rxc_ror_skip,
 
@@ -49,6 +51,10 @@ module bnh_reorder_rx
     output logic [1:0][  SEQ_W-1:0] rx_sl_wr_seq,
     output logic [1:0][ SLOT_W-1:0] rx_sl_wr_slot,
 
+    // Held fragments
+    output logic              rx_hq_hold_valid,
+    output logic [HOLD_W-1:0] rx_hq_hold,
+
     // Class accounting events
     output logic                   rx_all_rsv_valid,
     output logic [    CLASS_W-1:0] rx_all_rsv_cls,
@@ -65,6 +71,9 @@ module bnh_reorder_rx
   localparam int unsigned PEND_DEPTH = 4;
   localparam int unsigned PEND_W = $clog2(PEND_DEPTH);
   localparam int unsigned BEAT_IDX_W = LEN_W - 6;
+  localparam int unsigned BL_DEPTH = 8;
+  localparam int unsigned BL_W = $clog2(BL_DEPTH);
+  localparam int unsigned BN_W = $clog2(FRAG_BLKS_MAX);
 
   // Slot entry, same layout as in delivery
   typedef struct packed {
@@ -86,7 +95,27 @@ module bnh_reorder_rx
     logic [BI_W-1:0]        last;
     logic [FRAG_BLKS_W-1:0] nblk;
     logic [FRAG_BLKS_W-1:0] rsv;
+    logic [BL_W-1:0]        bl;     // block list entry
   } pend_t;
+
+  // Held fragment, same layout as in the HARQ part
+  typedef struct packed {
+    logic [CLASS_W-1:0]                        cls;
+    logic [SEQ_W-1:0]                          class_seq;
+    logic [BI_W-1:0]                           first;
+    logic [BI_W-1:0]                           last;
+    logic [FRAG_BLKS_W-1:0]                    nblk;
+    logic [FRAG_BLKS_W-1:0]                    rsv;
+    logic [LEN_W-1:0]                          len_m1;
+    logic                                      ffo_valid;
+    logic [LEN_W-1:0]                          ffo;
+    logic                                      brk;
+    logic [FRAG_BLKS_MAX-1:0][BI_W-1:0]        blks;
+  } hold_t;
+
+  // BLOCK LISTS
+  logic [BL_DEPTH-1:0][FRAG_BLKS_MAX-1:0][BI_W-1:0] bl_blks;
+  logic [    BL_W-1:0]                               bl_wr;
 
   // CURRENT FRAGMENT
   logic                   cur_act;
@@ -127,6 +156,26 @@ module bnh_reorder_rx
     new_frag.dead = flush || !link_up || !cls_ok;
     new_frag.frag = rxc_ror_frag;
     new_frag.rsv  = len_blocks(rxc_ror_frag.len_m1);
+    new_frag.bl   = bl_wr;
+  end
+
+  // BLOCK LISTS
+  // Every fragment in flight records its blocks in order, so that a held
+  // fragment hands its whole list over at its verdict.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bl_wr <= '0;
+    end else if (flush) begin
+      bl_wr <= '0;
+    end else if (rxc_ror_frag_valid) begin
+      bl_wr <= bl_wr + BL_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_alc_pop) begin
+      bl_blks[bf.bl][BN_W'(bf.nblk)] <= alc_rx_blk;
+    end
   end
 
   // BEAT WRITES
@@ -267,11 +316,13 @@ module bnh_reorder_rx
   // VERDICT ACTIONS
   logic vd_keep;
   logic vd_lost;
+  logic vd_hold;
   logic vd_free;
 
   assign vd_keep = vd_valid && !vd.dead && rxc_ror_verdict_ok && !vd.bad;
   assign vd_lost = vd_valid && !vd.dead && rxc_ror_verdict_ok && vd.bad;
-  assign vd_free = vd_valid && !vd.dead && !vd_keep;
+  assign vd_hold = vd_valid && !vd.dead && rxc_ror_verdict_hold && !vd.bad;
+  assign vd_free = vd_valid && !vd.dead && !vd_keep && !vd_hold;
 
   assign rx_alc_free_valid = vd_free;
   assign rx_alc_free_cls = vd.frag.cls;
@@ -310,6 +361,32 @@ module bnh_reorder_rx
   assign rx_sl_wr_cls[1] = rxc_ror_skip.cls;
   assign rx_sl_wr_seq[1] = rxc_ror_skip.class_seq;
   assign rx_sl_wr_slot[1] = skip_slot;
+
+  // HELD FRAGMENTS
+  // A held fragment keeps its blocks and its reservation, and no slot is
+  // written. One cut short or out of blocks cannot be held and is freed.
+  hold_t hold;
+
+  always_comb begin
+    hold.cls       = vd.frag.cls;
+    hold.class_seq = vd.frag.class_seq;
+    hold.first     = vd.first;
+    hold.last      = vd.last;
+    hold.nblk      = vd.nblk;
+    hold.rsv       = vd.rsv;
+    hold.len_m1    = vd.frag.len_m1;
+    hold.ffo_valid = vd.frag.ffo_valid;
+    hold.ffo       = vd.frag.ffo;
+    hold.brk       = vd.frag.brk;
+    hold.blks      = bl_blks[vd.bl];
+    // The last block can be taken in the cycle of the verdict
+    if (rx_alc_pop && (bf.bl == vd.bl)) begin
+      hold.blks[BN_W'(bf.nblk)] = alc_rx_blk;
+    end
+  end
+
+  assign rx_hq_hold_valid = vd_hold && !flush;
+  assign rx_hq_hold = HOLD_W'(hold);
 
   // CLASS ACCOUNTING
   assign rx_all_rsv_valid = rxc_ror_frag_valid && link_up && !flush && cls_ok;
