@@ -34,11 +34,11 @@ module bnh_reorder
     output logic          ror_rxc_late_ready,
 
     // Beat patches of held payloads
-    input  logic                                 hqr_ror_patch_valid,
-    input  patch_addr_t                          hqr_ror_patch_addr,
-    input  logic        [BEAT_BYTES-1:0]         hqr_ror_patch_mask,
-    input  logic        [    BEAT_W-1:0]         hqr_ror_patch_xor,
-    output logic                                 ror_hqr_patch_ready,
+    input  logic                         hqr_ror_patch_valid,
+    input  patch_addr_t                  hqr_ror_patch_addr,
+    input  logic        [BEAT_BYTES-1:0] hqr_ror_patch_mask,
+    input  logic        [    BEAT_W-1:0] hqr_ror_patch_xor,
+    output logic                         ror_hqr_patch_ready,
 
     // To bnh_ack
     output logic [NUM_CLASSES_MAX-1:0][CREDIT_W-1:0] ror_ack_freed,
@@ -84,130 +84,132 @@ module bnh_reorder
   end
 
   // UNIT WIRING
-  logic                                rx_st_wr_valid;
-  logic [    SADDR_W-1:0]              rx_st_wr_addr;
-  logic [     BEAT_W-1:0]              rx_st_wr_data;
-  logic                                alc_rx_valid;
-  logic [       BI_W-1:0]              alc_rx_blk;
-  logic                                rx_alc_pop;
-  logic                                rx_alc_link_valid;
-  logic [       BI_W-1:0]              rx_alc_link_from;
-  logic [       BI_W-1:0]              rx_alc_link_to;
-  logic                                rx_alc_free_valid;
-  logic [    CLASS_W-1:0]              rx_alc_free_cls;
-  logic [       BI_W-1:0]              rx_alc_free_first;
-  logic [       BI_W-1:0]              rx_alc_free_last;
-  logic [FRAG_BLKS_W-1:0]              rx_alc_free_nblk;
-  logic [FRAG_BLKS_W-1:0]              rx_alc_free_rel;
-  logic [            1:0]              rx_sl_wr_valid;
-  logic [            1:0][CLASS_W-1:0] rx_sl_wr_cls;
-  logic [            1:0][  SEQ_W-1:0] rx_sl_wr_seq;
-  logic [            1:0][ SLOT_W-1:0] rx_sl_wr_slot;
-  logic                                rx_hq_hold_valid;
-  logic [     HOLD_W-1:0]              rx_hq_hold;
-  logic                                rx_all_rsv_valid;
-  logic [    CLASS_W-1:0]              rx_all_rsv_cls;
-  logic [FRAG_BLKS_W-1:0]              rx_all_rsv_blks;
-  logic                                rx_all_held_valid;
-  logic                                rx_all_lost_valid;
-  logic [    CLASS_W-1:0]              rx_all_cls;
+  logic                                  rx_st_wr_valid;
+  logic [      SADDR_W-1:0]              rx_st_wr_addr;
+  logic [       BEAT_W-1:0]              rx_st_wr_data;
+  logic                                  alc_rx_valid;
+  logic [         BI_W-1:0]              alc_rx_blk;
+  logic                                  rx_alc_pop;
+  logic                                  rx_alc_link_valid;
+  logic [         BI_W-1:0]              rx_alc_link_from;
+  logic [         BI_W-1:0]              rx_alc_link_to;
+  logic                                  rx_alc_free_valid;
+  logic [      CLASS_W-1:0]              rx_alc_free_cls;
+  logic [         BI_W-1:0]              rx_alc_free_first;
+  logic [         BI_W-1:0]              rx_alc_free_last;
+  logic [  FRAG_BLKS_W-1:0]              rx_alc_free_nblk;
+  logic [  FRAG_BLKS_W-1:0]              rx_alc_free_rel;
+  logic [              1:0]              rx_sl_wr_valid;
+  logic [              1:0][CLASS_W-1:0] rx_sl_wr_cls;
+  logic [              1:0][  SEQ_W-1:0] rx_sl_wr_seq;
+  logic [              1:0][ SLOT_W-1:0] rx_sl_wr_slot;
+  logic                                  rx_hq_hold_valid;
+  logic [       HOLD_W-1:0]              rx_hq_hold;
+  logic                                  rx_all_rsv_valid;
+  logic [      CLASS_W-1:0]              rx_all_rsv_cls;
+  logic [  FRAG_BLKS_W-1:0]              rx_all_rsv_blks;
+  logic                                  rx_all_held_valid;
+  logic                                  rx_all_lost_valid;
+  logic [      CLASS_W-1:0]              rx_all_cls;
 
-  logic                                dlv_alc_free_valid;
-  logic                                alc_dlv_free_ready;
-  logic [    CLASS_W-1:0]              dlv_alc_free_cls;
-  logic [       BI_W-1:0]              dlv_alc_free_first;
-  logic [       BI_W-1:0]              dlv_alc_free_last;
-  logic [FRAG_BLKS_W-1:0]              dlv_alc_free_nblk;
-  logic                                dlv_alc_lrd_en;
-  logic [       BI_W-1:0]              dlv_alc_lrd_addr;
-  logic [       BI_W-1:0]              alc_dlv_lrd_data;
-  logic                                alc_all_rel_valid;
-  logic [    CLASS_W-1:0]              alc_all_rel_cls;
-  logic [FRAG_BLKS_W-1:0]              alc_all_rel_blks;
+  logic                                  dlv_alc_free_valid;
+  logic                                  alc_dlv_free_ready;
+  logic [      CLASS_W-1:0]              dlv_alc_free_cls;
+  logic [         BI_W-1:0]              dlv_alc_free_first;
+  logic [         BI_W-1:0]              dlv_alc_free_last;
+  logic [  FRAG_BLKS_W-1:0]              dlv_alc_free_nblk;
+  logic                                  dlv_alc_lrd_en;
+  logic [         BI_W-1:0]              dlv_alc_lrd_addr;
+  logic [         BI_W-1:0]              alc_dlv_lrd_data;
+  logic                                  alc_all_rel_valid;
+  logic [      CLASS_W-1:0]              alc_all_rel_cls;
+  logic [  FRAG_BLKS_W-1:0]              alc_all_rel_blks;
 
-  logic                                lk_sl_valid;
-  logic [    CLASS_W-1:0]              lk_sl_cls;
-  logic [      SEQ_W-1:0]              lk_sl_seq;
-  logic                                sl_lk_hit;
-  logic [     SLOT_W-1:0]              sl_lk_slot;
-  logic                                sl_lk_ev_valid;
-  logic [    CLASS_W-1:0]              sl_lk_ev_cls;
-  logic [      SEQ_W-1:0]              sl_lk_ev_seq;
-  logic [     SLOT_W-1:0]              sl_lk_ev_slot;
-  logic [         NC-1:0]              lk_dlv_job_valid;
-  logic [         NC-1:0][ SLOT_W-1:0] lk_dlv_job_slot;
-  logic [         NC-1:0][  SEQ_W-1:0] lk_dlv_job_seq;
-  logic [         NC-1:0]              dlv_lk_job_pop;
+  logic                                  lk_sl_valid;
+  logic [      CLASS_W-1:0]              lk_sl_cls;
+  logic [        SEQ_W-1:0]              lk_sl_seq;
+  logic                                  sl_lk_hit;
+  logic [       SLOT_W-1:0]              sl_lk_slot;
+  logic                                  sl_lk_ev_valid;
+  logic [      CLASS_W-1:0]              sl_lk_ev_cls;
+  logic [        SEQ_W-1:0]              sl_lk_ev_seq;
+  logic [       SLOT_W-1:0]              sl_lk_ev_slot;
+  logic [           NC-1:0]              lk_dlv_job_valid;
+  logic [           NC-1:0][ SLOT_W-1:0] lk_dlv_job_slot;
+  logic [           NC-1:0][  SEQ_W-1:0] lk_dlv_job_seq;
+  logic [           NC-1:0]              dlv_lk_job_pop;
 
-  logic                                alc_free_valid;
-  logic [    CLASS_W-1:0]              alc_free_cls;
-  logic [       BI_W-1:0]              alc_free_first;
-  logic [       BI_W-1:0]              alc_free_last;
-  logic [FRAG_BLKS_W-1:0]              alc_free_nblk;
-  logic [FRAG_BLKS_W-1:0]              alc_free_rel;
-  logic                                sl_wr1_valid;
-  logic [    CLASS_W-1:0]              sl_wr1_cls;
-  logic [      SEQ_W-1:0]              sl_wr1_seq;
-  logic [     SLOT_W-1:0]              sl_wr1_slot;
-  logic                                hq_alc_free_valid;
-  logic                                alc_hq_free_ready;
-  logic [    CLASS_W-1:0]              hq_alc_free_cls;
-  logic [       BI_W-1:0]              hq_alc_free_first;
-  logic [       BI_W-1:0]              hq_alc_free_last;
-  logic [FRAG_BLKS_W-1:0]              hq_alc_free_nblk;
-  logic [FRAG_BLKS_W-1:0]              hq_alc_free_rel;
-  logic                                hq_all_held_valid;
-  logic [    CLASS_W-1:0]              hq_all_cls;
-  logic                                hq_st_rd_valid;
-  logic                                st_hq_rd_ready;
-  logic [    SADDR_W-1:0]              hq_st_rd_addr;
-  logic                                hq_st_wr_valid;
-  logic                                st_hq_wr_ready;
-  logic [    SADDR_W-1:0]              hq_st_wr_addr;
-  logic [     BEAT_W-1:0]              hq_st_wr_data;
+  logic                                  alc_free_valid;
+  logic [      CLASS_W-1:0]              alc_free_cls;
+  logic [         BI_W-1:0]              alc_free_first;
+  logic [         BI_W-1:0]              alc_free_last;
+  logic [  FRAG_BLKS_W-1:0]              alc_free_nblk;
+  logic [  FRAG_BLKS_W-1:0]              alc_free_rel;
+  logic                                  sl_wr1_valid;
+  logic [      CLASS_W-1:0]              sl_wr1_cls;
+  logic [        SEQ_W-1:0]              sl_wr1_seq;
+  logic [       SLOT_W-1:0]              sl_wr1_slot;
+  logic                                  hq_alc_free_valid;
+  logic                                  alc_hq_free_ready;
+  logic [      CLASS_W-1:0]              hq_alc_free_cls;
+  logic [         BI_W-1:0]              hq_alc_free_first;
+  logic [         BI_W-1:0]              hq_alc_free_last;
+  logic [  FRAG_BLKS_W-1:0]              hq_alc_free_nblk;
+  logic [  FRAG_BLKS_W-1:0]              hq_alc_free_rel;
+  logic                                  hq_all_held_valid;
+  logic [      CLASS_W-1:0]              hq_all_cls;
+  logic                                  hq_st_rd_valid;
+  logic                                  st_hq_rd_ready;
+  logic [      SADDR_W-1:0]              hq_st_rd_addr;
+  logic                                  hq_st_wr_valid;
+  logic                                  st_hq_wr_ready;
+  logic [      SADDR_W-1:0]              hq_st_wr_addr;
+  logic [       BEAT_W-1:0]              hq_st_wr_data;
 
-  logic                                dlv_st_rd_valid;
-  logic                                st_dlv_rd_ready;
-  logic [    SADDR_W-1:0]              dlv_st_rd_addr;
-  logic [     BEAT_W-1:0]              st_dlv_rd_data;
-  logic [         NC-1:0]              dlv_eg_valid;
-  logic                                dlv_eg_marker;
-  logic [            6:0]              dlv_eg_nbytes;
-  logic                                dlv_eg_start_valid;
-  logic [            5:0]              dlv_eg_start_lane;
-  logic [         NC-1:0]              eg_dlv_pop;
-  logic [         NC-1:0]              dlv_all_done_held;
-  logic [         NC-1:0]              dlv_all_discard;
-  logic [         NC-1:0][        6:0] eg_all_bytes;
-  logic [         NC-1:0]              eg_all_bad;
+  logic                                  dlv_st_rd_valid;
+  logic                                  st_dlv_rd_ready;
+  logic [      SADDR_W-1:0]              dlv_st_rd_addr;
+  logic [       BEAT_W-1:0]              st_dlv_rd_data;
+  logic [           NC-1:0]              dlv_eg_valid;
+  logic                                  dlv_eg_marker;
+  logic [              6:0]              dlv_eg_nbytes;
+  logic                                  dlv_eg_start_valid;
+  logic [              5:0]              dlv_eg_start_lane;
+  logic [           NC-1:0]              eg_dlv_pop;
+  logic [           NC-1:0]              dlv_all_done_held;
+  logic [           NC-1:0]              dlv_all_discard;
+  logic [           NC-1:0][        6:0] eg_all_bytes;
+  logic [           NC-1:0]              eg_all_bad;
 
   // CHECKER TAPS
   // Read only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  logic                                st_rx_wr_ready;
-  logic                                rx_chk_pend_ovf;
-  logic                                rx_chk_verdict_orphan;
-  logic                                rx_chk_alloc_fail;
-  logic [       BC_W-1:0]              alc_chk_list_cnt;
-  logic [       BC_W-1:0]              alc_chk_fresh;
-  logic [            1:0]              alc_chk_buf_cnt;
-  logic                                alc_chk_rxq_ovf;
-  logic [       BC_W-1:0]              alc_chk_push_blks;
-  logic                                sl_chk_wq_ovf;
-  logic                                st_dlv_rd_data_valid;
-  logic [         NC-1:0]              dlv_all_done;
-  logic [         NC-1:0][  SEQ_W-1:0] dlv_all_done_seq;
-  logic [         NC-1:0][  SEQ_W-1:0] dlv_all_dp;
-  logic [         NC-1:0]              eg_chk_raw_overflow;
-  logic                                hq_chk_pool_empty;
-  logic                                hq_chk_end_valid;
-  logic [    CLASS_W-1:0]              hq_chk_end_cls;
-  logic [      SEQ_W-1:0]              hq_chk_end_seq;
-  logic [FRAG_BLKS_W-1:0]              hq_chk_end_nblk;
-  logic [FRAG_BLKS_MAX-1:0][BI_W-1:0]  hq_chk_end_blks;
-  logic                                hq_chk_late_miss;
-  logic                                hq_chk_patch_drop;
-  logic [            4:0]              hq_chk_patch_cnt;
+  logic                                  st_rx_wr_ready;
+  logic                                  rx_chk_pend_ovf;
+  logic                                  rx_chk_verdict_orphan;
+  logic                                  rx_chk_alloc_fail;
+  logic [         BC_W-1:0]              alc_chk_list_cnt;
+  logic [         BC_W-1:0]              alc_chk_fresh;
+  logic [              1:0]              alc_chk_buf_cnt;
+  logic                                  alc_chk_rxq_ovf;
+  logic [         BC_W-1:0]              alc_chk_push_blks;
+  logic                                  sl_chk_wq_ovf;
+  logic                                  st_dlv_rd_data_valid;
+  logic [           NC-1:0]              dlv_all_done;
+  logic [           NC-1:0][  SEQ_W-1:0] dlv_all_done_seq;
+  logic [           NC-1:0][  SEQ_W-1:0] dlv_all_dp;
+  logic [           NC-1:0]              eg_chk_raw_overflow;
+  logic                                  hq_chk_init;
+  logic                                  hq_chk_pool_empty;
+  logic                                  hq_chk_end_valid;
+  logic                                  hq_chk_end_free;
+  logic [      CLASS_W-1:0]              hq_chk_end_cls;
+  logic [        SEQ_W-1:0]              hq_chk_end_seq;
+  logic [  FRAG_BLKS_W-1:0]              hq_chk_end_nblk;
+  logic [FRAG_BLKS_MAX-1:0][   BI_W-1:0] hq_chk_end_blks;
+  logic                                  hq_chk_late_miss;
+  logic                                  hq_chk_patch_drop;
+  logic [              4:0]              hq_chk_patch_cnt;
   // verilator lint_on UNUSEDSIGNAL
 
   // RECEIVE SIDE
@@ -375,8 +377,10 @@ module bnh_reorder
       .st_hq_wr_ready     (st_hq_wr_ready),
       .hq_st_wr_addr      (hq_st_wr_addr),
       .hq_st_wr_data      (hq_st_wr_data),
+      .hq_chk_init        (hq_chk_init),
       .hq_chk_pool_empty  (hq_chk_pool_empty),
       .hq_chk_end_valid   (hq_chk_end_valid),
+      .hq_chk_end_free    (hq_chk_end_free),
       .hq_chk_end_cls     (hq_chk_end_cls),
       .hq_chk_end_seq     (hq_chk_end_seq),
       .hq_chk_end_nblk    (hq_chk_end_nblk),

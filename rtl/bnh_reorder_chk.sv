@@ -56,34 +56,36 @@ module bnh_reorder_chk
 
     // Held slots and patches
     // verilator lint_off UNUSEDSIGNAL
-    input logic                                  hold_valid,
-    input logic [                  HOLD_W-1:0]   hold,
-    input logic                                  late_valid,
-    input logic                                  late_ready,
-    input harq_verdict_t                         late,
-    input logic                                  patch_valid,
-    input logic                                  patch_ready,
-    input patch_addr_t                           patch_addr,
-    input logic                                  patch_wr_valid,
-    input logic                                  patch_wr_ready,
-    input logic [                 SADDR_W-1:0]   patch_wr_addr,
-    input logic                                  rx_free_valid,
-    input logic [                    BI_W-1:0]   rx_free_first,
-    input logic                                  dlv_free_valid,
-    input logic                                  dlv_free_ready,
-    input logic [                    BI_W-1:0]   dlv_free_first,
-    input logic                                  hq_free_valid,
-    input logic                                  hq_free_ready,
-    input logic [                    BI_W-1:0]   hq_free_first,
-    input logic                                  hq_chk_pool_empty,
-    input logic                                  hq_chk_end_valid,
-    input logic [                 CLASS_W-1:0]   hq_chk_end_cls,
-    input logic [                   SEQ_W-1:0]   hq_chk_end_seq,
-    input logic [             FRAG_BLKS_W-1:0]   hq_chk_end_nblk,
-    input logic [FRAG_BLKS_MAX-1:0][   BI_W-1:0] hq_chk_end_blks,
-    input logic                                  hq_chk_late_miss,
-    input logic                                  hq_chk_patch_drop,
-    input logic [                           4:0] hq_chk_patch_cnt
+    input logic                                        hold_valid,
+    input logic          [       HOLD_W-1:0]           hold,
+    input logic                                        late_valid,
+    input logic                                        late_ready,
+    input harq_verdict_t                               late,
+    input logic                                        patch_valid,
+    input logic                                        patch_ready,
+    input patch_addr_t                                 patch_addr,
+    input logic                                        patch_wr_valid,
+    input logic                                        patch_wr_ready,
+    input logic          [      SADDR_W-1:0]           patch_wr_addr,
+    input logic                                        rx_free_valid,
+    input logic          [         BI_W-1:0]           rx_free_first,
+    input logic                                        dlv_free_valid,
+    input logic                                        dlv_free_ready,
+    input logic          [         BI_W-1:0]           dlv_free_first,
+    input logic                                        hq_free_valid,
+    input logic                                        hq_free_ready,
+    input logic          [         BI_W-1:0]           hq_free_first,
+    input logic                                        hq_chk_init,
+    input logic                                        hq_chk_pool_empty,
+    input logic                                        hq_chk_end_valid,
+    input logic                                        hq_chk_end_free,
+    input logic          [      CLASS_W-1:0]           hq_chk_end_cls,
+    input logic          [        SEQ_W-1:0]           hq_chk_end_seq,
+    input logic          [  FRAG_BLKS_W-1:0]           hq_chk_end_nblk,
+    input logic          [FRAG_BLKS_MAX-1:0][BI_W-1:0] hq_chk_end_blks,
+    input logic                                        hq_chk_late_miss,
+    input logic                                        hq_chk_patch_drop,
+    input logic          [              4:0]           hq_chk_patch_cnt
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -145,16 +147,16 @@ module bnh_reorder_chk
   localparam int unsigned WIN_W = BI_W;
 
   // verilator lint_off UNUSEDSIGNAL
-  hold_t                       hold_rec;
+  hold_t                 hold_rec;
   // verilator lint_on UNUSEDSIGNAL
-  logic  [NC*BLOCKS-1:0]       held_slot;  // by class and class_seq mod WINDOW
-  logic  [   BLOCKS-1:0]       blk_held;  // blocks of held slots
-  logic  [   BLOCKS-1:0]       blk_ended;  // blocks of ended held slots, not yet freed
-  logic  [          5:0]       pend_patches;  // accepted, not yet written or dropped
-  logic                        hold_take;
-  logic                        late_take;
-  logic                        patch_take;
-  logic                        patch_write;
+  logic  [NC*BLOCKS-1:0] held_slot;  // by class and class_seq mod WINDOW
+  logic  [   BLOCKS-1:0] blk_held;  // blocks of held slots
+  logic  [   BLOCKS-1:0] blk_ended;  // first blocks of ended held slots, not yet freed
+  logic  [          5:0] pend_patches;  // accepted, not yet written or dropped
+  logic                  hold_take;
+  logic                  late_take;
+  logic                  patch_take;
+  logic                  patch_write;
 
   assign hold_rec = hold_t'(hold);
   assign hold_take = hold_valid && !flush;
@@ -182,9 +184,11 @@ module bnh_reorder_chk
         held_slot[slot_idx(hq_chk_end_cls, hq_chk_end_seq[WIN_W-1:0])] <= 1'b0;
         for (int i = 0; i < FRAG_BLKS_MAX; i++) begin
           if (i < int'(hq_chk_end_nblk)) begin
-            blk_held[hq_chk_end_blks[i]]  <= 1'b0;
-            blk_ended[hq_chk_end_blks[i]] <= 1'b1;
+            blk_held[hq_chk_end_blks[i]] <= 1'b0;
           end
+        end
+        if (hq_chk_end_free) begin
+          blk_ended[hq_chk_end_blks[0]] <= 1'b1;
         end
       end
       if (hq_free_valid && hq_free_ready) begin
@@ -202,20 +206,26 @@ module bnh_reorder_chk
     end
   end
 
+  a_no_hold_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> !hq_chk_init);
+
   a_hold_has_index :
   assert property (@(posedge clk) disable iff (!rst_n) !hq_chk_pool_empty);
 
   a_hold_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold_take |-> !held_slot[slot_idx(hold_rec.cls, hold_rec.class_seq[WIN_W-1:0])]);
+  assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> !held_slot[slot_idx(
+      hold_rec.cls, hold_rec.class_seq[WIN_W-1:0]
+  )]);
 
   a_patch_only_for_held_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      patch_take && !flush |-> held_slot[slot_idx(patch_addr.cls, patch_addr.class_seq[WIN_W-1:0])]);
+  assert property (@(posedge clk) disable iff (!rst_n) patch_take && !flush |-> held_slot[slot_idx(
+      patch_addr.cls, patch_addr.class_seq[WIN_W-1:0]
+  )]);
 
   a_late_only_for_held_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      late_take && !flush |-> held_slot[slot_idx(late.cls, late.class_seq[WIN_W-1:0])]);
+  assert property (@(posedge clk) disable iff (!rst_n) late_take && !flush |-> held_slot[slot_idx(
+      late.cls, late.class_seq[WIN_W-1:0]
+  )]);
 
   a_late_finds_record :
   assert property (@(posedge clk) disable iff (!rst_n) !hq_chk_late_miss);
@@ -418,8 +428,10 @@ bind bnh_reorder bnh_reorder_chk #(
     .hq_free_valid        (hq_alc_free_valid),
     .hq_free_ready        (alc_hq_free_ready),
     .hq_free_first        (hq_alc_free_first),
+    .hq_chk_init          (hq_chk_init),
     .hq_chk_pool_empty    (hq_chk_pool_empty),
     .hq_chk_end_valid     (hq_chk_end_valid),
+    .hq_chk_end_free      (hq_chk_end_free),
     .hq_chk_end_cls       (hq_chk_end_cls),
     .hq_chk_end_seq       (hq_chk_end_seq),
     .hq_chk_end_nblk      (hq_chk_end_nblk),

@@ -32,11 +32,11 @@ module bnh_reorder_harq
     output logic          ror_rxc_late_ready,
 
     // Beat patches
-    input  logic                  hqr_ror_patch_valid,
-    input  patch_addr_t           hqr_ror_patch_addr,
-    input  logic [BEAT_BYTES-1:0] hqr_ror_patch_mask,
-    input  logic [    BEAT_W-1:0] hqr_ror_patch_xor,
-    output logic                  ror_hqr_patch_ready,
+    input  logic                         hqr_ror_patch_valid,
+    input  patch_addr_t                  hqr_ror_patch_addr,
+    input  logic        [BEAT_BYTES-1:0] hqr_ror_patch_mask,
+    input  logic        [    BEAT_W-1:0] hqr_ror_patch_xor,
+    output logic                         ror_hqr_patch_ready,
 
     // Slot writes, in place of the receive side's SKIP port
     output logic               hq_sl_wr_valid,
@@ -68,15 +68,17 @@ module bnh_reorder_harq
     output logic [ BEAT_W-1:0] hq_st_wr_data,
 
     // Checker taps
-    output logic                                  hq_chk_pool_empty,
-    output logic                                  hq_chk_end_valid,
-    output logic [                   CLASS_W-1:0] hq_chk_end_cls,
-    output logic [                     SEQ_W-1:0] hq_chk_end_seq,
-    output logic [               FRAG_BLKS_W-1:0] hq_chk_end_nblk,
-    output logic [FRAG_BLKS_MAX-1:0][   BI_W-1:0] hq_chk_end_blks,
-    output logic                                  hq_chk_late_miss,
-    output logic                                  hq_chk_patch_drop,
-    output logic [                           4:0] hq_chk_patch_cnt
+    output logic                               hq_chk_init,
+    output logic                               hq_chk_pool_empty,
+    output logic                               hq_chk_end_valid,
+    output logic                               hq_chk_end_free,
+    output logic [      CLASS_W-1:0]           hq_chk_end_cls,
+    output logic [        SEQ_W-1:0]           hq_chk_end_seq,
+    output logic [  FRAG_BLKS_W-1:0]           hq_chk_end_nblk,
+    output logic [FRAG_BLKS_MAX-1:0][BI_W-1:0] hq_chk_end_blks,
+    output logic                               hq_chk_late_miss,
+    output logic                               hq_chk_patch_drop,
+    output logic [              4:0]           hq_chk_patch_cnt
 );
 
   localparam int unsigned NC = NUM_CLASSES;
@@ -144,8 +146,7 @@ module bnh_reorder_harq
     logic [BEAT_W-1:0]     bits;
   } pdata_t;
 
-  function automatic logic [EADDR_W-1:0] slot_addr(logic [CLASS_W-1:0] cls,
-                                                   logic [WIN_W-1:0] idx);
+  function automatic logic [EADDR_W-1:0] slot_addr(logic [CLASS_W-1:0] cls, logic [WIN_W-1:0] idx);
     return EADDR_W'({cls, idx});
   endfunction
 
@@ -156,73 +157,84 @@ module bnh_reorder_harq
   assign hold = hold_t'(rx_hq_hold);
   assign skip_slot = slot_t'(rx_hq_skip_slot);
 
+  // INDEX TABLE CLEARING
+  logic   [  EADDR_W:0]              ini_addr;
+  logic                              ini_busy;
+
   // RECORD STATE
-  logic [HELD_N-1:0] rec_valid;
-  logic [HELD_N-1:0] rec_skipped;
-  logic [  HIDX_W:0] held_cnt;
-  logic              hold_wr;
+  logic   [ HELD_N-1:0]              rec_valid;
+  logic   [ HELD_N-1:0]              rec_skipped;
+  logic   [   HIDX_W:0]              held_cnt;
+  logic                              hold_wr;
 
   // LOOKUP PIPELINE
-  logic              lk0_skip;
-  logic              lk0_late;
-  logic              lk0_patch;
-  logic              lk0_valid;
-  lk_t               lk0;
-  logic              skip_direct;
-  logic              l1_valid;
-  lk_t               l1;
-  logic              l1_fwd;
-  logic [HIDX_W-1:0] l1_fwd_idx;
-  logic [HIDX_W-1:0] l1_idx_rd;
-  logic [HIDX_W-1:0] l1_idx;
-  logic              l2_valid;
-  lk_t               l2;
-  logic [HIDX_W-1:0] l2_idx;
-  logic              l2_fwd;
-  hold_t             l2_fwd_rec;
-  hold_t             l2_rec_rd;
-  hold_t             l2_rec;
-  logic              l2_hit;
-  logic              late_busy;
+  logic                              lk0_skip;
+  logic                              lk0_late;
+  logic                              lk0_patch;
+  logic                              lk0_valid;
+  lk_t                               lk0;
+  logic                              skip_direct;
+  logic                              l1_valid;
+  lk_t                               l1;
+  logic                              l1_fwd;
+  logic                              l1_known;
+  logic                              l2_known;
+  logic   [ HIDX_W-1:0]              l1_fwd_idx;
+  logic   [ HIDX_W-1:0]              l1_idx_rd;
+  logic   [ HIDX_W-1:0]              l1_idx;
+  logic                              l2_valid;
+  lk_t                               l2;
+  logic   [ HIDX_W-1:0]              l2_idx;
+  logic                              l2_fwd;
+  hold_t                             l2_fwd_rec;
+  hold_t                             l2_rec_rd;
+  hold_t                             l2_rec;
+  logic                              l2_hit;
+  logic                              late_busy;
 
   // FREE HAND-OFF
-  logic              fr_valid;
+  logic                              fr_valid;
 
   // INDEX POOL
-  logic              rdy_valid;
-  logic              rdy_ram;
-  logic [HIDX_W-1:0] rdy_reg;
-  logic [HIDX_W-1:0] rdy_idx;
-  logic [  HIDX_W:0] fresh;
-  logic [HIDX_W-1:0] pf_wr;
-  logic [HIDX_W-1:0] pf_rd;
-  logic [  HIDX_W:0] pf_cnt;
-  logic              pf_push;
-  logic              pf_rd_en;
-  logic [HIDX_W-1:0] pf_rd_data;
-  logic              refill;
+  logic                              rdy_valid;
+  logic                              rdy_ram;
+  logic   [ HIDX_W-1:0]              rdy_reg;
+  logic   [ HIDX_W-1:0]              rdy_idx;
+  logic   [   HIDX_W:0]              fresh;
+  logic   [ HIDX_W-1:0]              pf_wr;
+  logic   [ HIDX_W-1:0]              pf_rd;
+  logic   [   HIDX_W:0]              pf_cnt;
+  logic                              pf_push;
+  logic                              pf_rd_en;
+  logic   [ HIDX_W-1:0]              pf_rd_data;
+  logic                              refill;
 
   // PATCHES
-  logic              patch_take;
-  logic              pd_ready;
-  logic              pd_valid;
-  pdata_t            pd_head;
-  logic              pa_push;
-  paddr_t            pa_push_data;
-  logic              pa_valid;
-  paddr_t            pa_head;
-  logic              pq_pop;
-  logic              rd_grant;
-  logic              d_valid;
-  logic [SADDR_W-1:0] d_addr;
-  pdata_t            d_data;
-  logic              w_valid;
-  logic              w_done;
-  logic [       4:0] patch_cnt;  // accepted, not yet written or dropped
+  logic                              patch_take;
+  logic                              pd_ready;
+  logic                              pd_valid;
+  pdata_t                            pd_head;
+  logic                              pa_push;
+  paddr_t                            pa_push_data;
+  logic                              pa_valid;
+  paddr_t                            pa_head;
+  logic                              pq_pop;
+  logic                              rd_grant;
+  logic                              d_valid;
+  logic   [SADDR_W-1:0]              d_addr;
+  pdata_t                            d_data;
+  logic   [        1:0]              w_cnt;
+  logic                              w_rd;
+  logic                              w_wr;
+  logic   [        1:0][SADDR_W-1:0] w_addr;
+  logic   [        1:0][ BEAT_W-1:0] w_data;
+  logic                              w_hazard;
+  logic                              w_done;
+  logic   [        4:0]              patch_cnt;  // accepted, not yet written or dropped
   // verilator lint_off UNUSEDSIGNAL
-  logic [       2:0] pd_cnt;
-  logic [       2:0] pa_cnt;
-  logic              pa_ready;  // never full: it holds no more than the byte queue
+  logic   [        2:0]              pd_cnt;
+  logic   [        2:0]              pa_cnt;
+  logic                              pa_ready;  // never full: it holds no more than the byte queue
   // verilator lint_on UNUSEDSIGNAL
 
   // REQUESTS
@@ -233,9 +245,9 @@ module bnh_reorder_harq
   assign skip_direct = (held_cnt == '0) && !l1_valid && !l2_valid;
   assign lk0_skip = rx_hq_skip_valid && !skip_direct && !flush;
   assign lk0_late = rxc_ror_late_valid && !lk0_skip && (patch_cnt == '0) && !late_busy &&
-      !fr_valid && !flush;
+      !fr_valid && !ini_busy && !flush;
   assign lk0_patch = hqr_ror_patch_valid && !lk0_skip && !rxc_ror_late_valid && pd_ready &&
-      !flush;
+      !ini_busy && !flush;
   assign lk0_valid = lk0_skip || lk0_late || lk0_patch;
   assign ror_rxc_late_ready = lk0_late;
   assign ror_hqr_patch_ready = lk0_patch;
@@ -262,22 +274,47 @@ module bnh_reorder_harq
   end
 
   // STAGE 0: INDEX TABLE
-  // The table is never cleared: an entry is only believed when the record it
-  // names is valid and carries the same class and class_seq.
+  // The table is cleared once after reset, long before the first link-up
+  // can hold a fragment, and never at a flush: an entry is only believed
+  // when the record it names is valid and carries the same class and
+  // class_seq.
+  logic               idx_wr_en;
+  logic [EADDR_W-1:0] idx_wr_addr;
+  logic [   HIDX_W:0] idx_wr_data;
+  logic [   HIDX_W:0] l1_entry;
+
   assign hold_wr = rx_hq_hold_valid && !flush;
+  assign idx_wr_en = hold_wr || ini_busy;
+  assign idx_wr_addr = ini_busy ? EADDR_W'(ini_addr) : slot_addr(
+      hold.cls, hold.class_seq[WIN_W-1:0]
+  );
+  assign idx_wr_data = ini_busy ? '0 : {1'b1, rdy_idx};
+  assign hq_chk_init = ini_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ini_addr <= '0;
+      ini_busy <= 1'b1;
+    end else if (ini_busy) begin
+      ini_addr <= ini_addr + (EADDR_W + 1)'(1);
+      ini_busy <= (ini_addr != (EADDR_W + 1)'(ENTRIES - 1));
+    end
+  end
 
   bnh_ram_1r1w #(
       .DEPTH(ENTRIES),
-      .WIDTH(HIDX_W)
+      .WIDTH(HIDX_W + 1)
   ) u_index (
       .clk    (clk),
-      .wr_en  (hold_wr),
-      .wr_addr(slot_addr(hold.cls, hold.class_seq[WIN_W-1:0])),
-      .wr_data(rdy_idx),
+      .wr_en  (idx_wr_en),
+      .wr_addr(idx_wr_addr),
+      .wr_data(idx_wr_data),
       .rd_en  (lk0_valid),
       .rd_addr(slot_addr(lk0.cls, lk0.seq[WIN_W-1:0])),
-      .rd_data(l1_idx_rd)
+      .rd_data(l1_entry)
   );
+
+  assign l1_idx_rd = l1_entry[HIDX_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,13 +332,18 @@ module bnh_reorder_harq
   // A lookup of the entry being written takes the new index
   always_ff @(posedge clk) begin
     if (lk0_valid) begin
-      l1         <= lk0;
-      l1_fwd     <= hold_wr && (slot_addr(hold.cls, hold.class_seq[WIN_W-1:0]) == slot_addr(lk0.cls, lk0.seq[WIN_W-1:0]));
+      l1 <= lk0;
+      l1_fwd <= hold_wr && (slot_addr(
+          hold.cls, hold.class_seq[WIN_W-1:0]
+      ) == slot_addr(
+          lk0.cls, lk0.seq[WIN_W-1:0]
+      ));
       l1_fwd_idx <= rdy_idx;
     end
   end
 
-  assign l1_idx = l1_fwd ? l1_fwd_idx : l1_idx_rd;
+  assign l1_idx   = l1_fwd ? l1_fwd_idx : l1_idx_rd;
+  assign l1_known = l1_fwd || l1_entry[HIDX_W];
 
   // STAGE 1: RECORDS
   bnh_ram_1r1w #(
@@ -321,6 +363,7 @@ module bnh_reorder_harq
     if (l1_valid) begin
       l2         <= l1;
       l2_idx     <= l1_idx;
+      l2_known   <= l1_known;
       l2_fwd     <= hold_wr && (rdy_idx == l1_idx);
       l2_fwd_rec <= hold;
     end
@@ -328,14 +371,14 @@ module bnh_reorder_harq
 
   // STAGE 2: ACTIONS
   assign l2_rec = l2_fwd ? l2_fwd_rec : l2_rec_rd;
-  assign l2_hit = l2_valid && rec_valid[l2_idx] && (l2_rec.cls == l2.cls) &&
+  assign l2_hit = l2_valid && l2_known && rec_valid[l2_idx] && (l2_rec.cls == l2.cls) &&
       (l2_rec.class_seq == l2.seq) && !flush;
 
-  logic l2_end;
-  logic l2_free;
+  logic  l2_end;
+  logic  l2_free;
   slot_t l2_slot;
 
-  assign l2_end = l2_hit && (l2.kind == LK_LATE);
+  assign l2_end  = l2_hit && (l2.kind == LK_LATE);
   assign l2_free = l2_end && (rec_skipped[l2_idx] || !l2.deliver);
 
   always_comb begin
@@ -369,9 +412,9 @@ module bnh_reorder_harq
     end else if (l2_valid) begin
       hq_sl_wr_valid = !flush && (((l2.kind == LK_SKIP) && !l2_hit) ||
           (l2_end && (rec_skipped[l2_idx] || l2.deliver)));
-      hq_sl_wr_cls   = l2.cls;
-      hq_sl_wr_seq   = l2.seq;
-      hq_sl_wr_slot  = SLOT_W'(l2_slot);
+      hq_sl_wr_cls = l2.cls;
+      hq_sl_wr_seq = l2.seq;
+      hq_sl_wr_slot = SLOT_W'(l2_slot);
     end
   end
 
@@ -536,9 +579,20 @@ module bnh_reorder_harq
   );
 
   // READ, MERGE AND WRITE BACK
-  // One patch is between its read and its write at a time, so a later patch
-  // of the same beat always reads the merged data.
-  assign hq_st_rd_valid = pa_valid && pa_head.ok && pd_valid && !d_valid && !w_valid && !flush;
+  // One read is in flight at a time and two merged beats can wait for the
+  // write port. A patch does not read a beat that an earlier one has still
+  // to write, so a later patch of the same beat always reads merged data.
+  always_comb begin
+    w_hazard = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      if ((w_cnt > 2'(i)) && (w_addr[w_rd^1'(i)] == pa_head.addr)) begin
+        w_hazard = 1'b1;
+      end
+    end
+  end
+
+  assign hq_st_rd_valid = pa_valid && pa_head.ok && pd_valid && !d_valid && (w_cnt != 2'd2) &&
+      !w_hazard && !flush;
   assign hq_st_rd_addr = pa_head.addr;
   assign rd_grant = hq_st_rd_valid && st_hq_rd_ready;
   assign pq_pop = pa_valid && pd_valid && (!pa_head.ok || rd_grant) && !flush;
@@ -547,17 +601,19 @@ module bnh_reorder_harq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d_valid <= 1'b0;
-      w_valid <= 1'b0;
+      w_cnt   <= '0;
+      w_rd    <= 1'b0;
+      w_wr    <= 1'b0;
     end else if (flush) begin
       d_valid <= 1'b0;
-      w_valid <= 1'b0;
+      w_cnt   <= '0;
+      w_rd    <= 1'b0;
+      w_wr    <= 1'b0;
     end else begin
       d_valid <= rd_grant;
-      if (d_valid) begin
-        w_valid <= 1'b1;
-      end else if (w_done) begin
-        w_valid <= 1'b0;
-      end
+      w_cnt   <= w_cnt + 2'(d_valid) - 2'(w_done);
+      w_wr    <= w_wr ^ d_valid;
+      w_rd    <= w_rd ^ w_done;
     end
   end
 
@@ -567,15 +623,16 @@ module bnh_reorder_harq
       d_data <= pd_head;
     end
     if (d_valid) begin
-      hq_st_wr_addr <= d_addr;
+      w_addr[w_wr] <= d_addr;
       for (int i = 0; i < BEAT_BYTES; i++) begin
-        hq_st_wr_data[8*i+:8] <= st_hq_rd_data[8*i+:8] ^
-            (d_data.bits[8*i+:8] & {8{d_data.mask[i]}});
+        w_data[w_wr][8*i+:8] <= st_hq_rd_data[8*i+:8] ^ (d_data.bits[8*i+:8] & {8{d_data.mask[i]}});
       end
     end
   end
 
-  assign hq_st_wr_valid = w_valid && !flush;
+  assign hq_st_wr_valid = (w_cnt != '0) && !flush;
+  assign hq_st_wr_addr = w_addr[w_rd];
+  assign hq_st_wr_data = w_data[w_rd];
   assign w_done = hq_st_wr_valid && st_hq_wr_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -590,10 +647,11 @@ module bnh_reorder_harq
 
   // CHECKER TAPS
   assign hq_chk_end_valid = l2_end;
-  assign hq_chk_end_cls = l2.cls;
-  assign hq_chk_end_seq = l2.seq;
-  assign hq_chk_end_nblk = l2_rec.nblk;
-  assign hq_chk_end_blks = l2_rec.blks;
+  assign hq_chk_end_free  = l2_free;
+  assign hq_chk_end_cls   = l2.cls;
+  assign hq_chk_end_seq   = l2.seq;
+  assign hq_chk_end_nblk  = l2_rec.nblk;
+  assign hq_chk_end_blks  = l2_rec.blks;
   assign hq_chk_late_miss = l2_valid && (l2.kind == LK_LATE) && !l2_hit && !flush;
   assign hq_chk_patch_cnt = patch_cnt;
 

@@ -100,54 +100,54 @@ module bnh_reorder_rx
 
   // Held fragment, same layout as in the HARQ part
   typedef struct packed {
-    logic [CLASS_W-1:0]                        cls;
-    logic [SEQ_W-1:0]                          class_seq;
-    logic [BI_W-1:0]                           first;
-    logic [BI_W-1:0]                           last;
-    logic [FRAG_BLKS_W-1:0]                    nblk;
-    logic [FRAG_BLKS_W-1:0]                    rsv;
-    logic [LEN_W-1:0]                          len_m1;
-    logic                                      ffo_valid;
-    logic [LEN_W-1:0]                          ffo;
-    logic                                      brk;
-    logic [FRAG_BLKS_MAX-1:0][BI_W-1:0]        blks;
+    logic [CLASS_W-1:0]                 cls;
+    logic [SEQ_W-1:0]                   class_seq;
+    logic [BI_W-1:0]                    first;
+    logic [BI_W-1:0]                    last;
+    logic [FRAG_BLKS_W-1:0]             nblk;
+    logic [FRAG_BLKS_W-1:0]             rsv;
+    logic [LEN_W-1:0]                   len_m1;
+    logic                               ffo_valid;
+    logic [LEN_W-1:0]                   ffo;
+    logic                               brk;
+    logic [FRAG_BLKS_MAX-1:0][BI_W-1:0] blks;
   } hold_t;
 
   // BLOCK LISTS
   logic [BL_DEPTH-1:0][FRAG_BLKS_MAX-1:0][BI_W-1:0] bl_blks;
-  logic [    BL_W-1:0]                               bl_wr;
+  logic [BL_W-1:0] bl_wr;
 
   // CURRENT FRAGMENT
-  logic                   cur_act;
-  pend_t                  cur;
-  logic  [BEAT_IDX_W-1:0] cur_beat;
-  pend_t                  new_frag;
-  logic                   cls_ok;
+  logic cur_act;
+  pend_t cur;
+  logic [BEAT_IDX_W-1:0] cur_beat;
+  pend_t new_frag;
+  logic cls_ok;
 
   // FRAGMENT OF THIS CYCLE'S BEAT
-  logic                   bf_act;
-  pend_t                  bf;
-  logic  [BEAT_IDX_W-1:0] bf_beat;
-  pend_t                  bf_upd;
-  logic                   beat_take;
-  logic                   beat_new_blk;
-  logic                   beat_got_blk;
-  logic                   end_last;
+  logic bf_act;
+  pend_t bf;
+  logic [BEAT_IDX_W-1:0] bf_beat;
+  pend_t bf_upd;
+  logic beat_take;
+  logic beat_new_blk;
+  logic beat_got_blk;
+  logic end_last;
 
   // PENDING VERDICTS
   pend_t [PEND_DEPTH-1:0] pend;
-  logic  [    PEND_W-1:0] pend_wr_ptr;
-  logic  [    PEND_W-1:0] pend_rd_ptr;
-  logic  [      PEND_W:0] pend_cnt;
-  logic  [           1:0] pend_push;
-  pend_t [           1:0] pend_push_data;
-  logic  [      PEND_W:0] pend_push_cnt;
-  logic                   pend_pop;
-  logic                   vd_from_cur;
-  logic                   kill_cur;
-  logic                   stale;  // flushed, verdicts of lost fragments may follow
-  pend_t                  vd;
-  logic                   vd_valid;
+  logic [PEND_W-1:0] pend_wr_ptr;
+  logic [PEND_W-1:0] pend_rd_ptr;
+  logic [PEND_W:0] pend_cnt;
+  logic [1:0] pend_push;
+  pend_t [1:0] pend_push_data;
+  logic [PEND_W:0] pend_push_cnt;
+  logic pend_pop;
+  logic vd_from_cur;
+  logic kill_cur;
+  logic stale;  // flushed, verdicts of lost fragments may follow
+  pend_t vd;
+  logic vd_valid;
 
   assign cls_ok = (32'(rxc_ror_frag.cls) < NUM_CLASSES);
 

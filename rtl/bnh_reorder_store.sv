@@ -1,7 +1,7 @@
 // Reorder data store: four single-port banks with a receive write, a patch write and one read.
 module bnh_reorder_store #(
-    parameter int unsigned DEPTH = 32768,
-    parameter int unsigned WIDTH = 512,
+    parameter  int unsigned DEPTH  = 32768,
+    parameter  int unsigned WIDTH  = 512,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input logic clk,
