@@ -34,7 +34,7 @@ include tools/flow.mk
 
 ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 
-.PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim \
+.PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch reorder-harq adapt coverage formal mutants model synth pnr gl gl-netlist gl-sim \
         clean $(addprefix lint-,$(ALL_SETS)) lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch
 
 all: lint test elab
@@ -140,6 +140,14 @@ harq-patch:
 	@set -e; for p in "65536 8" "2097152 16"; do set -- $$p; \
 	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_patch.sh; \
 	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$1 IRS_DEPTH=$$2 SEED=$(SEED) dv/harq/run_patch.sh; fi; \
+	done
+
+# Testbench of the reorder store's held slots, late verdicts and patches at the smallest and the
+# largest buffer, in the simulator or SIM=verilator
+reorder-harq:
+	@set -e; for b in 65536 2097152; do \
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_reorder.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_reorder.sh; fi; \
 	done
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side

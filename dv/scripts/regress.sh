@@ -95,6 +95,7 @@ unit_bench() {
     harq_crc) echo dv/harq/run_crc.sh ;;
     harq_kept) echo dv/harq/run_kept.sh ;;
     harq_patch) echo dv/harq/run_patch.sh ;;
+    reorder_harq) echo dv/harq/run_reorder.sh ;;
     harq_replay) echo dv/irs/run_replay.sh ;;
     irs_enc) echo dv/irs/run_enc.sh ;;
   esac
