@@ -652,6 +652,52 @@ come from a copy in bnh_csr that follows ``RX_CAP`` only while the link is down,
 enforces exactly what the last SETUP or SETUP_ACK carried, and a write while linked cannot drop
 fragments that the peer's credit allows. A bound assertion checks that the copy holds while linked.
 
+A held fragment keeps its blocks and its reservation, and no slot is written for it, so delivery
+waits at it as at a hole. The receive side lists the blocks of every fragment in flight (eight lists
+of 16 blocks), so a held fragment hands its whole chain over with its verdict. The HARQ part,
+``bnh_reorder_harq``, keeps one record per held fragment: class, class_seq, chain ends, block
+counts, slot fields and the 16 block numbers. Records sit in a RAM of ``HARQ_HELD + 4`` entries with
+valid and skipped flags in flops. The four spare records cover late verdicts still in flight after
+the held queue took a new hold. Record indices come from a fresh counter and then from a FIFO of
+ended records, and the next one is ready before a hold needs it.
+
+A table with one entry per slot (class and ``class_seq mod WINDOW``) names the record of a held slot.
+It is cleared once after reset, in ``NUM_CLASSES * WINDOW`` cycles (32,768 at 2 MiB), long before a
+link-up can hold anything, and never at a flush. An entry counts only when its record is valid and
+carries the same class and class_seq, so stale entries are harmless.
+
+SKIPs, late verdicts and patches share one three-stage lookup (table, record, action), in that
+priority. While no record is held and the lookup is empty, a SKIP goes straight to the slot maps
+with its old timing, and with no hold and no patch every output keeps its old cycle. A SKIP that
+finds a held record only marks it skipped. A late verdict is taken only when every accepted patch
+has been written, and new patches wait while a verdict is offered so that the patches drain. The
+verdict then writes the slot (recovered), frees the chain (released), or frees the chain and writes
+a SKIP slot (skipped, whatever the verdict), and returns the record index. Its free enters the
+allocator's receive queue in a cycle without a receive free, and it returns the reservation like
+any failed fragment. Credit is returned when delivery passes the slot, as for any slot.
+
+Beat b of a held payload lies in block ``b / 4`` of the record's list, so the record read gives the
+store address and no chain is walked. A patch whose record is missing or whose beat lies past the
+payload is dropped. Patch bytes wait in a four-entry FIFO from acceptance and addresses in a second
+one from the lookup. Delivery and patch reads take turns on the store's read port when both ask.
+The read beat is merged and waits in one of two write buffers. The reorder store
+(``bnh_reorder_store``) has a second write port for patches: of its four single-port banks, a
+receive write takes one, the read another, and a patch write a third. One patch read is in flight at
+a time, and a patch does not read a beat that is still waiting for its write, so two patches of one
+beat merge in order. A patch beat takes three cycles at best. Under receive beats in 98 % of cycles
+the testbench measures 256 beats in 798 to 804 cycles (``make reorder-harq``), against the target of
+one beat every four cycles.
+
+A flush clears the records, the index FIFO, the lookup, both patch queues, the read in flight and
+the write buffers in its cycle, so no patch accepted before it is written after it. Held records are
+not counted as link-down drops, because their fragments never had a good verdict.
+
+The bound checker keeps its own map of held slots and of their blocks. It asserts that patches and
+late verdicts come only for held slots, that a late verdict is taken only with no patch unwritten,
+that every patch write lands in a held block and follows an accepted patch, and that the blocks of
+a held slot are freed neither by a verdict nor by delivery, but only after its late verdict or by
+the flush.
+
 bnh_la and bnh_csr
 ~~~~~~~~~~~~~~~~~~
 
@@ -830,7 +876,7 @@ RAMs
      - Wrapper and macros
    * - Transmit and reorder data stores
      - 32,768 x 512 each, four banks
-     - ``bnh_ram_banked``, 256 fakeram7_256x256 each
+     - ``bnh_ram_banked`` and ``bnh_reorder_store`` on ``bnh_ram_sp``, 256 fakeram7_256x256 each
    * - Transmit link table
      - 8,192 x 13
      - ``bnh_ram_1r1w``, 4 entries a macro word, 16 macros
@@ -852,6 +898,15 @@ RAMs
    * - Reorder slot valid words, two copies
      - 512 x 64 each
      - ``bnh_ram_1r1w``, 4 macros each
+   * - Reorder held-slot index
+     - 32,768 x 12
+     - ``bnh_ram_1r1w``, 4 entries a macro word, 64 macros
+   * - Reorder held records
+     - 1,028 x 288
+     - ``bnh_ram_1r1w``, 45 macros
+   * - Reorder free record indices
+     - 1,028 x 11
+     - ``bnh_ram_1r1w``, 4 entries a macro word, 3 macros
    * - Ingress class queue links
      - 8,192 x 54
      - ``bnh_ram_1r1w``, 8 entries in 7 columns, 56 macros
@@ -954,4 +1009,5 @@ Stores
 Both stores use single-port macros behind ``bnh_ram_banked``, four banks selected by the low beat
 address bits, so that a sequential read stream and a sequential write stream collide at most once
 and then run side by side. The transmit store gives reads priority and backpressures ingress. The
-reorder store gives writes priority and stalls egress.
+reorder store gives receive writes priority and stalls egress, and a patch write of a held payload
+takes a bank that neither the receive write nor the read uses.
