@@ -167,24 +167,26 @@ module tb_reorder_harq;
   // REFERENCE MODEL
   // Frames expected on each port, and the freed blocks of every slot passed
   typedef byte unsigned frame_t[$];
-  frame_t      exp_frames    [NC]                                        [$];
-  int unsigned exp_freed     [NC];
-  int unsigned next_cs       [NC];
-  int unsigned got_frames    [NC];
+  frame_t exp_frames[NC][$];
+  int unsigned exp_freed[NC];
+  int unsigned next_cs[NC];
+  int unsigned got_frames[NC];
   int unsigned frames_total;
 
   // Patches and late verdicts waiting, with their progress by class and class_seq
-  patch_item_t patch_q       [ $];
-  patch_item_t patch_stage   [ $];  // patches of a fragment not yet held
-  late_item_t  late_q        [ $];
-  int unsigned patch_total   [int unsigned];
-  int unsigned patch_done    [int unsigned];
-  bit          skip_sent     [int unsigned];
-  bit          late_done     [int unsigned];
-  bit          abort_ports;
+  patch_item_t patch_q[$];
+  patch_item_t patch_stage[$];  // patches of a fragment not yet held
+  late_item_t late_q[$];
+  int unsigned patch_total[int unsigned];
+  int unsigned patch_done[int unsigned];
+  bit skip_sent[int unsigned];
+  bit late_done[int unsigned];
+  bit abort_ports;
   int unsigned patches_taken;
   int unsigned lates_taken;
   int unsigned rx_beats;
+  int unsigned skips_meeting_patch;  // SKIPs of held slots with a patch still unwritten
+  int unsigned lates_waiting;  // cycles a late verdict waited for patch writes
 
   function automatic int unsigned key(int unsigned c, int unsigned cs);
     return c * 65536 + (cs % 65536);
@@ -384,6 +386,12 @@ module tb_reorder_harq;
     end
   end
 
+  always @(posedge clk) begin
+    if (rxc_ror_late_valid && !ror_rxc_late_ready && (u_dut.hq_chk_patch_cnt != '0)) begin
+      lates_waiting++;
+    end
+  end
+
   // FRAGMENT CONTENT
   // One whole frame per payload: the delimiter, then random bytes
   function automatic frame_t make_payload(int unsigned len);
@@ -533,6 +541,7 @@ module tb_reorder_harq;
           int unsigned kk;
           kk = key(c, cs0[c] + i);
           while (patch_done[kk] == 0) @(negedge clk);
+          if (u_dut.hq_chk_patch_cnt != '0) skips_meeting_patch++;
           send_skip(c, cs0[c] + i, len_of[c][i]);
           skip_sent[kk] = 1'b1;
         end
@@ -755,14 +764,16 @@ module tb_reorder_harq;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
     void'($urandom(seed));
-    errors        = 0;
-    ready_pct     = 70;
-    abort_ports   = 1'b0;
-    patches_taken = 0;
-    lates_taken   = 0;
-    rx_beats      = 0;
-    cfg           = '0;
-    cfg.class_en  = '1;
+    errors              = 0;
+    ready_pct           = 70;
+    abort_ports         = 1'b0;
+    patches_taken       = 0;
+    lates_taken         = 0;
+    rx_beats            = 0;
+    skips_meeting_patch = 0;
+    lates_waiting       = 0;
+    cfg                 = '0;
+    cfg.class_en        = '1;
     for (int c = 0; c < NC; c++) begin
       cfg.rx_cap[c] = BLK_CNT_W'(CAP);
       exp_freed[c]  = 0;
@@ -799,6 +810,13 @@ module tb_reorder_harq;
         "tb_reorder_harq: %0d patch beats in %0d cycles (%0d.%02d a patch) with %0d receive beats",
         rate_patches, rate_cycles, rate_cycles / rate_patches,
         (100 * rate_cycles / rate_patches) % 100, rate_rx_beats);
+    $display(
+        "tb_reorder_harq: %0d SKIPs of held slots met an unwritten patch, %0d cycles of late verdicts waiting for patch writes",
+        skips_meeting_patch, lates_waiting);
+    if (skips_meeting_patch == 0 || lates_waiting == 0) begin
+      $display("ERROR no SKIP met an unwritten patch, or no late verdict waited for one");
+      errors++;
+    end
     if (rate_cycles > 4 * rate_patches) begin
       $display("ERROR patch rate below one beat every 4 cycles");
       errors++;
