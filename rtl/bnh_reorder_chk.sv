@@ -147,16 +147,16 @@ module bnh_reorder_chk
   localparam int unsigned WIN_W = BI_W;
 
   // verilator lint_off UNUSEDSIGNAL
-  hold_t                 hold_rec;
+  hold_t hold_rec;
   // verilator lint_on UNUSEDSIGNAL
-  logic  [NC*BLOCKS-1:0] held_slot;  // by class and class_seq mod WINDOW
-  logic  [   BLOCKS-1:0] blk_held;  // blocks of held slots
-  logic  [   BLOCKS-1:0] blk_ended;  // first blocks of ended held slots, not yet freed
-  logic  [          5:0] pend_patches;  // accepted, not yet written or dropped
-  logic                  hold_take;
-  logic                  late_take;
-  logic                  patch_take;
-  logic                  patch_write;
+  logic held_slot[NC*BLOCKS];  // by class and class_seq mod WINDOW
+  logic [BLOCKS-1:0] blk_held;  // blocks of held slots
+  logic [BLOCKS-1:0] blk_ended;  // first blocks of ended held slots, not yet freed
+  logic [5:0] pend_patches;  // accepted, not yet written or dropped
+  logic hold_take;
+  logic late_take;
+  logic patch_take;
+  logic patch_write;
 
   assign hold_rec = hold_t'(hold);
   assign hold_take = hold_valid && !flush;
@@ -170,12 +170,12 @@ module bnh_reorder_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_slot    <= '0;
+      held_slot    <= '{default: 1'b0};
       blk_held     <= '0;
       blk_ended    <= '0;
       pend_patches <= '0;
     end else if (flush) begin
-      held_slot    <= '0;
+      held_slot    <= '{default: 1'b0};
       blk_held     <= '0;
       blk_ended    <= '0;
       pend_patches <= '0;
