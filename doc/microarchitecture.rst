@@ -905,8 +905,8 @@ RAMs
      - 1,028 x 288
      - ``bnh_ram_1r1w``, 45 macros
    * - Reorder free record indices
-     - 1,028 x 11
-     - ``bnh_ram_1r1w``, 4 entries a macro word, 3 macros
+     - 2,048 x 11
+     - ``bnh_ram_1r1w``, 4 entries a macro word, 4 macros
    * - Ingress class queue links
      - 8,192 x 54
      - ``bnh_ram_1r1w``, 8 entries in 7 columns, 56 macros

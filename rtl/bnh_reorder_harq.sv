@@ -89,6 +89,7 @@ module bnh_reorder_harq
   localparam int unsigned HELD = 2 * BUF_BYTES / HARQ_KEEP_BYTES;
   localparam int unsigned HELD_N = HELD + 4;  // records whose late verdict is still in flight
   localparam int unsigned HIDX_W = $clog2(HELD_N);
+  localparam int unsigned HIDX_N = 2 ** HIDX_W;  // flags and free indices cover every index value
   localparam int unsigned PQ_DEPTH = 4;
   localparam int unsigned PBEAT_W = LEN_W - BEAT_W_LOG;
 
@@ -162,8 +163,8 @@ module bnh_reorder_harq
   logic                              ini_busy;
 
   // RECORD STATE
-  logic   [ HELD_N-1:0]              rec_valid;
-  logic   [ HELD_N-1:0]              rec_skipped;
+  logic   [ HIDX_N-1:0]              rec_valid;
+  logic   [ HIDX_N-1:0]              rec_skipped;
   logic   [   HIDX_W:0]              held_cnt;
   logic                              hold_wr;
 
@@ -480,7 +481,7 @@ module bnh_reorder_harq
   assign hq_chk_pool_empty = rx_hq_hold_valid && !flush && !rdy_valid;
 
   bnh_ram_1r1w #(
-      .DEPTH(HELD_N),
+      .DEPTH(HIDX_N),
       .WIDTH(HIDX_W)
   ) u_pool (
       .clk    (clk),
@@ -509,10 +510,10 @@ module bnh_reorder_harq
       pf_cnt    <= '0;
     end else begin
       if (pf_push) begin
-        pf_wr <= (pf_wr == HIDX_W'(HELD_N - 1)) ? '0 : pf_wr + HIDX_W'(1);
+        pf_wr <= pf_wr + HIDX_W'(1);
       end
       if (pf_rd_en) begin
-        pf_rd <= (pf_rd == HIDX_W'(HELD_N - 1)) ? '0 : pf_rd + HIDX_W'(1);
+        pf_rd <= pf_rd + HIDX_W'(1);
       end
       pf_cnt <= pf_cnt + (HIDX_W + 1)'(pf_push) - (HIDX_W + 1)'(pf_rd_en);
       if (refill) begin
