@@ -684,9 +684,9 @@ The read beat is merged and waits in one of two write buffers. The reorder store
 (``bnh_reorder_store``) has a second write port for patches: of its four single-port banks, a
 receive write takes one, the read another, and a patch write a third. One patch read is in flight at
 a time, and a patch does not read a beat that is still waiting for its write, so two patches of one
-beat merge in order. A patch beat takes three cycles at best. Under receive beats in 98 % of cycles
-the testbench measures 256 beats in 798 to 804 cycles (``make reorder-harq``), against the target of
-one beat every four cycles.
+beat merge in order, and a patch read issues at most every second cycle. With receive beats in 98 %
+of cycles and delivery reading the other classes, the testbench measures 256 patch beats in 798 to
+804 cycles (``make reorder-harq``), against the target of one beat every four cycles.
 
 A flush clears the records, the index FIFO, the lookup, both patch queues, the read in flight and
 the write buffers in its cycle, so no patch accepted before it is written after it. Held records are
