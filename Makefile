@@ -37,7 +37,7 @@ ALL_SETS := $(patsubst PARAMS_%,%,$(filter PARAMS_%,$(.VARIABLES)))
 .PHONY: all lint test elab irs-enc harq-crc harq-kept harq-patch rxchk-harq adapt coverage formal \
         mutants model synth pnr gl gl-netlist gl-sim txbuf-harq clean $(addprefix lint-,$(ALL_SETS)) \
         lint-harq_tx lint-replay lint-harq_crc lint-harq_kept lint-harq_patch harq-rx lint-harq_rx \
-        harq-rx-req lint-harq_rx_req burst-harq
+        harq-rx-req lint-harq_rx_req burst-harq reorder-harq
 
 all: lint test elab
 
@@ -164,6 +164,14 @@ burst-harq:
 	@set -e; for b in 65536 2097152; do \
 	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_burst.sh; \
 	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_burst.sh; fi; \
+	done
+
+# Testbench of the reorder store's held slots, late verdicts and patches at the smallest and the
+# largest buffer, in the simulator or SIM=verilator
+reorder-harq:
+	@set -e; for b in 65536 2097152; do \
+	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_reorder.sh; \
+	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_reorder.sh; fi; \
 	done
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side

@@ -100,6 +100,7 @@ unit_bench() {
     txbuf_harq) echo dv/harq/run_txbuf.sh ;;
     harq_rx_req) echo dv/harq/run_rx_req.sh ;;
     burst_harq) echo dv/harq/run_burst.sh ;;
+    reorder_harq) echo dv/harq/run_reorder.sh ;;
     harq_replay) echo dv/irs/run_replay.sh ;;
     irs_enc) echo dv/irs/run_enc.sh ;;
   esac
