@@ -17,6 +17,7 @@ class bnh_apb_agent;
   longint turnaround_cycles;
   longint cnt[NUM_CNT];
   bit [31:0] status;
+  bit harq_offer;  // FEC.HARQ written by bnh_cfg
 
   function new(string name, virtual bnh_apb_if vif, int buf_bytes, int irs_depth, int num_classes);
     this.name = name;
@@ -90,6 +91,7 @@ class bnh_apb_agent;
     write(REG_FRAG, 32'(frag / 256 - 1));
     if (fec == FEC_ADAPTIVE) fec_reg = 32'h39;
     else fec_reg = 32'((fec << 2) | (fec << 4));
+    fec_reg[FEC_HARQ_BIT] = harq_offer;
     write(REG_FEC, fec_reg);
     write(REG_CLASSES, 32'((1 << classes) - 1));
     write(REG_LIFETIME_US, 32'(lifetime_us));
@@ -152,10 +154,34 @@ class bnh_apb_agent;
 
   function string stats_line();
     return $sformatf(
-        "%s: goodput %0d B, frames in %0d, frags sent %0d resent %0d expired %0d/%0d, cw corrected %0d failed %0d, hdr fail %0d, frag hdr fail %0d, crc fail %0d, dup %0d, timeouts %0d, link-downs %0d, ack fail %0d, bursts tx %0d rx %0d, drops %0d/%0d/%0d/%0d, link-down drops %0d/%0d/%0d/%0d, mode %0d",
+        "%s: goodput %0d B, frames in %0d, frags sent %0d resent %0d expired %0d/%0d, cw corrected %0d failed %0d, hdr fail %0d, frag hdr fail %0d, crc fail %0d, dup %0d, timeouts %0d, link-downs %0d, ack fail %0d, bursts tx %0d rx %0d, drops %0d/%0d/%0d/%0d, link-down drops %0d/%0d/%0d/%0d, mode %0d, harq %0d, kept %0d/%0d, held %0d recovered %0d released %0d, IR %0d/%0d/%0d, failed again %0d",
         name, cnt[0], cnt[23], cnt[1], cnt[2], cnt[3], cnt[22], cnt[4], cnt[5], cnt[7], cnt[8],
         cnt[9], cnt[10], cnt[11], cnt[12], cnt[13], cnt[15], cnt[16], cnt[24], cnt[25], cnt[26],
-        cnt[27], cnt[32], cnt[33], cnt[34], cnt[35], status[17:16]);
+        cnt[27], cnt[32], cnt[33], cnt[34], cnt[35], status[17:16], status[STATUS_HARQ_BIT],
+        cnt[CNT_CW_KEPT], cnt[CNT_CW_NOT_KEPT], cnt[CNT_FRAG_HELD], cnt[CNT_HELD_RECOVERED],
+        cnt[CNT_HELD_RELEASED], cnt[CNT_IR_SENT], cnt[CNT_IR_ACCEPTED], cnt[CNT_IR_REJECTED],
+        cnt[CNT_CW_FAILED_AGAIN]);
+  endfunction
+
+  // HARQ offered at the next link-up; bnh_cfg keeps the choice for later writes of FEC
+  task bnh_harq(bit offer);
+    bit [31:0] fec_reg;
+    harq_offer = offer;
+    read(REG_FEC, fec_reg);
+    fec_reg[FEC_HARQ_BIT] = offer;
+    write(REG_FEC, fec_reg);
+  endtask
+
+  function bit harq_active();
+    return status[STATUS_HARQ_BIT];
+  endfunction
+
+  function string harq_line();
+    return $sformatf(
+        "%s HARQ %0d: cw kept %0d not kept %0d, held %0d recovered %0d released %0d, IR sent %0d accepted %0d rejected %0d, failed again %0d",
+        name, status[STATUS_HARQ_BIT], cnt[CNT_CW_KEPT], cnt[CNT_CW_NOT_KEPT], cnt[CNT_FRAG_HELD],
+        cnt[CNT_HELD_RECOVERED], cnt[CNT_HELD_RELEASED], cnt[CNT_IR_SENT], cnt[CNT_IR_ACCEPTED],
+        cnt[CNT_IR_REJECTED], cnt[CNT_CW_FAILED_AGAIN]);
   endfunction
 
   task link_state(output int state);

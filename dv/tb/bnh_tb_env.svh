@@ -37,6 +37,9 @@ class bnh_env;
   // ACK section prediction, for the tests that create it
   bnh_ack_pred ackp;
 
+  // HARQ reference model, for the tests that create it
+  bnh_harq_model harq;
+
   function new(int buf_bytes, int irs_depth, int num_classes, virtual bnh_bb_if bb_a,
                virtual bnh_bb_if bb_b, virtual bnh_apb_if apb_a, virtual bnh_apb_if apb_b,
                virtual bnh_axis_if ing[2][4], virtual bnh_axis_if egr[2][4]);
@@ -96,6 +99,7 @@ class bnh_env;
                r.dropped ? ", dropped" : "", r.cut ? ", cut" : "", r.hdr_corrupted ? ", header spoilt" : "",
                p.ok && !p.hdr_sure ? ", not sure" : "");
     if (!p.ok) return;
+    if (harq != null) harq.on_sent(p);
     bursts_parsed[s]++;
     if (p.has_frags()) bursts_with_frags[s]++;
     else ack_only_bursts[s]++;
@@ -123,6 +127,7 @@ class bnh_env;
 
   task tick();
     bnh_log::cycle++;
+    if (harq != null) harq.tick();
     for (int s = 0; s < 2; s++) begin
       bit rst;
       rst = !bb[s].rst_n;
@@ -202,6 +207,18 @@ class bnh_env;
     cover_point("new fragments of its class after that SKIP", arq[0].cov_credit_resumed + arq[1].cov_credit_resumed);
     cover_point("SKIPs resent", arq[0].cov_skip_resent + arq[1].cov_skip_resent);
     cover_point("resends carried over for lack of room", arq[0].cov_carried + arq[1].cov_carried);
+    if (harq != null) begin
+      cover_point("HARQ fragments held", harq.dir[0].cov_held + harq.dir[1].cov_held);
+      cover_point("HARQ held fragments recovered", harq.dir[0].cov_recovered + harq.dir[1].cov_recovered);
+      cover_point("HARQ held fragments released", harq.dir[0].cov_released + harq.dir[1].cov_released);
+      cover_point("HARQ held seqs skipped", harq.dir[0].cov_skipped + harq.dir[1].cov_skipped);
+      cover_point("HARQ suspect codewords kept", harq.dir[0].cov_suspect_kept + harq.dir[1].cov_suspect_kept);
+      cover_point("HARQ failed codewords not kept", harq.dir[0].cov_not_kept + harq.dir[1].cov_not_kept);
+      cover_point("HARQ IR entries rejected", harq.dir[0].cov_entries_rejected + harq.dir[1].cov_entries_rejected);
+      cover_point("HARQ kept codewords failed again", harq.dir[0].cov_failed_again + harq.dir[1].cov_failed_again);
+      cover_point("HARQ request sections checked", harq.dir[0].cov_requests_checked + harq.dir[1].cov_requests_checked);
+      cover_point("HARQ IR sections checked", harq.dir[0].cov_ir_checked + harq.dir[1].cov_ir_checked);
+    end
   endfunction
 
   function void cover_point(string point, longint count);

@@ -1,3 +1,7 @@
+typedef class bnh_harq_request;
+typedef class bnh_harq_entry;
+typedef class bnh_harq_fmt;
+
 // FRAGMENT SLOT OF A BURST
 class bnh_frag;
   frag_hdr_t h;
@@ -29,6 +33,9 @@ class bnh_parsed;
   longint metric_x256;
   int first_err_off;  // region offset of the first byte in error, FEC off  // symbol errors per codeword, failed ones as t+1, times 256
   bit ack_possible;  // the ACK section may have arrived
+  bnh_harq_request req;  // request section, null when req_len is zero
+  bnh_harq_entry ir[$];  // IR section
+  int frag_start;  // region offset of the first fragment slot
 
   function bit has_frags();
     return frags.size() != 0;
@@ -260,9 +267,34 @@ class bnh_parser;
     p.ack_ok = 1;
   endfunction
 
-  function void parse_frags(bnh_parsed p);
+  // Request and IR sections between the ACK section and the first slot
+  function void parse_harq(bnh_parsed p);
+    string why;
     int off;
     off = int'(p.hdr.ack_len);
+    p.frag_start = off + int'(p.hdr.req_len) + 64 * int'(p.hdr.ir_count);
+    if (p.hdr.btype != BURST_SETUP && p.hdr.btype != BURST_SETUP_ACK && p.hdr.harq)
+      bnh_log::error({who(p), " header"}, "harq zero in DATA and ACK_REQ", "set");
+    if (p.hdr.req_len != 0) begin
+      p.req = bnh_harq_fmt::request(p, off, int'(p.hdr.req_len), why);
+      if (!p.req.ok && !p.rec.cut)
+        bnh_log::error({who(p), " request section"}, "well formed with its CRC-32", why);
+    end
+    off += int'(p.hdr.req_len);
+    for (int i = 0; i < int'(p.hdr.ir_count); i++) begin
+      bnh_harq_entry e;
+      if (off + 64 > p.region.size()) break;
+      e = bnh_harq_fmt::entry(p, off, why);
+      if (!e.ok)
+        bnh_log::error({who(p), " IR entry"}, $sformatf("entry %0d well formed", i), why);
+      p.ir.push_back(e);
+      off += 64;
+    end
+  endfunction
+
+  function void parse_frags(bnh_parsed p);
+    int off;
+    off = p.frag_start;
     forever begin
       bit [255:0] blk;
       bit [103:0] f;
@@ -424,6 +456,7 @@ class bnh_parser;
       end
       return p;
     end
+    parse_harq(p);
     parse_frags(p);
     if (r.cut) begin
       outlook(p);
@@ -1135,7 +1168,7 @@ class bnh_arq_dir;
       lower = 0;
       upper = 0;
       for (int x = base; seq_before(x & 'hFFFF, next_seq); x++)
-        if (!is_resolved(x & 'hFFFF)) begin
+        if (!is_resolved(x & 'hFFFF) && !(p.req != null && p.req.ok && p.req.lists(x & 'hFFFF))) begin
           missing[x&'hFFFF] = 1;
           if ((x & 'hFFFF) >= 'hE000) upper = 1;
           if ((x & 'hFFFF) < 'h2000) lower = 1;
@@ -1471,7 +1504,7 @@ class bnh_beat_hook;
     return 1;
   endfunction
 
-  function void on_beat(bnh_burst_rec r, int beat_no, bit [511:0] d, inout bit [511:0] e);
+  virtual function void on_beat(bnh_burst_rec r, int beat_no, bit [511:0] d, inout bit [511:0] e);
     if (beat_no == 0) begin
       start(r, d, e);
       return;

@@ -41,6 +41,8 @@ package bnh_tb_pkg;
 
   // FEC register values of bnh_cfg
   localparam int FEC_ADAPTIVE = 4;
+  localparam int FEC_HARQ_BIT = 6;
+  localparam int STATUS_HARQ_BIT = 28;
 
   localparam int ROLE_INITIATOR = 0;
   localparam int ROLE_RESPONDER = 1;
@@ -129,6 +131,7 @@ package bnh_tb_pkg;
   `include "bnh_tb_scoreboard.svh"
   `include "bnh_tb_channel.svh"
   `include "bnh_tb_model.svh"
+  `include "bnh_tb_harq.svh"
   `include "bnh_tb_env.svh"
   `include "bnh_tests.svh"
 endpackage

@@ -1123,6 +1123,7 @@ class bnh_tests;
 `include "bnh_tests_drops.svh"
 `include "bnh_tests_sched.svh"
 `include "bnh_tests_rxend.svh"
+`include "bnh_tests_harq.svh"
 
   task run();
     bit found;
@@ -1142,6 +1143,7 @@ class bnh_tests;
     if (!found) run_drops(found);
     if (!found) run_sched(found);
     if (!found) run_rxend(found);
+    if (!found) run_harq(found);
     if (!found)
     case (name)
       "regs": t_regs();
