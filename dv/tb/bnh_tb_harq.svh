@@ -71,6 +71,11 @@ class bnh_rs_ref;
   // the decoder removes, checked against every syndrome.
   static function bit decode(byte unsigned e[int], int nsyn, output byte unsigned ehat[int]);
     byte unsigned s[];
+    syndromes(e, nsyn, s);
+    return decode_syn(s, nsyn, ehat);
+  endfunction
+
+  static function bit decode_syn(byte unsigned s[], int nsyn, output byte unsigned ehat[int]);
     byte unsigned c[];
     byte unsigned b[];
     byte unsigned om[];
@@ -81,7 +86,6 @@ class bnh_rs_ref;
     int m;
     int roots;
     ehat.delete();
-    syndromes(e, nsyn, s);
     c = new[nsyn + 1];
     b = new[nsyn + 1];
     foreach (c[i]) begin

@@ -495,6 +495,135 @@
     end
   endtask
 
+  // The model's decoder and IR values against the vectors of galois and reedsolo, without traffic
+  task t_harq_reference();
+    int fd;
+    int n;
+    int checked;
+    string word;
+    string path;
+    path = "dv/tests/cases/harq/replay_s1.vec";
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      bnh_log::error("harq reference vectors", path, "not found");
+      return;
+    end
+    void'($fgets(word, fd));
+    if ($fscanf(fd, "%s %d", word, n) != 2 || word != "codewords") bnh_log::error("harq reference vectors", "codewords line", word);
+    for (int i = 0; i < n; i++) begin
+      string kind;
+      int mode;
+      int blk;
+      int lane;
+      int suspect;
+      int failed;
+      int nnet;
+      bit [383:0] syn;
+      int fix_slot[3];
+      int fix_val[3];
+      byte unsigned want[int];
+      byte unsigned s[];
+      byte unsigned ehat[int];
+      int nsyn;
+      bit ok;
+      if ($fscanf(fd, "%s %s %d %d %d %d %d %d", word, kind, mode, blk, lane, suspect, failed, nnet) != 8) begin
+        bnh_log::error("harq reference vectors", $sformatf("codeword %0d", i), "short file");
+        break;
+      end
+      void'($fscanf(fd, "%s %h", word, syn));
+      void'($fscanf(fd, "%s %h %h %h %h %h %h", word, fix_slot[0], fix_val[0], fix_slot[1], fix_val[1], fix_slot[2],
+                    fix_val[2]));
+      for (int j = 0; j < nnet; j++) begin
+        int sl;
+        int v;
+        void'($fscanf(fd, "%h %h", sl, v));
+        want[sl] = 8'(v);
+      end
+      // The expected pattern is the net one: undo the suspect's first correction
+      for (int j = 0; j < 3; j++)
+        if (fix_slot[j] != 0) begin
+          if (want.exists(fix_slot[j])) want[fix_slot[j]] ^= 8'(fix_val[j]);
+          else want[fix_slot[j]] = 8'(fix_val[j]);
+          if (want[fix_slot[j]] == 0) want.delete(fix_slot[j]);
+        end
+      nsyn = 2 * t_of(mode) + 16;
+      s = new[nsyn];
+      for (int j = 0; j < nsyn; j++) s[j] = syn[8*j+:8];
+      ok = bnh_rs_ref::decode_syn(s, nsyn, ehat);
+      checked++;
+      if (ok == failed) begin
+        bnh_log::error($sformatf("harq reference decode %0d (%s)", i, kind), failed ? "failure" : "a pattern",
+                       ok ? "a pattern" : "failure");
+        continue;
+      end
+      if (!ok) continue;
+      if (ehat.size() != want.size())
+        bnh_log::error($sformatf("harq reference decode %0d (%s)", i, kind), $sformatf("%0d symbols", want.size()),
+                       $sformatf("%0d", ehat.size()));
+      else
+        foreach (ehat[pos])
+          if (!want.exists(255 - pos) || want[255-pos] != ehat[pos]) begin
+            bnh_log::error($sformatf("harq reference decode %0d (%s)", i, kind), "galois's pattern",
+                           $sformatf("slot %0d value %02h", 255 - pos, ehat[pos]));
+            break;
+          end
+    end
+    $fclose(fd);
+    bnh_log::info($sformatf("%0d decodes against galois and reedsolo", checked));
+    expect_true(checked == n && n > 100, "harq reference decodes", $sformatf("%0d", n), $sformatf("%0d", checked));
+
+    // IR values of every codeword of the encoder's vectors
+    path = $sformatf("dv/tests/cases/irs/ir_d%0d.vec", env.irs_depth);
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      bnh_log::error("harq IR vectors", path, "not found");
+      return;
+    end
+    void'($fgets(word, fd));
+    void'($fscanf(fd, "%s %d", word, n));
+    checked = 0;
+    for (int b = 0; b < n; b++) begin
+      int mode;
+      int nin;
+      int last;
+      int ncod;
+      int nblk;
+      bit [511:0] beat;
+      bit [511:0] coded[$];
+      if ($fscanf(fd, "%s %d %d %d %d %d", word, mode, nin, last, ncod, nblk) != 6) begin
+        bnh_log::error("harq IR vectors", $sformatf("burst %0d", b), "short file");
+        break;
+      end
+      for (int i = 0; i < nin; i++) void'($fscanf(fd, "%h", beat));
+      for (int i = 0; i < ncod; i++) begin
+        void'($fscanf(fd, "%h", beat));
+        coded.push_back(beat);
+      end
+      for (int blk = 0; blk < nblk; blk++)
+        for (int lane = 0; lane < env.irs_depth; lane++) begin
+          bit [127:0] vals;
+          byte unsigned cw[256];
+          byte unsigned v[16];
+          int p_sym;
+          void'($fscanf(fd, "%h", vals));
+          p_sym = 64 / env.irs_depth;
+          for (int bb = 0; bb < 4 * env.irs_depth; bb++)
+            for (int i = 0; i < p_sym; i++) cw[bb*p_sym+i] = coded[blk*4*env.irs_depth+bb][8*(lane*p_sym+i)+:8];
+          bnh_rs_ref::ir_values(cw, t_of(mode), v);
+          checked++;
+          for (int j = 0; j < 16; j++)
+            if (v[j] != vals[8*j+:8]) begin
+              bnh_log::error($sformatf("harq reference IR burst %0d block %0d lane %0d", b, blk, lane),
+                             $sformatf("value %0d = %02h", j, vals[8*j+:8]), $sformatf("%02h", v[j]));
+              break;
+            end
+        end
+    end
+    $fclose(fd);
+    bnh_log::info($sformatf("%0d codewords' IR values against galois", checked));
+    expect_true(checked > 100, "harq reference IR values", "over 100 codewords", $sformatf("%0d", checked));
+  endtask
+
   // Tests of this group, dispatched by name
   task run_harq(output bit found);
     found = 1;
@@ -515,6 +644,7 @@
       "harq_trailer_hole": t_harq_trailer_hole();
       "harq_release_scan": t_harq_release_scan();
       "harq_one_off": t_harq_one_off();
+      "harq_reference": t_harq_reference();
       default: found = 0;
     endcase
   endtask
