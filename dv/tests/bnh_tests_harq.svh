@@ -261,22 +261,21 @@
   task t_harq_skip_held();
     bnh_burst_rec rec;
     burst_max = 64 * 1024;
-    link_stable = 1;
-    for (int attempt = 0; attempt < 6 && !env.stop_requested; attempt++) begin
+    lifetime_us = 8;
+    harq_bring_up(2);
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    barrier(SIDE_A);
+    for (int attempt = 0; attempt < 6 && env.harq.dir[0].cov_skipped == 0 && !env.stop_requested; attempt++) begin
       lifetime_us = 8 + 4 * attempt;
-      harq_bring_up(2);
-      traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
-      barrier(SIDE_A);
+      for (int s = 0; s < 2; s++) env.apb[s].write(REG_LIFETIME_US, 32'(lifetime_us));
       for (int round = 0; round < 6 && env.harq.dir[0].cov_skipped == 0 && !env.stop_requested; round++) begin
         harq_arm_slots(SIDE_A, t_of(2) + 2, block_bytes(2), 2, 3);
         harq_hit(SIDE_A, 400000, rec);
         harq_bursts(SIDE_A, 2);
         barrier(SIDE_A);
       end
-      if (env.harq.dir[0].cov_skipped != 0) break;
-      stop_traffic();
-      drain();
-      bnh_log::info($sformatf("no held seq skipped at a lifetime of %0d us, tried again", lifetime_us));
+      if (env.harq.dir[0].cov_skipped == 0)
+        bnh_log::info($sformatf("no held seq skipped at a lifetime of %0d us", lifetime_us));
     end
     harq_finish("SKIP of a held seq", 0);
     harq_expect("held seqs skipped", env.harq.dir[0].cov_skipped, 1);
@@ -472,12 +471,24 @@
     harq_expect("fragments resent", env.arq[0].resent, 1);
   endtask
 
-  // One end without HARQ: inactive at both, nothing kept or held, sections empty on air
+  // One end without HARQ: inactive at both, nothing kept or held, sections empty on air. A offers
+  // it first and B does not, then the other way round after a new link.
   task t_harq_one_off();
     bnh_burst_rec rec;
     burst_max = 64 * 1024;
+    link_stable = 0;
+    exp_timeouts = '{-1, -1};
+    harq_bring_up(2, 1, 0);
     for (int pass = 0; pass < 2; pass++) begin
-      harq_bring_up(2, pass == 0, pass == 1);
+      if (pass == 1) begin
+        stop_traffic();
+        drain();
+        quiet_both();
+        env.apb[SIDE_A].bnh_harq(0);
+        env.apb[SIDE_B].bnh_harq(1);
+        link_up_both();
+        harq_status(0);
+      end
       traffic(SIDE_A, 60, 64, 9000, 0, 0);
       traffic(SIDE_B, 20, 64, 9000, 0, 0);
       for (int round = 0; round < 2; round++) begin
@@ -485,14 +496,14 @@
         harq_hit(SIDE_A, 400000, rec);
         harq_bursts(SIDE_A, 2);
       end
-      harq_finish(pass == 0 ? "B without HARQ" : "A without HARQ");
-      for (int s = 0; s < 2; s++)
-        for (int i = CNT_CW_KEPT; i <= CNT_CW_FAILED_AGAIN; i++)
-          if (env.apb[s].cnt[i] != 0)
-            bnh_log::error($sformatf("side %0d HARQ counter %0d with HARQ inactive", s, i), "0",
-                           $sformatf("%0d", env.apb[s].cnt[i]));
-      harq_expect("fragments resent without HARQ", env.arq[0].resent, 1);
     end
+    harq_finish("one end without HARQ");
+    for (int s = 0; s < 2; s++)
+      for (int i = CNT_CW_KEPT; i <= CNT_CW_FAILED_AGAIN; i++)
+        if (env.apb[s].cnt[i] != 0)
+          bnh_log::error($sformatf("side %0d HARQ counter %0d with HARQ inactive", s, i), "0",
+                         $sformatf("%0d", env.apb[s].cnt[i]));
+    harq_expect("fragments resent without HARQ", env.arq[0].resent, 2);
   endtask
 
   // The model's decoder and IR values against the vectors of galois and reedsolo, without traffic
