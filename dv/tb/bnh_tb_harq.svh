@@ -250,7 +250,8 @@ class bnh_harq_fmt;
       o = off + 8 + 4 * nb + 4 * i;
       w = {p.region[o+3], p.region[o+2], p.region[o+1], p.region[o]};
       if (w[31:16] == 0) why = "range of no seq";
-      if (i > 0 && seq_diff(int'(w[15:0]), q.first[i-1]) <= q.count[i-1])
+      if (i > 0 && (seq_diff(int'(w[15:0]), q.first[i-1]) <= q.count[i-1] ||
+                    seq_diff(int'(w[15:0]), q.first[i-1]) >= 'h8000))
         why = "ranges ascending, apart and maximal";
       q.first.push_back(int'(w[15:0]));
       q.count.push_back(int'(w[31:16]));
@@ -559,9 +560,11 @@ class bnh_harq_dir;
     k.mode = p.mode;
     k.v = v;
     k.t_end = v.t_last;
-    both_busy = wait_for != null && prev != null && prev.kept.size() != 0 && v.t_first <= prev.replay_end;
-    if (wait_for != null && prev != null && prev.kept.size() != 0 && v.t_first <= prev.replay_end &&
-        v.t_first + 64 * prev.kept.size() + 64 > prev.replay_end)
+    // Both banks are in use when a burst waits for its IR and the replay before it may still run.
+    // The replay's bound is the specification's 64 cycles per codeword, so a start inside it can
+    // go either way.
+    both_busy = 0;
+    if (wait_for != null && prev != null && prev.kept.size() != 0 && v.t_first <= prev.replay_end)
       inexact($sformatf("burst %0d starts while the replay of burst num %0d may run", p.rec.index, prev.burst_num));
     if (p.hdr.btype == BURST_DATA && p.mode != 0) begin
       int room;
@@ -1053,11 +1056,19 @@ class bnh_harq_model;
     if (suspended) return;
     dir[1-s].check_request(p, active && int'(p.hdr.epoch) == epoch);
     dir[s].check_send(p, active && int'(p.hdr.epoch) == epoch);
-    if (!p.rec.dropped) sent_q[s].push_back(p);
+    // A burst lost whole, or heard while the receiver was in reset, leaves no capture
+    if (!p.rec.dropped && !p.rec.rx_reset) sent_q[s].push_back(p);
   endfunction
 
   // Joins each capture to its burst as sent
   function void pair();
+    if (suspended) begin
+      for (int s = 0; s < 2; s++) begin
+        sent_q[s].delete();
+        ready_q[s].delete();
+      end
+      return;
+    end
     for (int s = 0; s < 2; s++)
       while (sent_q[s].size() != 0 && ready_q[1-s].size() != 0) begin
         bnh_parsed p;

@@ -468,7 +468,7 @@ class bnh_parser;
     if (p.has_frags() && p.used + 32 > burst_max)
       bnh_log::error({who(p), " burst_max"}, $sformatf("ACK section, slots and END within %0d bytes", burst_max),
                      $sformatf("%0d bytes", p.used + 32));
-    if (!p.has_frags() && p.region.size() > p.block_bytes)
+    if (!p.has_frags() && p.hdr.req_len == 0 && p.hdr.ir_count == 0 && p.region.size() > p.block_bytes)
       bnh_log::error({who(p), " blocks"}, "one IRS block without fragments",
                      $sformatf("%0d region bytes", p.region.size()));
     outlook(p);

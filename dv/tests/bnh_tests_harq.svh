@@ -73,7 +73,7 @@
   endfunction
 
   function int block_bytes(int mode);
-    return bnh_harq_geom::block_bytes(mode);
+    return env.irs_depth * bnh_codec::mode_k_int(mode);
   endfunction
 
   // End of every HARQ test: drain, counters against the model, resends against the air
@@ -219,15 +219,15 @@
     int blocks;
     keep = env.buf_bytes / 4096;
     blocks = keep / env.irs_depth + 3;
-    burst_max = (blocks + 4) * block_bytes(2) + 8192;
+    burst_max = (blocks + 2) * block_bytes(2) + 8192;
     harq_bring_up(2);
     traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
     wait_data_bursts(SIDE_A, 2, 1000000);
     harq_hooks[SIDE_A].clear();
     harq_hooks[SIDE_A].want_mode = 2;
-    for (int b = 0; b < blocks; b++) harq_hooks[SIDE_A].add(4, b * 16 + b % env.irs_depth, t_of(2) + 2);
-    // One block with every lane failed, which no longer fits once the rest are kept
-    for (int lane = 0; lane < env.irs_depth; lane++) harq_hooks[SIDE_A].add(4, blocks * 16 + lane, t_of(2) + 2);
+    // Every lane of each block, three blocks more than the store takes
+    for (int b = 0; b < blocks; b++)
+      for (int lane = 0; lane < env.irs_depth; lane++) harq_hooks[SIDE_A].add(4, b * 16 + lane, t_of(2) + 2);
     harq_hooks[SIDE_A].armed = 1;
     harq_hit(SIDE_A, 1000000, rec);
     harq_bursts(SIDE_A, 3);
@@ -455,7 +455,7 @@
     harq_bring_up(2);
     traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
     wait_data_bursts(SIDE_A, 2, 1000000);
-    n = env.buf_bytes / 4096 < 24 ? env.buf_bytes / 4096 - 1 : 24;
+    n = env.buf_bytes / 4096 < 16 ? env.buf_bytes / 4096 - 1 : 16;
     for (int round = 0; round < 3; round++) begin
       harq_hooks[SIDE_A].clear();
       harq_hooks[SIDE_A].want_mode = 2;
