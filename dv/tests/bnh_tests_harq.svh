@@ -249,7 +249,9 @@
     harq_hooks[SIDE_A].clear();
     harq_hooks[SIDE_A].want_mode = 2;
     // One lane of each of the first HARQ_KEEP blocks
-    for (int b = 0; b < keep && b < 1024; b++) harq_hooks[SIDE_A].add(4, b * 16 + b % env.irs_depth, t_of(2) + 1);
+    // Blocks that end within the first 1 MiB, whose values the sender surely keeps
+    for (int b = 0; b < keep && (b + 1) * block_bytes(2) <= 1048576; b++)
+      harq_hooks[SIDE_A].add(4, b * 16 + b % env.irs_depth, t_of(2) + 1);
     harq_hooks[SIDE_A].armed = 1;
     harq_hit(SIDE_A, 2000000, rec);
     harq_bursts(SIDE_A, 3);
@@ -263,16 +265,21 @@
     burst_max = 64 * 1024;
     lifetime_us = 8;
     harq_bring_up(2);
+    // Frames old enough to have expired may be lost, and no others. Unsent fragments that expire
+    // leave gaps in the class stream, which is therefore not compared.
+    env.arq[SIDE_A].stream_check = 0;
+    life_note(lifetime_us);
+    fork
+      expiry_guard();
+    join_none
     traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
-    barrier(SIDE_A);
     for (int attempt = 0; attempt < 6 && env.harq.dir[0].cov_skipped == 0 && !env.stop_requested; attempt++) begin
       lifetime_us = 8 + 4 * attempt;
-      for (int s = 0; s < 2; s++) env.apb[s].write(REG_LIFETIME_US, 32'(lifetime_us));
+      set_lifetime_both(lifetime_us);
       for (int round = 0; round < 6 && env.harq.dir[0].cov_skipped == 0 && !env.stop_requested; round++) begin
         harq_arm_slots(SIDE_A, t_of(2) + 2, block_bytes(2), 2, 3);
         harq_hit(SIDE_A, 400000, rec);
         harq_bursts(SIDE_A, 2);
-        barrier(SIDE_A);
       end
       if (env.harq.dir[0].cov_skipped == 0)
         bnh_log::info($sformatf("no held seq skipped at a lifetime of %0d us", lifetime_us));
