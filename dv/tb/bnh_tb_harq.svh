@@ -452,6 +452,7 @@ class bnh_harq_dir;
   int held_max;
   int store_limit;  // region bytes whose values the sender keeps
   int burst_max = 'h100000;
+  bnh_arq_dir arq;  // ARQ model of the same direction
   bit exact = 1;  // cleared for the rest of the epoch at anything the model cannot follow
   string why_inexact;
 
@@ -463,6 +464,7 @@ class bnh_harq_dir;
   bit req_due;  // the receiver's next burst carries the request built now
   bnh_harq_request req_pred;  // null: empty
   bit may_list[int];  // seqs whose verdict may land before the request is built
+  bit recovered_late[int];  // of those, the ones recovered
 
   // Sender
   bnh_parsed sent_by_num[int];
@@ -489,6 +491,7 @@ class bnh_harq_dir;
   longint cov_ir_checked;
   longint cov_not_kept;
   longint cov_copies;  // copies of a held seq heard while it waits
+  longint cov_recovered_unlisted;  // recovered seqs neither acknowledged nor listed
   longint cov_mode_changes;  // IR bursts in another mode than the burst they serve
 
   function new(int d, int buf_bytes);
@@ -621,7 +624,9 @@ class bnh_harq_dir;
           continue;
         end
         if (held_by_seq.exists(seq) && held_by_seq[seq].state == 0) begin
+          // Dropped as a duplicate, so a clean copy is not acknowledged on its own account
           cov_copies++;
+          if (arq != null) arq.sure.delete(seq);
           continue;
         end
         if (resolved.exists(seq)) continue;
@@ -716,6 +721,7 @@ class bnh_harq_dir;
     // End of the wait: replay and verdicts
     if (wait_for != null && p.mode != wait_for.mode && p.ir.size() != 0) cov_mode_changes++;
     may_list.delete();
+    recovered_late.delete();
     if (wait_for != null) end_wait(wait_for, v.t_last);
     wait_for = k.kept.size() != 0 ? k : null;
 
@@ -785,6 +791,7 @@ class bnh_harq_dir;
         cov_recovered++;
         recovered_seqs++;
         resolved[h.seq] = 1;
+        recovered_late[h.seq] = 1;
       end else begin
         h.state = 2;
         count(CNT_HELD_RELEASED);
@@ -811,6 +818,16 @@ class bnh_harq_dir;
     req_due = 0;
     if (!exact) return;
     cov_requests_checked++;
+
+    // A recovered seq is shown resolved by the ACK section or still listed beside it, or the
+    // sender would send it again, and only fragments whose replay fails are sent again
+    foreach (recovered_late[s])
+      if (p.ack_ok && !p.is_resolved(s) && !(p.req != null && p.req.ok && p.req.lists(s))) begin
+        cov_recovered_unlisted++;
+        bnh_log::error({tag, " recovered seq"}, $sformatf("seq %0d resolved in the ACK section or listed", s),
+                       $sformatf("unresolved in ACK base %0d end %0d and %s", p.ack_base, p.ack_end,
+                                 p.req == null ? "no request" : "not listed"));
+      end
     if (req_pred == null) begin
       if (p.hdr.req_len != 0)
         bnh_log::error({tag, " empty"}, "req_len 0, nothing held", $sformatf("%0d: %s", p.hdr.req_len,

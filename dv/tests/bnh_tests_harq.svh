@@ -6,6 +6,8 @@
   task harq_bring_up(int fec_mode, bit offer_a = 1, bit offer_b = 1);
     env.harq = new(env.bb[0], env.bb[1], env.buf_bytes, env.irs_depth);
     env.harq.set_burst_max(burst_max);
+    env.harq.dir[0].arq = env.arq[0];
+    env.harq.dir[1].arq = env.arq[1];
     for (int s = 0; s < 2; s++) begin
       harq_hooks[s] = new(env.irs_depth);
       env.ch.hook[s] = harq_hooks[s];
