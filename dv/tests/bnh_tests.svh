@@ -1124,6 +1124,7 @@ class bnh_tests;
 `include "bnh_tests_sched.svh"
 `include "bnh_tests_rxend.svh"
 `include "bnh_tests_harq_perf.svh"
+`include "bnh_tests_harq.svh"
 
   task run();
     bit found;
@@ -1144,6 +1145,7 @@ class bnh_tests;
     if (!found) run_sched(found);
     if (!found) run_rxend(found);
     if (!found) run_harq_perf(found);
+    if (!found) run_harq(found);
     if (!found)
     case (name)
       "regs": t_regs();
