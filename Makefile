@@ -158,30 +158,15 @@ $(eval $(call unit_bench,harq-rx-req,dv/harq/run_rx_req.sh,$(UNIT_BENCH_SIZES)))
 $(eval $(call unit_bench,rxchk-harq,dv/harq/run_rxchk.sh,$(UNIT_BENCH_SIZES)))
 $(eval $(call unit_bench,txbuf-harq,dv/harq/run_txbuf.sh,$(UNIT_BENCH_SIZES)))
 
-# Testbench of the burst unit's HARQ sections and exchange, with the header front end's field rules,
-# at the smallest and the largest buffer, in the simulator or SIM=verilator
-burst-harq:
-	@set -e; for b in 65536 2097152; do \
-	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_burst.sh; \
-	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_burst.sh; fi; \
-	done
-
-# Testbench of the reorder store's held slots, late verdicts and patches at the smallest and the
-# largest buffer, in the simulator or SIM=verilator
-reorder-harq:
-	@set -e; for b in 65536 2097152; do \
-	  if [ "$(SIM)" = verilator ]; then SIM=verilator BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_reorder.sh; \
-	  else SIM=tools SIM_CMD=tools/simulate BUF_BYTES=$$b SEED=$(SEED) dv/harq/run_reorder.sh; fi; \
-	done
+$(eval $(call unit_bench,burst-harq,dv/harq/run_burst.sh,$(UNIT_BENCH_SIZES)))
+$(eval $(call unit_bench,reorder-harq,dv/harq/run_reorder.sh,$(UNIT_BENCH_SIZES)))
 
 # Adaptation table: goodput of each fixed mode and of adaptation at four BERs, side by side
 adapt:
 	@dv/scripts/adapt.sh
 
 # Elaboration rules: no latch, loop, undriven or multiply driven net, on the top, the HARQ sender,
-# the replay decoder and the HARQ receiver
-# Elaboration rules: no latch, loop, undriven or multiply driven net, on the top, on the HARQ
-# sender, the replay decoder and the request section
+# the replay decoder, the HARQ receiver and its request section
 elab:
 	@mkdir -p $(BUILD); set -e; $(foreach p,$(CHECK_SETS),echo "elab: $(p)"; $(call elab_rules,$(p));)
 	@set -e; $(foreach p,$(CHECK_SETS),echo "elab: harq_tx at $(p)"; \

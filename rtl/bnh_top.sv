@@ -74,6 +74,7 @@ module bnh_top
   cnt_inc_t                       ror_csr_cnt;
   cnt_inc_t                       ack_csr_cnt;
   cnt_inc_t                       hqr_csr_cnt;
+  logic                           bst_all_harq;  // HARQ active on the link
   logic        [   TIME_US_W-1:0] csr_all_now_us;
   logic                           ack_csr_lat_valid;
   logic        [            15:0] ack_csr_lat;
@@ -108,7 +109,6 @@ module bnh_top
   logic bst_all_linkdown;  // pulse, sent state dropped
   logic bst_all_linked;
   logic [EPOCH_W-1:0] bst_all_epoch;
-  logic bst_all_harq;  // HARQ active on the link
 
   // INGRESS TO TRANSMIT STORE
   logic buf_ing_free_valid;
@@ -832,6 +832,7 @@ module bnh_top
       .rxc_hqr_ir_entry     (rxc_hqr_ir_entry),
       .rxc_hqr_ir_end       (rxc_hqr_ir_end),
       .rxc_hqr_ack_done     (rxc_ack_done),
+      .rxc_hqr_ack_hdr_ok   (rxc_hqr_ir_end),
       .rxc_hqr_ack_base     (rxc_ack_base),
       .rxc_hqr_ack_end      (rxc_ack_end),
       .hqr_rxc_held_rd_en   (hqr_rxc_held_rd_en),
