@@ -123,73 +123,82 @@ module tb_burst_harq;
   endfunction
 
   // DUT: BURST UNIT
-  cfg_t                                              cfg;
-  link_state_e                                       bst_csr_link_state;
-  logic        [         EPOCH_W-1:0]                bst_csr_epoch;
-  fec_mode_e                                         bst_csr_tx_mode;
-  logic                                              bst_csr_mode_change;
-  logic                                              bst_all_linkup;
-  logic                                              bst_all_linkdown;
-  logic                                              bst_all_linked;
-  logic        [         EPOCH_W-1:0]                bst_all_epoch;
-  logic                                              bst_all_harq;
-  logic                                              bst_hrx_harq;
-  logic        [ NUM_CLASSES_MAX-1:0]                bst_ing_class_ok;
-  logic                                              bst_ing_new_take;
-  logic                                              bst_ing_flush;
-  logic        [    FRAG_UNITS_W-1:0]                bst_ing_frag_units_m1;
-  logic                                              bst_buf_bind_valid;
-  bind_t                                             bst_buf_bind;
-  logic                                              bst_buf_rtx_take;
-  logic                                              bst_buf_burst_start;
-  logic                                              bst_buf_fetch_valid;
-  fetch_t                                            bst_buf_fetch;
-  logic                                              bst_buf_data_ready;
-  logic        [           SEQ_W-1:0]                bst_buf_next_seq;
-  logic                                              buf_bst_scan_start;
-  logic                                              ack_bst_sec_valid;
-  logic        [                15:0]                ack_bst_sec_len;
-  logic                                              bst_ack_sec_rd_en;
-  logic        [                 4:0]                bst_ack_sec_rd_addr;
-  beat_t                                             ack_bst_sec_rd_data;
-  logic                                              bst_ack_sec_taken;
-  logic                                              ack_bst_peer_done;
-  logic                                              ack_bst_peer_ok;
-  burst_type_e                                       ack_bst_peer_type;
-  logic        [         EPOCH_W-1:0]                ack_bst_peer_epoch;
-  logic        [ NUM_CLASSES_MAX-1:0][ CREDIT_W-1:0] ack_bst_peer_freed;
-  logic        [ NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ack_bst_peer_caps;
-  logic                                              hqr_bst_req_valid;
-  logic        [                15:0]                hqr_bst_req_len;
-  logic                                              bst_hqr_req_rd_en;
-  logic        [                 6:0]                bst_hqr_req_rd_addr;
-  beat_t                                             hqr_bst_req_rd_data;
-  logic                                              bst_hqr_req_taken;
-  logic                                              bst_hqt_burst_sent;
-  logic        [     BURST_NUM_W-1:0]                bst_hqt_sent_num;
-  logic        [         EPOCH_W-1:0]                bst_hqt_sent_epoch;
-  logic                                              hqt_bst_ir_count_valid;
-  logic        [        IR_CNT_W-1:0]                hqt_bst_ir_count;
-  logic                                              bst_hqt_ir_take;
-  logic        [        IR_CNT_W-1:0]                bst_hqt_ir_take_count;
-  logic                                              hqt_bst_ir_valid;
-  beat_t                                             hqt_bst_ir_data;
-  logic                                              hqt_bst_ir_last;
-  logic                                              bst_hqt_ir_ready;
-  logic                                              hrx_bst_hdr_valid;
-  logic                                              hrx_bst_hdr_ok;
-  burst_hdr_t                                        hrx_bst_hdr;
-  logic                                              hrx_bst_rx_active;
-  logic                                              hrx_bst_rx_end;
-  logic                                              bst_enc_valid;
-  logic                                              enc_bst_ready;
-  beat_t                                             bst_enc_data;
-  logic                                              bst_enc_first;
-  logic                                              bst_enc_last;
-  logic        [$clog2(BEAT_BYTES):0]                bst_enc_last_bytes;
-  fec_mode_e                                         bst_enc_mode;
-  logic                                              enc_bst_tx_end;
-  cnt_inc_t                                          bst_csr_cnt;
+  cfg_t                                                cfg;
+  link_state_e                                         bst_csr_link_state;
+  logic        [         EPOCH_W-1:0]                  bst_csr_epoch;
+  fec_mode_e                                           bst_csr_tx_mode;
+  logic                                                bst_csr_mode_change;
+  logic                                                bst_all_linkup;
+  logic                                                bst_all_linkdown;
+  logic                                                bst_all_linked;
+  logic        [         EPOCH_W-1:0]                  bst_all_epoch;
+  logic                                                bst_all_harq;
+  logic                                                bst_hrx_harq;
+  logic        [ NUM_CLASSES_MAX-1:0]                  bst_ing_class_ok;
+  logic                                                bst_ing_new_take;
+  logic                                                bst_ing_flush;
+  logic        [    FRAG_UNITS_W-1:0]                  bst_ing_frag_units_m1;
+  logic                                                bst_buf_bind_valid;
+  bind_t                                               bst_buf_bind;
+  logic                                                bst_buf_rtx_take;
+  logic                                                bst_buf_burst_start;
+  logic                                                bst_buf_fetch_valid;
+  fetch_t                                              bst_buf_fetch;
+  logic                                                bst_buf_data_ready;
+  logic        [           SEQ_W-1:0]                  bst_buf_next_seq;
+  logic                                                buf_bst_scan_start;
+  logic                                                ack_bst_sec_valid;
+  logic        [                15:0]                  ack_bst_sec_len;
+  logic                                                bst_ack_sec_rd_en;
+  logic        [                 4:0]                  bst_ack_sec_rd_addr;
+  beat_t                                               ack_bst_sec_rd_data;
+  logic                                                bst_ack_sec_taken;
+  logic                                                ack_bst_peer_done;
+  logic                                                ack_bst_peer_ok;
+  burst_type_e                                         ack_bst_peer_type;
+  logic        [         EPOCH_W-1:0]                  ack_bst_peer_epoch;
+  logic        [ NUM_CLASSES_MAX-1:0][   CREDIT_W-1:0] ack_bst_peer_freed;
+  logic        [ NUM_CLASSES_MAX-1:0][  BLK_CNT_W-1:0] ack_bst_peer_caps;
+  logic                                                hqr_bst_req_valid;
+  logic        [                15:0]                  hqr_bst_req_len;
+  logic                                                bst_hqr_req_rd_en;
+  logic        [                 6:0]                  bst_hqr_req_rd_addr;
+  beat_t                                               hqr_bst_req_rd_data;
+  logic                                                bst_hqr_req_taken;
+  logic                                                bst_hqt_burst_sent;
+  logic        [     BURST_NUM_W-1:0]                  bst_hqt_sent_num;
+  logic        [         EPOCH_W-1:0]                  bst_hqt_sent_epoch;
+  logic                                                hqt_bst_ir_count_valid;
+  logic        [        IR_CNT_W-1:0]                  hqt_bst_ir_count;
+  logic                                                bst_hqt_ir_take;
+  logic        [        IR_CNT_W-1:0]                  bst_hqt_ir_take_count;
+  logic                                                hqt_bst_ir_valid;
+  beat_t                                               hqt_bst_ir_data;
+  logic                                                hqt_bst_ir_last;
+  logic                                                bst_hqt_ir_ready;
+  logic                                                hrx_bst_hdr_valid;
+  logic                                                hrx_bst_hdr_ok;
+  burst_hdr_t                                          hrx_bst_hdr;
+  logic                                                hrx_bst_rx_active;
+  logic                                                hrx_bst_rx_end;
+  logic                                                bst_enc_valid;
+  logic                                                enc_bst_ready;
+  beat_t                                               bst_enc_data;
+  logic                                                bst_enc_first;
+  logic                                                bst_enc_last;
+  logic        [$clog2(BEAT_BYTES):0]                  bst_enc_last_bytes;
+  fec_mode_e                                           bst_enc_mode;
+  logic                                                enc_bst_tx_end;
+  cnt_inc_t                                            bst_csr_cnt;
+
+  // One fragment offered by the ingress and its payload from the store
+  logic        [ NUM_CLASSES_MAX-1:0]                  ing_head_valid;
+  logic        [ NUM_CLASSES_MAX-1:0][FRAG_BLKS_W-1:0] ing_head_nblk;
+  logic                                                ing_new_valid;
+  new_frag_t                                           ing_new;
+  logic                                                pay_valid;
+  beat_t                                               pay_data;
+  logic                                                pay_last;
 
   bnh_burst #(
       .BUF_BYTES  (BUF_BYTES),
@@ -208,11 +217,11 @@ module tb_burst_harq;
       .bst_all_epoch         (bst_all_epoch),
       .bst_all_harq          (bst_all_harq),
       .bst_hrx_harq          (bst_hrx_harq),
-      .ing_bst_head_valid    ('0),
-      .ing_bst_head_nblk     ('0),
+      .ing_bst_head_valid    (ing_head_valid),
+      .ing_bst_head_nblk     (ing_head_nblk),
       .bst_ing_class_ok      (bst_ing_class_ok),
-      .ing_bst_new_valid     (1'b0),
-      .ing_bst_new           ('0),
+      .ing_bst_new_valid     (ing_new_valid),
+      .ing_bst_new           (ing_new),
       .bst_ing_new_take      (bst_ing_new_take),
       .bst_ing_flush         (bst_ing_flush),
       .bst_ing_frag_units_m1 (bst_ing_frag_units_m1),
@@ -227,9 +236,9 @@ module tb_burst_harq;
       .bst_buf_fetch_valid   (bst_buf_fetch_valid),
       .bst_buf_fetch         (bst_buf_fetch),
       .buf_bst_fetch_ready   (1'b1),
-      .buf_bst_data_valid    (1'b0),
-      .buf_bst_data          ('0),
-      .buf_bst_data_last     (1'b0),
+      .buf_bst_data_valid    (pay_valid),
+      .buf_bst_data          (pay_data),
+      .buf_bst_data_last     (pay_last),
       .bst_buf_data_ready    (bst_buf_data_ready),
       .buf_bst_oldest_seq    ('0),
       .buf_bst_drain         (1'b0),
@@ -293,6 +302,72 @@ module tb_burst_harq;
       hqr_bst_req_rd_data[8*b+:8] <= (k < hqr_bst_req_len) ? req_byte(k) : FILL_BYTE;
     end
   end
+
+  // FRAGMENT SOURCE
+  // The ingress pick is held until taken, and the store returns the payload
+  // beats of each fetch
+  function automatic logic [7:0] pay_byte(int unsigned k);
+    return 8'(k * 11 + 17 + salt * 5);
+  endfunction
+
+  function automatic logic [31:0] ref_crc32(int unsigned len);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int unsigned k = 0; k < len; k++) begin
+      crc ^= 32'(pay_byte(k));
+      for (int b = 0; b < 8; b++) begin
+        crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  int unsigned pay_left;
+  int unsigned pay_index;
+  int unsigned pay_len;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_new_valid  <= 1'b0;
+      ing_head_valid <= '0;
+      pay_left       <= 0;
+      pay_index      <= 0;
+    end else begin
+      if (bst_ing_new_take) begin
+        ing_new_valid  <= 1'b0;
+        ing_head_valid <= '0;
+      end
+      if (pay_valid && bst_buf_data_ready) begin
+        pay_left  <= pay_left - 1;
+        pay_index <= pay_index + 1;
+      end
+      if (bst_buf_fetch_valid) begin
+        pay_len   <= bst_buf_fetch.len_m1 + 1;
+        pay_left  <= (bst_buf_fetch.len_m1 + 64) / 64;
+        pay_index <= 0;
+      end
+    end
+  end
+
+  always_comb begin
+    pay_valid = (pay_left != 0);
+    pay_last  = (pay_left == 1);
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      pay_data[8*b+:8] = (64 * pay_index + b < pay_len) ? pay_byte(64 * pay_index + b) : FILL_BYTE;
+    end
+  end
+
+  task automatic offer_fragment(int unsigned len);
+    new_frag_t frag;
+    frag        = '0;
+    frag.handle = BLK_W'(7);
+    frag.len_m1 = LEN_W'(len - 1);
+    frag.nblk   = FRAG_BLKS_W'((len + 255) / 256);
+    ing_new        <= frag;
+    ing_new_valid  <= 1'b1;
+    ing_head_valid <= 4'b0001;
+    ing_head_nblk  <= '{default: frag.nblk};
+  endtask
 
   // IR SOURCE
   // The entries of a take, one a beat, with random gaps
@@ -503,7 +578,8 @@ module tb_burst_harq;
     logic                           end_ok;
     int unsigned                    bad;
     hdr = burst_hdr_t'(got_fields);
-    if (got_region.size() < ack_len + req_len + IR_ENTRY_BYTES * ir_expect + CODE_BLOCK_BYTES) begin
+    if (got_region.size() < ack_len + req_len + IR_ENTRY_BYTES * ir_expect + CODE_BLOCK_BYTES +
+        ((frag_len_now != 0) ? SLOT_MIN_BYTES : 0)) begin
       check(1'b0, $sformatf("%s: region of %0d bytes", what, got_region.size()));
       return;
     end
@@ -541,6 +617,39 @@ module tb_burst_harq;
       end
     end
     check(bad == 0, $sformatf("%s: %0d IR entry bytes wrong", what, bad));
+    if (frag_len_now != 0) begin
+      logic        [ HDR_FIELD_W-1:0] frag_fields;
+      logic        [CODE_BLOCK_W-1:0] frag_block;
+      frag_hdr_t                      frag_expect;
+      logic        [            31:0] crc;
+      int unsigned                    padded;
+      int unsigned                    slot;
+      for (int b = 0; b < CODE_BLOCK_BYTES; b++) begin
+        frag_block[8*b+:8] = got_region[pos+b];
+      end
+      frag_expect           = '0;
+      frag_expect.ftype     = FRAG_DATA;
+      frag_expect.seq       = SEQ_W'(exp_seq);
+      frag_expect.class_seq = SEQ_W'(exp_seq);
+      frag_expect.len_m1    = LEN_W'(frag_len_now - 1);
+      check(block_fields(frag_block, frag_fields) && (frag_fields == HDR_FIELD_W'(frag_expect)),
+            $sformatf("%s: fragment header at byte %0d", what, pos));
+      exp_seq++;
+      padded = (frag_len_now + 3) / 4 * 4;
+      slot   = CODE_BLOCK_BYTES + padded + CRC32_BYTES;
+      slot   = (slot < SLOT_MIN_BYTES) ? SLOT_MIN_BYTES : slot;
+      crc    = ref_crc32(frag_len_now);
+      bad    = 0;
+      for (int unsigned k = 0; k < slot - CODE_BLOCK_BYTES; k++) begin
+        logic [7:0] want;
+        if (k < frag_len_now) want = pay_byte(k);
+        else if ((k >= padded) && (k < padded + CRC32_BYTES)) want = crc[8*(k-padded)+:8];
+        else want = 8'h00;
+        if (got_region[pos+CODE_BLOCK_BYTES+k] != want) bad++;
+      end
+      check(bad == 0, $sformatf("%s: %0d fragment slot bytes wrong", what, bad));
+      pos += slot;
+    end
     end_pos = pos;
     for (int b = 0; b < CODE_BLOCK_BYTES; b++) begin
       end_block[8*b+:8] = got_region[end_pos+b];
@@ -616,15 +725,21 @@ module tb_burst_harq;
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(5);
-    cfg.link_en = 1'b1;
+    exp_seq      = 0;
+    frag_len_now = 0;
+    cfg.link_en  = 1'b1;
   endtask
 
   // One exchange: the peer's DATA burst, our sections, and our DATA answer.
   // Right after link-up as initiator the answer to SETUP_ACK is still due.
   logic answer_due;
 
+  int unsigned frag_len_now;  // fragment expected in the burst, 0 for none
+  int unsigned exp_seq;
+
   task automatic exchange(string what, int unsigned ack_len, int unsigned req_len,
-                          int unsigned offered, logic count_valid, int unsigned burst_max);
+                          int unsigned offered, logic count_valid, int unsigned burst_max,
+                          int unsigned frag_len = 0);
     int unsigned room;
     int unsigned fit;
     int unsigned expect_n;
@@ -635,8 +750,12 @@ module tb_burst_harq;
     end
     answer_due = 1'b0;
     clear_events();
+    if (frag_len != 0) begin
+      offer_fragment(frag_len);
+    end
     rebuild_sections(ack_len, req_len, offered, count_valid);
     wait_burst(what);
+    frag_len_now = frag_len;
     room = (burst_max > ack_len + req_len + 32) ? burst_max - ack_len - req_len - 32 : 0;
     fit = room / IR_ENTRY_BYTES;
     expect_n = !bst_all_harq || !count_valid ? 0 : (offered < fit ? offered : fit);
@@ -646,6 +765,7 @@ module tb_burst_harq;
     check(take_count == expect_n, $sformatf(
           "%s: take count %0d, expected %0d", what, take_count, expect_n));
     hqt_bst_ir_count <= '0;
+    frag_len_now = 0;
   endtask
 
   // Link-up as initiator: our SETUP and the peer's SETUP_ACK
@@ -686,7 +806,10 @@ module tb_burst_harq;
   task automatic traffic(string what);
     exchange({what, " aligned"}, 64, 64, 2, 1'b1, 32'h0010_0000);
     exchange({what, " odd"}, 44, 28, 3, 1'b1, 32'h0010_0000);
+    exchange({what, " odd with fragment"}, 44, 28, 3, 1'b1, 32'h0010_0000, 1 + rnd(1024));
     exchange({what, " odd long"}, 108, 148, 5, 1'b1, 32'h0010_0000);
+    exchange({what, " odd long with fragment"}, 108, 148, 5, 1'b1, 32'h0010_0000, 1 + rnd(1024));
+    exchange({what, " short fragment"}, 76, 52, 1, 1'b1, 32'h0010_0000, 1 + rnd(40));
     exchange({what, " no request"}, 52, 0, 4, 1'b1, 32'h0010_0000);
     exchange({what, " count not final"}, 44, 20, 6, 1'b0, 32'h0010_0000);
     exchange({what, " none offered"}, 60, 36, 0, 1'b1, 32'h0010_0000);
@@ -937,7 +1060,7 @@ module tb_burst_harq;
     // Initiator, peer declining
     reset_dut(1'b0, 1'b1);
     link_initiator("initiator declined", 1'b0);
-    exchange("initiator declined DATA", 44, 28, 3, 1'b1, 32'h0010_0000);
+    exchange("initiator declined DATA", 44, 28, 3, 1'b1, 32'h0010_0000, 300);
 
     // Initiator not offering
     reset_dut(1'b0, 1'b0);
