@@ -567,6 +567,9 @@ module tb_burst_harq;
   endtask
 
   // BURST CHECK
+  int unsigned frag_len_now;  // fragment expected in the burst, 0 for none
+  int unsigned exp_seq;
+
   // Header fields and region layout against what the sections hold
   task automatic check_burst(string what, burst_type_e btype, logic harq_bit, int unsigned ack_len,
                              int unsigned req_len, int unsigned ir_expect);
@@ -733,9 +736,6 @@ module tb_burst_harq;
   // One exchange: the peer's DATA burst, our sections, and our DATA answer.
   // Right after link-up as initiator the answer to SETUP_ACK is still due.
   logic answer_due;
-
-  int unsigned frag_len_now;  // fragment expected in the burst, 0 for none
-  int unsigned exp_seq;
 
   task automatic exchange(string what, int unsigned ack_len, int unsigned req_len,
                           int unsigned offered, logic count_valid, int unsigned burst_max,
