@@ -494,8 +494,8 @@ result, the later header's bit is used.
 
 With HARQ active a DATA or ACK_REQ burst carries the request section of ``hqr_bst_req_*`` after its
 ACK section, and a DATA burst carries the IR entries after that. The specification does not say
-whether an ACK_REQ carries IR entries, and we send none: an ACK_REQ follows our own timeout and not a
-request. SETUP and SETUP_ACK carry neither section. The exchange waits for ``hqr_bst_req_valid``
+whether an ACK_REQ carries IR entries. We send none, because an ACK_REQ follows our own timeout and
+answers no request. SETUP and SETUP_ACK carry neither section. The exchange waits for ``hqr_bst_req_valid``
 together with ``ack_bst_sec_valid``. The request port is valid with length zero while HARQ is
 inactive, so the wait costs no cycle there.
 
@@ -509,8 +509,8 @@ by ``bst_hqt_burst_sent`` as usual.
 
 The request section is never cut. When the ACK and request sections with END do not fit in
 ``BURST_MAX``, the burst carries no entry and no fragment, and it exceeds ``BURST_MAX`` by the
-difference. A request section reaches 6,156 bytes at most (512 block entries and 1,024 ranges at
-2 MiB) and an ACK section 1,152, against a smallest ``BURST_MAX`` of 5,232 bytes, so this happens only
+difference. A request section can reach 6,156 bytes (512 block entries and 1,024 ranges at 2 MiB)
+and an ACK section 1,152, against a smallest ``BURST_MAX`` of 5,232 bytes, so this can happen only
 with a setting near that minimum and a long request.
 
 The assembler treats the three sections as one run of words from word 0 of the region, and the first
@@ -525,7 +525,8 @@ stream always delivers every entry taken. A bound assertion checks this.
 
 ``bst_hqr_req_taken`` pulses when the last request beat has been merged, or with
 ``bst_ack_sec_taken`` when the request section is empty. ``bst_hqt_burst_sent`` is the start of the
-header encode, two cycles before the header beat, with the burst's number and epoch. Counter 41
+header encode, at least two cycles before the header beat, with the burst's number and epoch. It
+pulses for every burst, SETUP and SETUP_ACK included. Counter 41
 counts every IR entry taken from the stream.
 
 bnh_hdr
@@ -546,8 +547,8 @@ beat leaves the delay line, so the start comes one cycle ahead of ``hrx_dec_firs
 that carried ``bb_rx_last`` sends no region and gives no start.
 
 The region header queue is a ``bnh_fifo`` of 16 entries of 78 bits (every field below the ``harq``
-bit, so the request and IR counts reach the receive side). An entry is pushed as the region's first beat goes to the
-decoder and popped when its last beat comes out, so the queue holds one entry for each region
+bit, so the request and IR counts reach the receive side). An entry is pushed as the region's first
+beat goes to the decoder and popped when its last beat comes out, so the queue holds one entry for each region
 between those two points. We count them at the decoder's stages:
 
 - 2 regions whose last beat has not yet ended a block: one in the front end's output register and
