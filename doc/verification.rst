@@ -110,7 +110,8 @@ choice is free, the property holds for every item.
      - all inputs
    * - ``rxchk_bitmap`` (bmc)
      - ``bnh_rxchk_bitmap`` at its smallest window (256 seqs, 8 words,
-       16 pending verdicts); free header checks, SKIPs and verdicts, a
+       16 pending verdicts) with HARQ inactive (no hold, late verdict or
+       held-bitmap read); free header checks, SKIPs and verdicts, a
        builder that asks again for a refused word, one watched bit of the
        ring of two windows
      - A granted read returns the watched bit as the specification defines
