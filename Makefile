@@ -285,6 +285,7 @@ PNR_ack              := bnh_ack BUF_BYTES=65536 NUM_CLASSES=4
 PNR_la               := bnh_la
 PNR_harq_tx          := bnh_harq_tx BUF_BYTES=65536 IRS_DEPTH=8
 PNR_harq_replay      := bnh_harq_replay
+PNR_harq_rx          := bnh_harq_rx BUF_BYTES=65536 IRS_DEPTH=8
 PNR_CLOCKS_csr       := clk pclk
 # The platform's grid needs a die some 20 um wide, more than two flops fill
 PNR_ENV_rst_sync     := CORE_UTILIZATION= DIE_AREA="0 0 24 24" CORE_AREA="2 2 22 22"
@@ -292,7 +293,7 @@ PNR_ENV_rst_sync     := CORE_UTILIZATION= DIE_AREA="0 0 24 24" CORE_AREA="2 2 22
 # gets a longer budget
 pnr-dec: PNR_EQ_BUDGET = 3600
 PNR_UNITS := rst_sync la csr ingress txbuf burst irs_enc hdr_rx dec_syndrome dec_bm dec_root_count \
-             dec_chien_forney dec_pack dec rxchk reorder ack harq_tx harq_replay
+             dec_chien_forney dec_pack dec rxchk reorder ack harq_tx harq_replay harq_rx
 
 # Layouts run PNR_JOBS at a time; the table lists every unit, and a unit
 # without a row fails
