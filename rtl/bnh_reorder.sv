@@ -27,6 +27,7 @@ module bnh_reorder
     input  logic                                          rxc_ror_skip_valid,
     input  rx_skip_t                                      rxc_ror_skip,
     output logic     [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ror_rxc_free_blks,
+    output logic                                          ror_rxc_hold_ok,
 
     // Late verdicts on held slots
     input  logic          rxc_ror_late_valid,
@@ -344,6 +345,7 @@ module bnh_reorder
       .flush              (flush),
       .rx_hq_hold_valid   (rx_hq_hold_valid),
       .rx_hq_hold         (rx_hq_hold),
+      .hq_rx_hold_ok      (ror_rxc_hold_ok),
       .rx_hq_skip_valid   (rx_sl_wr_valid[1]),
       .rx_hq_skip_cls     (rx_sl_wr_cls[1]),
       .rx_hq_skip_seq     (rx_sl_wr_seq[1]),

@@ -15,8 +15,9 @@ module bnh_reorder_harq
     input logic flush,
 
     // Held fragments from the receive side
-    input logic              rx_hq_hold_valid,
-    input logic [HOLD_W-1:0] rx_hq_hold,
+    input  logic              rx_hq_hold_valid,
+    input  logic [HOLD_W-1:0] rx_hq_hold,
+    output logic              hq_rx_hold_ok,
 
     // SKIP slot writes from the receive side
     input logic               rx_hq_skip_valid,
@@ -275,10 +276,9 @@ module bnh_reorder_harq
   end
 
   // STAGE 0: INDEX TABLE
-  // The table is cleared once after reset, long before the first link-up
-  // can hold a fragment, and never at a flush: an entry is only believed
-  // when the record it names is valid and carries the same class and
-  // class_seq.
+  // The table is cleared once after reset, and never at a flush: an entry
+  // is only believed when the record it names is valid and carries the same
+  // class and class_seq.
   logic               idx_wr_en;
   logic [EADDR_W-1:0] idx_wr_addr;
   logic [   HIDX_W:0] idx_wr_data;
@@ -291,6 +291,9 @@ module bnh_reorder_harq
   );
   assign idx_wr_data = ini_busy ? '0 : {1'b1, rdy_idx};
   assign hq_chk_init = ini_busy;
+
+  // Holds wait for the clear, which at 2 MiB outlasts the first link-up
+  assign hq_rx_hold_ok = !ini_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -52,6 +52,7 @@ module bnh_rxchk
     output logic                                               rxc_ror_late_valid,
     output harq_verdict_t                                      rxc_ror_late,
     input  logic                                               ror_rxc_late_ready,
+    input  logic                                               ror_rxc_hold_ok,
 
     // To bnh_harq_rx
     input  logic                                 hqr_rxc_hold_room,
@@ -60,6 +61,7 @@ module bnh_rxchk
     output logic                                 rxc_hqr_ir_valid,
     output logic          [IR_ENTRY_BYTES*8-1:0] rxc_hqr_ir_entry,
     output logic                                 rxc_hqr_ir_end,
+    output logic                                 rxc_hqr_ack_hdr_ok,
     input  logic                                 hqr_rxc_held_rd_en,
     input  logic          [                 7:0] hqr_rxc_held_rd_addr,
     output logic                                 rxc_hqr_held_rd_gnt,
@@ -119,6 +121,7 @@ module bnh_rxchk
   logic      [BYTE_CNT_W-1:0] fh_off;
   logic      [     ABS_W-1:0] fh_stream;
   logic                       parse_busy;
+  logic                       ir_section_done;
 
   bnh_rxchk_parse #(
       .NUM_CLASSES(NUM_CLASSES),
@@ -144,6 +147,7 @@ module bnh_rxchk
       .fh_stream   (fh_stream),
       .ir_valid    (rxc_hqr_ir_valid),
       .ir_entry    (rxc_hqr_ir_entry),
+      .ir_done     (ir_section_done),
       .busy        (parse_busy)
   );
 
@@ -290,6 +294,10 @@ module bnh_rxchk
   // PAYLOAD PATH
   logic data_busy;
   logic frag_void;
+  logic hold_room;
+
+  // A fragment is held only while both the held queue and the reorder store can take it
+  assign hold_room = hqr_rxc_hold_room && ror_rxc_hold_ok;
 
   bnh_rxchk_data #(
       .ABS_W     (ABS_W),
@@ -324,7 +332,7 @@ module bnh_rxchk
       .verdict_valid(rxc_ror_verdict_valid),
       .verdict_ok   (rxc_ror_verdict_ok),
       .verdict_hold (rxc_ror_verdict_hold),
-      .hold_room    (hqr_rxc_hold_room),
+      .hold_room    (hold_room),
       .hold         (rxc_hqr_hold),
       .vop_valid    (vop_valid),
       .vop_ok       (vop_ok),
@@ -483,6 +491,80 @@ module bnh_rxchk
     end
   end
 
+  // END OF THE WAIT FOR IR
+  // One pulse for every burst with a decoded header, in burst order. A burst with a region ends
+  // the wait when its IR section has passed, which can be before its own end is queued, and
+  // then the pulse goes out at once and is set against that end later (ir_paid). A burst without
+  // a region ends it once every region before it has.
+  logic [END_DEPTH-1:0] irq_region;  // the burst sent a region
+  logic [   END_AW-1:0] irq_head;
+  logic [   END_AW-1:0] irq_tail;
+  logic [     END_AW:0] irq_count;
+  logic [          1:0] ir_owed;  // IR sections passed and not yet pulsed
+  logic [          1:0] ir_paid;  // pulsed ahead of their burst's end
+  logic                 irq_push;
+  logic                 irq_pop;
+  logic                 ir_pulse;
+  logic                 ir_owed_take;
+  logic                 ir_paid_take;
+  logic                 ir_prepay;
+
+  assign irq_push = hrx_rxc_rx_end &&
+                    (hrx_rxc_rx_region || (hrx_rxc_hdr_valid ? hrx_rxc_hdr_ok : open_ok));
+
+  always_comb begin
+    irq_pop      = 1'b0;
+    ir_pulse     = 1'b0;
+    ir_owed_take = 1'b0;
+    ir_paid_take = 1'b0;
+    ir_prepay    = 1'b0;
+    if (irq_count != '0) begin
+      if (!irq_region[irq_head]) begin
+        irq_pop  = 1'b1;
+        ir_pulse = 1'b1;
+      end else if (ir_paid != '0) begin
+        irq_pop      = 1'b1;
+        ir_paid_take = 1'b1;
+      end else if (ir_owed != '0) begin
+        irq_pop      = 1'b1;
+        ir_pulse     = 1'b1;
+        ir_owed_take = 1'b1;
+      end
+    end else if (ir_owed != '0) begin
+      ir_pulse     = 1'b1;
+      ir_owed_take = 1'b1;
+      ir_prepay    = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (irq_push) begin
+      irq_region[irq_tail] <= hrx_rxc_rx_region;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_head       <= '0;
+      irq_tail       <= '0;
+      irq_count      <= '0;
+      ir_owed        <= '0;
+      ir_paid        <= '0;
+      rxc_hqr_ir_end <= 1'b0;
+    end else begin
+      if (irq_push) begin
+        irq_tail <= irq_tail + END_AW'(1);
+      end
+      if (irq_pop) begin
+        irq_head <= irq_head + END_AW'(1);
+      end
+      irq_count      <= irq_count + (END_AW + 1)'(irq_push) - (END_AW + 1)'(irq_pop);
+      ir_owed        <= ir_owed + 2'(ir_section_done) - 2'(ir_owed_take);
+      ir_paid        <= ir_paid + 2'(ir_prepay) - 2'(ir_paid_take);
+      rxc_hqr_ir_end <= ir_pulse && bst_all_harq;
+    end
+  end
+
   // BURST STATISTICS
   logic frag_checked;
   logic frag_failed;
@@ -495,7 +577,7 @@ module bnh_rxchk
       burst_frags         <= '0;
       burst_failed        <= '0;
       rxc_ack_done        <= 1'b0;
-      rxc_hqr_ir_end      <= 1'b0;
+      rxc_hqr_ack_hdr_ok  <= 1'b0;
       rxc_la_valid        <= 1'b0;
       rxc_la_hdr_ok       <= 1'b0;
       rxc_la_mode         <= MODE_RS223;
@@ -503,9 +585,9 @@ module bnh_rxchk
       rxc_la_frags        <= '0;
       rxc_la_frags_failed <= '0;
     end else begin
-      rxc_ack_done   <= done_fire;
-      rxc_hqr_ir_end <= done_fire && end_decoded[end_head] && bst_all_harq;
-      rxc_la_valid   <= done_fire;
+      rxc_ack_done <= done_fire;
+      rxc_hqr_ack_hdr_ok <= done_fire && end_decoded[end_head] && bst_all_harq;
+      rxc_la_valid <= done_fire;
       if (done_fire) begin
         rxc_la_hdr_ok       <= head_needs && !end_stale[end_head] && !bst_rxc_linkup;
         rxc_la_mode         <= end_mode[end_head];

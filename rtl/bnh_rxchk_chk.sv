@@ -51,6 +51,7 @@ module bnh_rxchk_chk
     // HARQ
     input logic harq,
     input logic hold_room,
+    input logic hold_ok,  // the reorder store takes a held fragment
     input logic hold_valid,
     input logic verdict_hold,
     input logic verdict_ok,
@@ -61,6 +62,11 @@ module bnh_rxchk_chk
     input logic late_out_ready,
     input logic ir_valid,
     input logic ir_end,
+    input logic ir_push,  // a burst with a decoded header queued for its IR end
+    input logic [2:0] ir_queued,
+    input logic ir_section_done,
+    input logic [1:0] ir_owed,
+    input logic [1:0] ir_paid,
     input logic held_rd_gnt,
     input logic verdict_ready,
     input logic bitmap_op,  // the bitmap's modify stage acts
@@ -229,6 +235,9 @@ module bnh_rxchk_chk
   hold_only_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> $past(hold_room && harq));
 
+  hold_only_when_store_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> $past(hold_ok));
+
   holds_spaced :
   assert property (@(posedge clk) disable iff (!rst_n) hold_valid |=> !hold_valid);
 
@@ -260,6 +269,16 @@ module bnh_rxchk_chk
 
   ir_only_with_harq :
   assert property (@(posedge clk) disable iff (!rst_n) (ir_valid || ir_end) |-> $past(harq));
+
+  // The IR ends follow the burst ends with at most one burst in progress
+  ir_end_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ir_push |-> (ir_queued < 3'd4));
+
+  ir_sections_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) ir_section_done |-> (ir_owed < 2'd2));
+
+  ir_ends_ahead_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) ir_paid < 2'd2);
 
   harq_outputs_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !harq && !$past(
@@ -322,6 +341,7 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .rx_end          (hrx_rxc_rx_end),
     .harq            (bst_all_harq),
     .hold_room       (hqr_rxc_hold_room),
+    .hold_ok         (ror_rxc_hold_ok),
     .hold_valid      (rxc_hqr_hold_valid),
     .verdict_hold    (rxc_ror_verdict_hold),
     .verdict_ok      (rxc_ror_verdict_ok),
@@ -332,6 +352,11 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .late_out_ready  (ror_rxc_late_ready),
     .ir_valid        (rxc_hqr_ir_valid),
     .ir_end          (rxc_hqr_ir_end),
+    .ir_push         (irq_push),
+    .ir_queued       (irq_count),
+    .ir_section_done (ir_section_done),
+    .ir_owed         (ir_owed),
+    .ir_paid         (ir_paid),
     .held_rd_gnt     (rxc_hqr_held_rd_gnt),
     .verdict_ready   (rxc_hqr_verdict_ready),
     .bitmap_op       (u_bitmap.m_valid && !clear),

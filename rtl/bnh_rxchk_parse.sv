@@ -35,6 +35,7 @@ module bnh_rxchk_parse
     // IR entries, byte 0 of the entry in bits 7:0
     output logic                        ir_valid,
     output logic [IR_ENTRY_BYTES*8-1:0] ir_entry,
+    output logic                        ir_done,   // the region's IR section has passed
 
     output logic busy
 );
@@ -308,6 +309,39 @@ module bnh_rxchk_parse
   always_ff @(posedge clk) begin
     if (ir_extract) begin
       ir_entry <= ir_words;
+    end
+  end
+
+  // END OF THE IR SECTION
+  // Every region reports it once, parsed or not, where its IR section ends or would start when it
+  // has no entries, or at its last beat when it ends before that. The link events do not stop it,
+  // so the count of reports follows the count of regions.
+  logic             sec_active;
+  logic [IDX_W-1:0] sec_end_idx;
+  logic [IDX_W-1:0] sec_last_idx;  // beat of the byte before the slots
+  logic             sec_pass;
+
+  assign sec_last_idx = (slots_start == '0) ? '0 :
+                        slots_start[BYTE_CNT_W-1:6] - IDX_W'(slots_start[5:0] == 6'd0);
+  assign sec_pass = sec_active && w0_valid && ((w0_idx == sec_end_idx) || w0_last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sec_active  <= 1'b0;
+      sec_end_idx <= '0;
+    end else if (new_region) begin
+      sec_active  <= 1'b1;
+      sec_end_idx <= sec_last_idx;
+    end else if (sec_pass) begin
+      sec_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ir_done <= 1'b0;
+    end else begin
+      ir_done <= sec_pass;
     end
   end
 

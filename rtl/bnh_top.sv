@@ -285,6 +285,7 @@ module bnh_top
   logic rxc_hqr_ir_valid;
   logic [IR_ENTRY_BYTES*8-1:0] rxc_hqr_ir_entry;
   logic rxc_hqr_ir_end;
+  logic rxc_hqr_ack_hdr_ok;
   logic hqr_rxc_held_rd_en;
   logic [7:0] hqr_rxc_held_rd_addr;
   logic rxc_hqr_held_rd_gnt;
@@ -302,6 +303,7 @@ module bnh_top
   logic rxc_ror_late_valid;
   harq_verdict_t rxc_ror_late;
   logic ror_rxc_late_ready;
+  logic ror_rxc_hold_ok;
   logic hqr_ror_patch_valid;
   patch_addr_t hqr_ror_patch_addr;
   logic [BEAT_BYTES-1:0] hqr_ror_patch_mask;
@@ -649,6 +651,7 @@ module bnh_top
       .rxc_hqr_ir_valid     (rxc_hqr_ir_valid),
       .rxc_hqr_ir_entry     (rxc_hqr_ir_entry),
       .rxc_hqr_ir_end       (rxc_hqr_ir_end),
+      .rxc_hqr_ack_hdr_ok   (rxc_hqr_ack_hdr_ok),
       .hqr_rxc_held_rd_en   (hqr_rxc_held_rd_en),
       .hqr_rxc_held_rd_addr (hqr_rxc_held_rd_addr),
       .rxc_hqr_held_rd_gnt  (rxc_hqr_held_rd_gnt),
@@ -660,6 +663,7 @@ module bnh_top
       .rxc_ror_late_valid   (rxc_ror_late_valid),
       .rxc_ror_late         (rxc_ror_late),
       .ror_rxc_late_ready   (ror_rxc_late_ready),
+      .ror_rxc_hold_ok      (ror_rxc_hold_ok),
       .rxc_ror_frag_valid   (rxc_ror_frag_valid),
       .rxc_ror_frag         (rxc_ror_frag),
       .rxc_ror_data_valid   (rxc_ror_data_valid),
@@ -714,6 +718,7 @@ module bnh_top
       .rxc_ror_skip_valid   (rxc_ror_skip_valid),
       .rxc_ror_skip         (rxc_ror_skip),
       .ror_rxc_free_blks    (ror_rxc_free_blks),
+      .ror_rxc_hold_ok      (ror_rxc_hold_ok),
       .ror_ack_freed        (ror_ack_freed),
       .m_axis_tvalid        (m_axis_tvalid),
       .m_axis_tready        (m_axis_tready),
@@ -832,7 +837,7 @@ module bnh_top
       .rxc_hqr_ir_entry     (rxc_hqr_ir_entry),
       .rxc_hqr_ir_end       (rxc_hqr_ir_end),
       .rxc_hqr_ack_done     (rxc_ack_done),
-      .rxc_hqr_ack_hdr_ok   (rxc_hqr_ir_end),
+      .rxc_hqr_ack_hdr_ok   (rxc_hqr_ack_hdr_ok),
       .rxc_hqr_ack_base     (rxc_ack_base),
       .rxc_hqr_ack_end      (rxc_ack_end),
       .hqr_rxc_held_rd_en   (hqr_rxc_held_rd_en),

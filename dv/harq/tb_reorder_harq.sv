@@ -70,6 +70,7 @@ module tb_reorder_harq;
   logic                                                rxc_ror_late_valid;
   harq_verdict_t                                       rxc_ror_late;
   logic                                                ror_rxc_late_ready;
+  logic                                                ror_rxc_hold_ok;
   logic                                                hqr_ror_patch_valid;
   patch_addr_t                                         hqr_ror_patch_addr;
   logic          [     BEAT_BYTES-1:0]                 hqr_ror_patch_mask;
@@ -104,6 +105,7 @@ module tb_reorder_harq;
       .rxc_ror_skip_valid   (rxc_ror_skip_valid),
       .rxc_ror_skip         (rxc_ror_skip),
       .ror_rxc_free_blks    (ror_rxc_free_blks),
+      .ror_rxc_hold_ok      (ror_rxc_hold_ok),
       .rxc_ror_late_valid   (rxc_ror_late_valid),
       .rxc_ror_late         (rxc_ror_late),
       .ror_rxc_late_ready   (ror_rxc_late_ready),
@@ -121,6 +123,27 @@ module tb_reorder_harq;
       .m_axis_tuser         (m_axis_tuser),
       .ror_csr_cnt          (ror_csr_cnt)
   );
+
+  // HOLDS ONLY ONCE THE STORE TAKES THEM
+  // The flag stays high from its rise until the next reset, through link events
+  bit hold_ok_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_ok_seen <= 1'b0;
+    end else begin
+      if (ror_rxc_hold_ok) begin
+        hold_ok_seen <= 1'b1;
+      end else if (hold_ok_seen) begin
+        $display("ERROR at cycle %0d: the store stopped taking held fragments", cyc);
+        errors++;
+      end
+      if (rxc_ror_verdict_valid && rxc_ror_verdict_hold && !ror_rxc_hold_ok) begin
+        $display("ERROR at cycle %0d: hold sent while the store cannot take it", cyc);
+        errors++;
+      end
+    end
+  end
 
   // TRACE
   bit trace;
@@ -790,8 +813,21 @@ module tb_reorder_harq;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    // The held-slot index table clears itself after reset
-    repeat (NC * BLOCKS + 8) @(negedge clk);
+    // The held-slot index table clears itself after reset, one entry a cycle, and holds wait
+    // for it
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (!ror_rxc_hold_ok && waited < NC * BLOCKS + 8) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited != NC * BLOCKS) begin
+        $display("ERROR the store took held fragments %0d cycles after reset, expected %0d",
+                 waited, NC * BLOCKS);
+        errors++;
+      end
+    end
     link_event(1'b1);
 
     for (int r = 0; r < 6; r++) begin

@@ -70,12 +70,14 @@ module tb_rxchk_harq;
   logic                                                late_valid;
   harq_verdict_t                                       late;
   logic                                                late_ready;
+  logic                                                hold_ok;
   logic                                                hold_room;
   logic                                                hold_valid;
   hold_rec_t                                           hold;
   logic                                                ir_valid;
   logic          [IR_ENTRY_BYTES*8-1:0]                ir_entry;
   logic                                                ir_end;
+  logic                                                ack_hdr_ok;
   logic                                                held_rd_en;
   logic          [                 7:0]                held_rd_addr;
   logic                                                held_rd_gnt;
@@ -139,12 +141,14 @@ module tb_rxchk_harq;
       .rxc_ror_late_valid   (late_valid),
       .rxc_ror_late         (late),
       .ror_rxc_late_ready   (late_ready),
+      .ror_rxc_hold_ok      (hold_ok),
       .hqr_rxc_hold_room    (hold_room),
       .rxc_hqr_hold_valid   (hold_valid),
       .rxc_hqr_hold         (hold),
       .rxc_hqr_ir_valid     (ir_valid),
       .rxc_hqr_ir_entry     (ir_entry),
       .rxc_hqr_ir_end       (ir_end),
+      .rxc_hqr_ack_hdr_ok   (ack_hdr_ok),
       .hqr_rxc_held_rd_en   (held_rd_en),
       .hqr_rxc_held_rd_addr (held_rd_addr),
       .rxc_hqr_held_rd_gnt  (held_rd_gnt),
@@ -206,6 +210,22 @@ module tb_rxchk_harq;
   longint exp_cnt[NUM_CNT];
   longint got_cnt[NUM_CNT];
   int exp_ir_end;
+  int exp_ack_hdr_ok;
+  int exp_ir_total;  // IR entries of every region sent so far
+
+  // Each end of the wait for IR in burst order: the IR entries sent up to and including that
+  // burst's, and for a burst with a region the cycles between which it must come, counted from
+  // the drive of the beat where the region's IR section ends
+  typedef struct {
+    int          ir_total;
+    bit          timed;
+    int unsigned earliest;
+    int unsigned latest;
+  } exp_ir_end_t;
+
+  exp_ir_end_t exp_ir_ends[$];
+  bit store_ready;  // the reorder store takes held fragments
+  int store_refused;  // holds left out because it did not
   int exp_skips;
   int rule_a_holds;
   int rule_b_holds;
@@ -216,6 +236,8 @@ module tb_rxchk_harq;
   logic [IR_ENTRY_BYTES*8-1:0] got_ir[$];
   harq_verdict_t got_late[$];
   int got_ir_end;
+  int got_ir_total;
+  int got_ack_hdr_ok;
   int got_skips;
   int got_done;
   bit last_hold;
@@ -237,9 +259,17 @@ module tb_rxchk_harq;
       last_hold = hold_valid;
       if (ir_valid) begin
         got_ir.push_back(ir_entry);
+        got_ir_total++;
       end
       if (ir_end) begin
         got_ir_end++;
+        check_ir_end();
+      end
+      if (ack_hdr_ok) begin
+        got_ack_hdr_ok++;
+        if (!ack_done) begin
+          fail("header flag of the request builder without a done pulse");
+        end
       end
       if (skip_valid) begin
         got_skips++;
@@ -252,6 +282,22 @@ module tb_rxchk_harq;
       end
     end
   end
+
+  function automatic void check_ir_end();
+    exp_ir_end_t e;
+    if (exp_ir_ends.size() == 0) begin
+      fail("IR end without a burst that owes one");
+      return;
+    end
+    e = exp_ir_ends.pop_front();
+    if (got_ir_total != e.ir_total) begin
+      fail($sformatf("IR end after %0d IR entries, expected after %0d", got_ir_total, e.ir_total));
+    end
+    if (e.timed && (cyc <= e.earliest || cyc > e.latest)) begin
+      fail($sformatf("IR end at cycle %0d, expected after %0d and by %0d", cyc, e.earliest, e.latest
+           ));
+    end
+  endfunction
 
   function automatic void check_verdict();
     exp_verdict_t e;
@@ -510,6 +556,10 @@ module tb_rxchk_harq;
     crc_ok = (crc == trailer);
     hold_it = with_harq && room && !fail_unkept &&
               (any_fail || (!crc_ok && any_suspect && !suspect_unkept));
+    if (hold_it && !store_ready) begin
+      store_refused++;
+      hold_it = 1'b0;
+    end
     if (crc_ok && !any_fail) begin
       exp_cnt[CNT_FRAG_RCVD]++;
       received[fs.seq] = 1'b1;
@@ -539,11 +589,18 @@ module tb_rxchk_harq;
     repeat (n) @(posedge clk);
   endtask
 
+  // The IR end of a region comes five cycles after the drive of the beat where its IR section
+  // ends, whether the burst's end is queued before the region or after it
+  localparam int unsigned IR_END_LATENCY = 5;
+
   task automatic send_region(int unsigned ack_len, int unsigned req_len, int unsigned ir_count,
-                             bit gaps);
+                             bit gaps, bit ends_first = 1'b0);
     burst_hdr_t  h;
     int unsigned beats;
     int unsigned done_before;
+    int unsigned sec_bytes;
+    int unsigned sec_beat;
+    int          slot;
     h = '0;
     h.btype = BURST_DATA;
     h.epoch = EPOCH;
@@ -553,11 +610,48 @@ module tb_rxchk_harq;
     h.ir_count = IR_CNT_W'(ir_count);
     beats = region.size() / BEAT_BYTES;
     done_before = got_done;
+    sec_bytes = ack_len + (harq ? req_len + IR_ENTRY_BYTES * ir_count : 0);
+    sec_beat = (sec_bytes == 0) ? 0 : (sec_bytes - 1) / BEAT_BYTES;
+    if (sec_beat >= beats) begin
+      sec_beat = beats - 1;
+    end
+    slot = -1;
+    if (harq) begin
+      exp_ir_total += ir_count;
+      exp_ir_ends.push_back('{ir_total: exp_ir_total, timed: 1'b1, earliest: 0, latest: 0});
+      slot = exp_ir_ends.size() - 1;
+      exp_ir_end++;
+      exp_ack_hdr_ok++;
+    end
     hdr_valid <= 1'b1;
     hdr_ok    <= 1'b1;
     @(posedge clk);
     hdr_valid <= 1'b0;
     wait_cycles(3);
+    // The burst's end, and that of a burst after it with a decoded header and no region, while
+    // the region is still to come out of the decoder
+    if (ends_first) begin
+      rx_end    <= 1'b1;
+      rx_region <= 1'b1;
+      @(posedge clk);
+      rx_end    <= 1'b0;
+      rx_region <= 1'b0;
+      hdr_valid <= 1'b1;
+      hdr_ok    <= 1'b1;
+      @(posedge clk);
+      hdr_valid <= 1'b0;
+      hdr_ok    <= 1'b0;
+      wait_cycles(2);
+      rx_end <= 1'b1;
+      @(posedge clk);
+      rx_end <= 1'b0;
+      if (harq) begin
+        exp_ir_ends.push_back('{ir_total: exp_ir_total, timed: 1'b0, earliest: 0, latest: 0});
+        exp_ir_end++;
+        exp_ack_hdr_ok++;
+      end
+      wait_cycles(2);
+    end
     for (int unsigned b = 0; b < beats; b++) begin
       while (gaps && rnd(
           6
@@ -576,6 +670,10 @@ module tb_rxchk_harq;
         dec_fail[i]      <= region_fail[b*BEAT_BYTES+i];
         dec_suspect[i]   <= region_suspect[b*BEAT_BYTES+i];
       end
+      if (b == sec_beat && slot >= 0) begin
+        exp_ir_ends[slot].earliest = cyc;
+        exp_ir_ends[slot].latest   = cyc + IR_END_LATENCY;
+      end
       @(posedge clk);
     end
     dec_valid    <= 1'b0;
@@ -586,15 +684,14 @@ module tb_rxchk_harq;
     dec_suspect  <= '0;
     region_valid <= 1'b0;
     wait_cycles(2);
-    rx_end    <= 1'b1;
-    rx_region <= 1'b1;
-    @(posedge clk);
-    rx_end    <= 1'b0;
-    rx_region <= 1'b0;
-    if (harq) begin
-      exp_ir_end++;
+    if (!ends_first) begin
+      rx_end    <= 1'b1;
+      rx_region <= 1'b1;
+      @(posedge clk);
+      rx_end    <= 1'b0;
+      rx_region <= 1'b0;
     end
-    wait_done(done_before);
+    wait_done(done_before, ends_first ? 2 : 1);
   endtask
 
   // A burst whose header is judged and that sends no region
@@ -611,19 +708,21 @@ module tb_rxchk_harq;
     @(posedge clk);
     rx_end <= 1'b0;
     if (harq && good) begin
+      exp_ir_ends.push_back('{ir_total: exp_ir_total, timed: 1'b0, earliest: 0, latest: 0});
       exp_ir_end++;
+      exp_ack_hdr_ok++;
     end
     wait_done(done_before);
   endtask
 
-  task automatic wait_done(int unsigned done_before);
+  task automatic wait_done(int unsigned done_before, int unsigned bursts = 1);
     int unsigned waited;
     waited = 0;
-    while (got_done == done_before && waited < WAIT_LIMIT) begin
+    while (got_done < done_before + bursts && waited < WAIT_LIMIT) begin
       @(posedge clk);
       waited++;
     end
-    if (got_done == done_before) begin
+    if (got_done < done_before + bursts) begin
       fail("burst never reported done");
     end
     wait_cycles(2);
@@ -770,6 +869,18 @@ module tb_rxchk_harq;
     if (got_ir_end != exp_ir_end) begin
       fail($sformatf("%s: %0d IR ends, expected %0d", what, got_ir_end, exp_ir_end));
     end
+    if (exp_ir_ends.size() != 0) begin
+      fail($sformatf("%s: %0d IR ends missing", what, exp_ir_ends.size()));
+    end
+    exp_ir_ends.delete();
+    if (got_ack_hdr_ok != exp_ack_hdr_ok) begin
+      fail($sformatf(
+           "%s: %0d done pulses with the header flag, expected %0d",
+           what,
+           got_ack_hdr_ok,
+           exp_ack_hdr_ok
+           ));
+    end
     if (got_skips != exp_skips) begin
       fail($sformatf("%s: %0d SKIPs passed on, expected %0d", what, got_skips, exp_skips));
     end
@@ -807,7 +918,7 @@ module tb_rxchk_harq;
   endfunction
 
   // A burst of new fragments with random damage, at odd section offsets
-  task automatic random_burst(int unsigned frags, bit room, bit gaps);
+  task automatic random_burst(int unsigned frags, bit room, bit gaps, bit ends_first = 1'b0);
     frag_spec_t specs[$];
     int unsigned ack_len;
     int unsigned req_len;
@@ -825,9 +936,14 @@ module tb_rxchk_harq;
       req_len += (req_len < 12) ? 64 : 0;
       ir_count = 1 + rnd(5);
     end
+    // A long ACK section puts the end of the IR section well after the early burst ends
+    if (ends_first) begin
+      ack_len = 512 + 4 * rnd(128);
+    end
     hold_room <= room;
+    hold_ok   <= store_ready;
     build_region(ack_len, req_len, ir_count, specs, harq, room);
-    send_region(ack_len, req_len, ir_count, gaps);
+    send_region(ack_len, req_len, ir_count, gaps, ends_first);
   endtask
 
   // The seqs the model holds now
@@ -869,6 +985,8 @@ module tb_rxchk_harq;
     dec_first         = 1'b0;
     dec_last          = 1'b0;
     late_ready        = 1'b1;
+    hold_ok           = 1'b1;
+    store_ready       = 1'b1;
     hold_room         = 1'b1;
     held_rd_en        = 1'b0;
     held_rd_addr      = '0;
@@ -910,10 +1028,23 @@ module tb_rxchk_harq;
     random_burst(8, 1'b0, 1'b0);
     check_events("no room");
 
+    // A reorder store that cannot take a held fragment yet holds nothing either
+    store_ready = 1'b0;
+    random_burst(8, 1'b1, 1'b0);
+    store_ready = 1'b1;
+    check_events("store not ready");
+
     // Bursts without a region end the wait for IR only with a decoded header
     send_no_region(1'b1);
     send_no_region(1'b0);
     check_events("no region");
+
+    // A burst's end, and the end of a burst after it without a region, both queued before its
+    // region leaves the decoder: the IR ends still come in burst order
+    for (int b = 0; b < 3; b++) begin
+      random_burst(4, 1'b1, b == 1, 1'b1);
+    end
+    check_events("ends before the region");
 
     // A copy of a held seq is a duplicate, and a SKIP resolves a held seq
     collect_held();
@@ -983,14 +1114,15 @@ module tb_rxchk_harq;
     check_bitmaps(next_seq, "after link-down");
 
     // The run must have met every case it is meant to check
-    if (rule_a_holds == 0 || rule_b_holds == 0 || kept_fail_refused == 0 ||
+    if (rule_a_holds == 0 || rule_b_holds == 0 || kept_fail_refused == 0 || store_refused == 0 ||
         suspect_delivered == 0 || got_cnt[CNT_DUP_DROP] == 0 || got_cnt[CNT_HELD_RECOVERED] == 0 ||
         got_cnt[CNT_HELD_RELEASED] == 0 || held_reads == 0) begin
       fail($sformatf(
-           "cases not met: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released",
+           "cases not met: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held, %0d not held for the reorder store, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released",
            rule_a_holds,
            rule_b_holds,
            kept_fail_refused,
+           store_refused,
            suspect_delivered,
            got_cnt[CNT_DUP_DROP],
            got_cnt[CNT_HELD_RECOVERED],
@@ -998,9 +1130,10 @@ module tb_rxchk_harq;
            ));
     end
     $display(
-        "tb_rxchk_harq: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held (%0d in the cycle after a hold), %0d suspect delivered, %0d duplicates, %0d recovered, %0d released",
-        rule_a_holds, rule_b_holds, kept_fail_refused, spacing_refused, suspect_delivered,
-        got_cnt[CNT_DUP_DROP], got_cnt[CNT_HELD_RECOVERED], got_cnt[CNT_HELD_RELEASED]);
+        "tb_rxchk_harq: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held (%0d in the cycle after a hold, %0d for the reorder store), %0d suspect delivered, %0d duplicates, %0d recovered, %0d released, %0d IR ends",
+        rule_a_holds, rule_b_holds, kept_fail_refused, spacing_refused, store_refused,
+        suspect_delivered, got_cnt[CNT_DUP_DROP], got_cnt[CNT_HELD_RECOVERED],
+        got_cnt[CNT_HELD_RELEASED], got_ir_end);
     if (errors == 0) begin
       $display("PASS tb_rxchk_harq in %0d cycles", cyc);
     end else begin
