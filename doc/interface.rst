@@ -849,10 +849,14 @@ End of holding
 ~~~~~~~~~~~~~~
 
 The held fragments of N are resolved when the IR section for N has been replayed. The first burst
-heard after N with a decoded burst header ends the wait for IR: its accepted entries for N are
-combined, and every kept codeword of N without an entry fails again at that burst's end. If it
-carries no accepted IR entry for N, the held fragments of N are all released. A mode change between
-N and N + 1 changes nothing, because each kept codeword and each IR entry carries the mode of N.
+heard after N with a decoded burst header ends the wait for IR once its IR section has been
+received: after its last entry, after its ACK and request sections when it carries no entry, or at
+the end of its region when the region ends first. A burst without a region ends the wait at the
+burst's end. Its accepted entries for N are combined, and every kept codeword of N without an entry
+fails again then. If it carries no accepted IR entry for N, the held fragments of N are all
+released then. The replay therefore runs while the rest of that burst is still being received. A
+mode change between N and N + 1 changes nothing, because each kept codeword and each IR entry
+carries the mode of N.
 
 No late verdict takes effect between the end of a burst heard and the moment our burst answering
 it has taken its ACK section and its request section, so both sections show the same state of every

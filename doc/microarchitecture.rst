@@ -326,17 +326,25 @@ is. The table fixes the connections that the units on either side rely on.
        and 37.
    * - ``rxc_hqr_hold_valid``, ``rxc_hqr_hold`` (``hold_rec_t``)
      - Event: a fragment is held. It comes in the cycle of the fragment's verdict to bnh_reorder
-       (``rxc_ror_verdict_hold``), in region order, and only while ``hqr_rxc_hold_room`` is high.
+       (``rxc_ror_verdict_hold``), in region order, and only while ``hqr_rxc_hold_room`` and
+       ``ror_rxc_hold_ok`` are high.
    * - ``hqr_rxc_hold_room``
      - The held queue takes a record now. It falls in the cycle after the hold that fills the
        queue, and the receive check holds at most one fragment in two cycles. It is low while the
        burst being received has no kept-store bank.
+   * - ``ror_rxc_hold_ok``
+     - The reorder store can take a held fragment now. It is low from reset until the store's
+       held-slot index table is clear, and high from then until the next reset.
    * - ``rxc_hqr_ir_valid``, ``rxc_hqr_ir_entry``
      - One IR entry of the region a cycle, realigned so that the entry's byte 0 is byte 0 of the
        data, in section order. Entries of a region that ended early stop there.
    * - ``rxc_hqr_ir_end``
-     - Pulse at the end of every burst heard whose burst header decoded, after the last IR entry of
-       its region. It ends the wait for IR of the kept bank that waits.
+     - One pulse for every burst heard whose burst header decoded, in the order heard. For a burst
+       with a region it comes once the region's IR section has passed: after the last IR entry,
+       after the ACK and request sections when ``ir_count`` is 0, or after the region's last beat
+       when the region ends first. For a burst without a region it comes at the burst's end, once
+       every burst before it has had its pulse. It ends the wait for IR of the kept bank that
+       waits.
    * - ``hqr_rxc_held_rd_*``, ``rxc_hqr_held_rd_*``
      - Read port of the held bitmap, with the word layout and grant rules of the receive bitmap's
        port to bnh_ack. A bit is set while its seq is held and not resolved by a SKIP.
@@ -736,11 +744,12 @@ with the CRC compare. A held fragment's verdict goes out with ``rxc_ror_verdict_
 record in the same cycle. The record's offset is the header offset plus 32 and its CRC is the
 CRC-32 computed for the verdict, so both are taken from the fragment as received.
 
-``hqr_rxc_hold_room`` is sampled in the cycle before the hold, and it falls only in the cycle after
-a hold that fills the held queue. A fragment is therefore never held in the cycle after a hold, and
-it is dropped as if there were no room. Verdicts do come in consecutive cycles when a fragment of
-one walk step follows a longer one whose last beat the walk had to wait for. With seeds 1 to 5
-the unit testbench lost 0, 1, 0, 1 and 2 holds this way beside 29, 24, 21, 30 and 24 fragments
+``hqr_rxc_hold_room`` and ``ror_rxc_hold_ok`` are sampled together in the cycle before the hold.
+The room falls only in the cycle after a hold that fills the held queue. A fragment is therefore
+never held in the cycle after a hold, and it is dropped as if there were no room. Verdicts do come
+in consecutive cycles when a fragment of one walk step follows a longer one whose last beat the
+walk had to wait for. With seeds 1 to 5
+the unit testbench lost 0, 1, 2, 1 and 3 holds this way beside 30, 30, 29, 28 and 25 fragments
 held (``make test TEST=rxchk_harq PARAMS=min SEED=n``).
 
 The held bitmap is a second 1R1W RAM beside the receive bitmap with the same word layout, read in
@@ -758,11 +767,23 @@ seq that is still held gets its receive bit and loses its held bit, a released o
 bit, and counters 39 and 40 count only these. A verdict on a seq that a SKIP resolved first changes
 no bit and counts nothing. Every verdict is passed on, and a link event drops the one waiting.
 
-``rxc_hqr_ir_end`` comes with ``rxc_ack_done`` for every burst whose header decoded, so it always
-follows the last IR entry of its region. The burst-end queue keeps that flag per burst, from
-``hrx_rxc_rx_region`` or from ``hrx_rxc_hdr_ok`` (the front end's decision with
-``hrx_rxc_hdr_valid``, a port of bnh_rxchk beside those of the connections table), so a burst with a
-decoded header and no region also ends the wait for IR.
+The header walk reports the end of the IR section for every region, parsed or not: in the cycle of
+the last entry, at the beat where the section would start when the region has no entries, or at
+the region's last beat when it ends first. The link events do not stop this report, so there is
+exactly one per region. ``rxc_hqr_ir_end`` follows it by two cycles, so the replay of N starts
+while the rest of N + 1 is still being received, and the ACK section answering N + 1 can credit
+what the replay recovered. The unit testbench checks the pulse five cycles after the beat where the
+section ends is driven (``make rxchk-harq``).
+
+The pulses keep burst order through a second four-entry queue beside the burst-end queue. It takes
+every burst whose header decoded, from ``hrx_rxc_rx_region`` or from ``hrx_rxc_hdr_ok`` (the front
+end's decision with ``hrx_rxc_hdr_valid``, a port of bnh_rxchk beside those of the connections
+table), and pops one entry a cycle. An entry without a region pulses when it reaches the head, so
+after the IR ends of every region before it. An entry with a region pops against a report of its
+IR section. A report can come before the burst's own end is queued, because a long burst's IR
+section leaves the decoder before the burst ends. When the queue is empty, such a report pulses at
+once and is counted as paid, and the burst's entry later pops without a pulse.
+``rxc_hqr_ack_hdr_ok`` comes with ``rxc_ack_done`` from the decoded flag of the burst-end queue.
 
 bnh_reorder
 ~~~~~~~~~~~
@@ -791,9 +812,12 @@ the held queue took a new hold. Record indices come from a fresh counter and the
 ended records, and the next one is ready before a hold needs it.
 
 A table with one entry per slot (class and ``class_seq mod WINDOW``) names the record of a held slot.
-It is cleared once after reset, in ``NUM_CLASSES * WINDOW`` cycles (32,768 at 2 MiB), long before a
-link-up can hold anything, and never at a flush. An entry counts only when its record is valid and
-carries the same class and class_seq, so stale entries are harmless.
+It is cleared once after reset, one entry a cycle in ``NUM_CLASSES * WINDOW`` cycles (32,768 at
+2 MiB), and never at a flush. A link can come up and hold fragments well before the clear ends at
+2 MiB, so ``ror_rxc_hold_ok`` stays low until it ends, and the receive check drops a fragment it
+would have held in that time. The table is a one-write-port RAM, so a faster clear would need a
+wider word or more write ports. An entry counts only when its record is valid and carries the same
+class and class_seq, so stale entries are harmless.
 
 SKIPs, late verdicts and patches share one three-stage lookup (table, record, action), in that
 priority. While no record is held and the lookup is empty, a SKIP goes straight to the slot maps
