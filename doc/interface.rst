@@ -795,7 +795,9 @@ Hold
 A DATA fragment of N whose header decoded and that would be written to the reorder store is held,
 instead of dropped, when the held queue has room for it and either of the rules below holds. The
 held queue has ``HARQ_HELD = 2 * HARQ_KEEP`` records, half of them with each kept-store bank, so
-at most ``HARQ_KEEP`` fragments of one burst are held. The rules:
+at most ``HARQ_KEEP`` fragments of one burst are held. For ``NUM_CLASSES * WINDOW`` cycles after a
+reset of clk (32,768 at 2 MiB, 256 at 64 KiB with one class) no fragment is held, while the reorder
+store prepares its table of held slots. The rules:
 
 - some byte of its payload or CRC came from a failed codeword, and every such codeword was kept, or
 - it failed its CRC, no byte came from a failed codeword that was not kept, some byte came from a
