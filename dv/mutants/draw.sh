@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
-# Draws the mutant lines into dv/mutants/mutants.tsv: dv/mutants/draw.sh [--add N RANDOM_SOURCE]
+# Draws the mutant lines into dv/mutants/mutants.tsv: dv/mutants/draw.sh [--add N RANDOM_SOURCE [UNIT ...]]
 # The first draw takes 30 lines with the committed random source dv/mutants/draw.rand. A table that
 # exists is never redrawn; a later draw appends N rows with a new random source of its own.
+# UNIT patterns after the source restrict a later draw to the units they match, shell style and
+# quoted (dv/mutants/draw.sh --add 10 dv/mutants/draw5.rand 'harq_*'); the unit and class shares are
+# then taken over those units only.
 # dv/mutants/draw.sh --new-source PHRASE FILE writes a random source from a phrase (64 KiB of AES-CTR).
 set -euo pipefail
 cd "$(dirname "$0")/../.."
@@ -20,18 +23,21 @@ case "${1:-}" in
   --add)
     count="$2"
     source="$3"
+    shift 3
+    units=("$@")
     [ -f dv/mutants/mutants.tsv ] || { echo "draw: no table to add to" >&2; exit 2; }
     ;;
   "")
     count=30
     source=dv/mutants/draw.rand
+    units=()
     if [ -f dv/mutants/mutants.tsv ]; then
       echo "draw: dv/mutants/mutants.tsv exists; later draws only add rows (--add N SOURCE)" >&2
       exit 2
     fi
     ;;
   *)
-    echo "usage: draw.sh [--add N RANDOM_SOURCE | --new-source PHRASE FILE]" >&2
+    echo "usage: draw.sh [--add N RANDOM_SOURCE [UNIT ...] | --new-source PHRASE FILE]" >&2
     exit 2
     ;;
 esac
@@ -39,7 +45,8 @@ esac
 [ -f "$source" ] || { echo "draw: random source $source missing" >&2; exit 2; }
 
 # CANDIDATES, ONE SHUFFLE
-python3 dv/mutants/mutants.py candidates > "$out/candidates.tsv"
+python3 dv/mutants/mutants.py candidates "${units[@]}" > "$out/candidates.tsv"
+[ -s "$out/candidates.tsv" ] || { echo "draw: no candidate line in units ${units[*]}" >&2; exit 2; }
 shuf --random-source="$source" "$out/candidates.tsv" > "$out/shuffled.tsv"
 python3 dv/mutants/mutants.py pick "$count" < "$out/shuffled.tsv"
 

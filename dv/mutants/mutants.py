@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Candidate lines, fault operators and the table of the mutant draw (deliberate test bugs, applied to copies)
 
+import fnmatch
 import hashlib
 import os
 import re
@@ -10,7 +11,7 @@ TABLE = os.environ.get("MUTANTS_TABLE", "dv/mutants/mutants.tsv")
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
 
 # UNITS: file lists and the files outside them
-UNIT_LISTS = ["irs", "hdr", "ingress", "txbuf", "burst", "rxack", "reorder"]
+UNIT_LISTS = ["irs", "hdr", "ingress", "txbuf", "burst", "rxack", "reorder", "harq"]
 EXTRA_FILES = {"rtl/bnh_csr_apb.sv": "csr", "rtl/bnh_csr.sv": "csr", "rtl/bnh_top.sv": "top"}
 EXCLUDED = re.compile(r"(_chk\.sv$|/bnh_pkg\.sv$|/bnh_ram_|/bnh_sync_|/bnh_rst_sync|/models/)")
 
@@ -22,6 +23,10 @@ def unit_of(path):
         return EXTRA_FILES[path]
     if name == "bnh_la.sv":
         return "la"
+    if name.startswith("bnh_harq_rx_req"):
+        return "harq_rx_req"
+    if name.startswith("bnh_harq_"):
+        return "harq_" + name[len("bnh_harq_"):].split("_")[0].split(".")[0]
     if name.startswith(("bnh_rxchk",)):
         return "rxchk"
     if name.startswith("bnh_ack"):
@@ -40,12 +45,14 @@ def unit_of(path):
 def unit_files():
     """(unit, file) for every synthesizable RTL file of the units, in list order"""
     out = []
+    seen = set()
     for lst in UNIT_LISTS:
         with open(f"rtl/{lst}.f") as handle:
             for raw in handle:
                 path = raw.strip()
-                if not path.endswith(".sv") or EXCLUDED.search(path):
+                if not path.endswith(".sv") or EXCLUDED.search(path) or path in seen:
                     continue
+                seen.add(path)
                 out.append((unit_of(path), path))
     for path in EXTRA_FILES:
         out.append((unit_of(path), path))
@@ -72,10 +79,19 @@ UNIT_TESTS = {
     "hdr": "hdr_corrupt",
     "rxchk": "ber",
     "csr": "regs",
+    "harq_tx": "harq_tx",
+    "harq_kept": "harq_kept",
+    "harq_replay": "harq_replay",
+    "harq_patch": "harq_patch",
+    "harq_crc": "harq_crc",
+    "harq_rx_req": "harq_rx_req",
+    "harq_rx": "harq_rx",
 }
 
 
 def test_for(unit, path, code):
+    if unit.startswith("harq_"):
+        return UNIT_TESTS[unit]
     if unit not in ("irs_enc", "irs_dec") and re.search(r"\black_lat|\blat_", code):
         return "ack_latency"
     if unit not in ("irs_enc", "irs_dec") and re.search(r"expir|lifetime", code):
@@ -222,10 +238,13 @@ def classify(code, kinds):
     return "control" if any(w in CONTROL_WORDS or w.endswith(("idx", "cnt", "ptr")) for w in words) else "data"
 
 
-def candidates():
-    """Every line where at least one operator applies: unit, file, line, class, operators"""
+def candidates(patterns=()):
+    """Every line where at least one operator applies: unit, file, line, class, operators. Patterns
+    (shell style, harq_*) keep only the units they match."""
     rows = []
     for unit, path in unit_files():
+        if patterns and not any(fnmatch.fnmatchcase(unit, p) for p in patterns):
+            continue
         with open(path) as handle:
             lines = handle.read().split("\n")
         kinds = declared_kinds(lines)
@@ -389,7 +408,7 @@ def set_status(row_id, status):
 def main():
     command = sys.argv[1] if len(sys.argv) > 1 else ""
     if command == "candidates":
-        for row in candidates():
+        for row in candidates(sys.argv[2:]):
             print("\t".join(str(f) for f in row))
     elif command == "pick":
         count = int(sys.argv[2])
@@ -405,7 +424,7 @@ def main():
     elif command == "status":
         set_status(sys.argv[2], sys.argv[3])
     else:
-        sys.exit("usage: mutants.py candidates | pick N | apply ID ROOT | field ID COL | ids | status ID TEXT")
+        sys.exit("usage: mutants.py candidates [UNIT_PATTERN ...] | pick N | apply ID ROOT | field ID COL | ids | status ID TEXT")
 
 
 if __name__ == "__main__":

@@ -6,9 +6,13 @@
 # dv/mutants/tests.tsv gives the runs of a row (test, seed, error rate, build, cycle cap), tried in
 # order until one fails; a row without one runs its table test at every regression entry. A survivor
 # with a proof dv/mutants/equiv/ID.sby counts as equivalent once the proof passes.
+# A row's test may be a unit testbench of the regression list (harq_kept, harq_tx, ...), which runs
+# at the buffer size and depth of the run's build under its own cycle watchdog (cycles is then -).
 # --record writes each result into the table's status column.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
+# shellcheck source=dv/scripts/unit_bench.sh
+. dv/scripts/unit_bench.sh
 
 top=$PWD
 out=${MUT_OUT:-$top/build/mut}
@@ -46,7 +50,7 @@ make_copy() {
   mkdir -p "$root/doc"
   cp -r rtl dv tools formal Makefile "$root/"
   cp doc/known_issues.rst "$root/doc/" 2> /dev/null || true
-  if grep -rlE "^(-[fF] )?/" "$root"/rtl/*.f "$root"/dv/*.f "$root"/dv/irs/*.f 2> /dev/null | grep -q .; then
+  if grep -rlE "^(-[fF] )?/" "$root"/rtl/*.f "$root"/dv/*.f "$root"/dv/irs/*.f "$root"/dv/harq/*.f 2> /dev/null | grep -q .; then
     echo "mutants: a file list names an absolute path, the copy would not be used" >&2
     return 1
   fi
@@ -81,6 +85,15 @@ run_entry() {
   elif [[ "$name" == irs_d* ]]; then
     (cd "$root" && SIM=tools SIM_CMD=tools/simulate IRS_DEPTH="${name#irs_d}" SEED="$seed" \
       timeout "$limit" dv/irs/run.sh) > "$log" 2>&1
+    rc=$?
+  elif [ -n "$(unit_bench "$name")" ]; then
+    if [ "$cycles" != - ]; then
+      echo "mutants: $name is a unit testbench with its own watchdog, its cycle cap must be -" > "$log"
+      echo error
+      return
+    fi
+    (cd "$root" && env $(unit_bench_sizes "$params") SIM=tools SIM_CMD=tools/simulate SEED="$seed" \
+      timeout "$limit" "$(unit_bench "$name")") > "$log" 2>&1
     rc=$?
   else
     (cd "$root" && SIM=sim TEST="$name" SEED="$seed" BER="$ber" PARAMS="$params" RTL_F=rtl/bnh_sim.f \
@@ -181,7 +194,7 @@ for id in "${ids[@]}"; do
     runs[$(run_key "$name" "$seed" "$ber" "$params" "$cycles")]="$name $seed $ber $params $cycles"
   done < <(runs_of "$id")
 done
-export -f make_copy runs_of run_key run_entry baseline run_mutant equiv_proof field
+export -f make_copy runs_of run_key run_entry baseline run_mutant equiv_proof field unit_bench unit_bench_sizes
 export out top
 for key in "${!runs[@]}"; do
   echo "$key ${runs[$key]}"

@@ -19,6 +19,8 @@ case "${LIST:-}" in
     ;;
 esac
 known=doc/known_issues.rst
+# shellcheck source=dv/scripts/unit_bench.sh
+. dv/scripts/unit_bench.sh
 jobs="${JOBS:-$(nproc)}"
 out=build/regress
 mkdir -p "$out"
@@ -60,7 +62,7 @@ run_one() {
     # A HARQ unit's own testbench, at the buffer size and depth of the row's build
     local sizes bench
     bench=$(unit_bench "$name")
-    sizes=$(sed -n "s/^PARAMS_$p *:= *//p" Makefile | tr ' ' '\n' | grep -E '^(BUF_BYTES|IRS_DEPTH)=')
+    sizes=$(unit_bench_sizes "$p")
     if [ "$sim" = verilator ]; then
       env $sizes SIM=verilator SEED="$s" BUILD="$out/$name-$p" "$bench" > "$log" 2>&1
     else
@@ -88,23 +90,6 @@ run_one() {
   echo "$rc $(( $(date +%s) - start )) $(tail -n 1 "$out/$tag.times" | sed 's/m/ /g; s/s//g' |
     awk '{ printf "%d", $1 * 60 + $2 + $3 * 60 + $4 }')" > "$out/$tag.result"
 }
-# Run script of a unit testbench row, empty for any other name
-unit_bench() {
-  case "$1" in
-    harq_tx) echo dv/harq/run.sh ;;
-    harq_crc) echo dv/harq/run_crc.sh ;;
-    harq_kept) echo dv/harq/run_kept.sh ;;
-    harq_patch) echo dv/harq/run_patch.sh ;;
-    rxchk_harq) echo dv/harq/run_rxchk.sh ;;
-    harq_rx) echo dv/harq/run_rx.sh ;;
-    txbuf_harq) echo dv/harq/run_txbuf.sh ;;
-    harq_rx_req) echo dv/harq/run_rx_req.sh ;;
-    burst_harq) echo dv/harq/run_burst.sh ;;
-    reorder_harq) echo dv/harq/run_reorder.sh ;;
-    harq_replay) echo dv/irs/run_replay.sh ;;
-    irs_enc) echo dv/irs/run_enc.sh ;;
-  esac
-}
 is_toplevel() {
   [[ "$1" != verilator_build && "$1" != reg_offsets && "$1" != golay_word && "$1" != irs_d* &&
      -z "$(unit_bench "$1")" ]]
@@ -124,7 +109,7 @@ baseline_of() {
   done < <(awk -F'\t' -v n="$name" -v s="$s" -v b="$b" -v p="$p" \
     '$2 == n && $3 == s && $4 == b && $5 == p { print $6 }' dv/mutants/tests.tsv 2> /dev/null | sort -u)
 }
-export -f run_one is_toplevel baseline_of unit_bench
+export -f run_one is_toplevel baseline_of unit_bench unit_bench_sizes
 export out
 
 # Known failing tests: lines "- ``name`` ..." of the known-issues list. A line that names builds
