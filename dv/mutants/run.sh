@@ -5,7 +5,7 @@
 # have their line. A row recorded as line-gone counts as gone only while its line is missing.
 # dv/mutants/tests.tsv gives the runs of a row (test, seed, error rate, build, cycle cap), tried in
 # order until one fails; a row without one runs its table test at every regression entry. A survivor
-# with a proof dv/mutants/equiv/ID.sby counts as equivalent once the proof passes.
+# with a proof dv/mutants/equiv/ID.sby or ID.ys counts as equivalent once the proof passes.
 # A row's test may be a unit testbench of the regression list (harq_kept, harq_tx, ...), which runs
 # at the buffer size and depth of the run's build under its own cycle watchdog (cycles is then -).
 # --record writes each result into the table's status column.
@@ -157,33 +157,43 @@ run_mutant() {
     [ "$cycles" = - ] || detail="$detail within $cycles cycles"
     [ "$verdict" = pass ] || break
   done < <(runs_of "$id")
-  if [ "$verdict" = pass ] && [ -f "dv/mutants/equiv/$id.sby" ]; then
+  if [ "$verdict" = pass ] && { [ -f "dv/mutants/equiv/$id.sby" ] || [ -f "dv/mutants/equiv/$id.ys" ]; }; then
     verdict=$(equiv_proof "$id" "$root")
-    detail="proof dv/mutants/equiv/$id.sby after $detail"
+    detail="proof $(ls dv/mutants/equiv/"$id".{sby,ys} 2> /dev/null | head -n 1) after $detail"
   fi
   [ "$verdict" = pass ] && verdict=survived
   echo "$id $verdict $detail"
 }
 
 # Equivalence proof of a survivor: the unchanged RTL against the mutant copy, whose module is
-# renamed with _mutant. Prints equivalent, or pass when the proof fails or does not run.
+# renamed with _mutant. ID.sby is a SymbiYosys proof over a wrapper; ID.ys is a Yosys script that
+# matches the registers of the two modules by name and must end with every one proven. Prints
+# equivalent, or pass when the proof fails or does not run.
 equiv_proof() {
-  local id="$1" root="$2" dir="$out/$1/equiv" file name
+  local id="$1" root="$2" dir="$out/$1/equiv" file name proof
+  proof=dv/mutants/equiv/$id.sby
+  [ -f "$proof" ] || proof=dv/mutants/equiv/$id.ys
   rm -rf "$dir"
   mkdir -p "$dir/gold" "$dir/mutant"
-  cp dv/mutants/equiv/*.sv formal/common/bnh_fv_step.v "dv/mutants/equiv/$id.sby" "$dir/"
-  for file in $(sed -n 's|^gold/||p' "dv/mutants/equiv/$id.sby"); do
+  cp dv/mutants/equiv/*.sv formal/common/bnh_fv_step.v "$proof" "$dir/"
+  for file in $(grep -oE '(^|[ ])gold/[A-Za-z0-9_.]+' "$proof" | sed 's|.*gold/||' | sort -u); do
     cp "rtl/$file" "$dir/gold/"
   done
-  for file in $(sed -n 's|^mutant/||p' "dv/mutants/equiv/$id.sby"); do
+  for file in $(grep -oE '(^|[ ])mutant/[A-Za-z0-9_.]+' "$proof" | sed 's|.*mutant/||' | sort -u); do
     name=${file%_mutant.sv}
     sed "s/^module $name\b/module ${name}_mutant/" "$root/rtl/$name.sv" > "$dir/mutant/$file"
   done
-  if (cd "$dir" && timeout 1800 sby -f "$id.sby") > "$dir/sby.log" 2>&1 && grep -q "DONE (PASS" "$dir/sby.log"; then
+  if [ "${proof##*.}" = sby ]; then
+    if (cd "$dir" && timeout 1800 sby -f "$id.sby") > "$dir/sby.log" 2>&1 && grep -q "DONE (PASS" "$dir/sby.log"; then
+      echo equivalent
+      return
+    fi
+  elif (cd "$dir" && timeout 1800 yosys -q -l yosys.log "$id.ys") > "$dir/yosys.out" 2>&1 &&
+    [ "$(grep -c 'Equivalence successfully proven' "$dir/yosys.log")" -eq "$(grep -c '^equiv_status -assert' "$proof")" ]; then
     echo equivalent
-  else
-    echo pass
+    return
   fi
+  echo pass
 }
 
 # BASELINES, side by side; a baseline that passes leaves its seconds
