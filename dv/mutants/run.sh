@@ -170,7 +170,7 @@ run_mutant() {
 # matches the registers of the two modules by name and must end with every one proven. Prints
 # equivalent, or pass when the proof fails or does not run.
 equiv_proof() {
-  local id="$1" root="$2" dir="$out/$1/equiv" file name proof
+  local id="$1" root="$2" dir="$out/$1/equiv" file name proof steps
   proof=dv/mutants/equiv/$id.sby
   [ -f "$proof" ] || proof=dv/mutants/equiv/$id.ys
   rm -rf "$dir"
@@ -188,8 +188,9 @@ equiv_proof() {
       echo equivalent
       return
     fi
-  elif (cd "$dir" && timeout 1800 yosys -q -l yosys.log "$id.ys") > "$dir/yosys.out" 2>&1 &&
-    [ "$(grep -c 'Equivalence successfully proven' "$dir/yosys.log")" -eq "$(grep -c '^equiv_status -assert' "$proof")" ]; then
+  elif steps=$(grep -c '^equiv_status -assert' "$proof") && [ "$steps" -gt 0 ] &&
+    (cd "$dir" && timeout 1800 yosys -q -l yosys.log "$id.ys") > "$dir/yosys.out" 2>&1 &&
+    [ "$(grep -c 'Equivalence successfully proven' "$dir/yosys.log")" -eq "$steps" ]; then
     echo equivalent
     return
   fi
