@@ -50,8 +50,8 @@ Targets and checks not yet met or not yet run
   exist yet, and a header with ``req_len``, ``ir_count`` or ``harq`` set fails as with any spare
   bit, which is the specification's behaviour with HARQ inactive except for ``harq`` in SETUP and
   SETUP_ACK. No top-level HARQ test exists, the HARQ targets are not measured but for the replay
-  rate, and the HARQ parts have no proof, planted-fault rows, layout or line coverage of their own
-  (the decoder's are counted through its testbench rows in ``make coverage``).
+  rate, and the HARQ parts have no proof, layout or line coverage of their own (the decoder's are
+  counted through its testbench rows in ``make coverage``).
 - The synthesis, layout and gate-level figures of the README are those of the release 1.0 RTL. The
   encoder grew by about 38 % in area with its evaluators (synthesis estimate of the unit alone at
   depth 16, clock met with 132 ps to spare), and the decoder at depth 8 from 297,559 to 331,566
@@ -72,6 +72,13 @@ Targets and checks not yet met or not yet run
   not laid out on its own.
 - Mutant m32 is waived by reading the RTL (it changes only the latency count before the first burst is
   heard, when no ACK section is built), not by a proof.
+- ``make mutants`` fails on m38 and m39, two of the ten planted faults on the HARQ units, which
+  survive their unit benches at both builds and are neither proved equivalent nor waived (both
+  waivers are taken). m38 feeds the request builder's CRC one extra beat after each clear, which the
+  build's first beat overwrites. m39 resets the sender's held-list read flag to 1, and the stale head
+  it leaves is dropped by the next request's start. By our reading of the RTL neither can be seen at
+  the ports, but neither has a proof. The planted-fault section of the verification notes gives the
+  details.
 
 Weaknesses found in the design
 ------------------------------

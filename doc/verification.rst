@@ -481,14 +481,25 @@ cycle cap, tried in order until one fails. Each is the shortest run we found
 that kills the row, at ``min`` where that build kills it. The cap is about
 1.5 times the cycles of the same run on the unchanged RTL and is enforced by
 the testbench's cycle watchdog (``+MAX_CYCLES``), so a mutant that hangs is
-killed by the watchdog. Every run must first pass on an unchanged copy. A
+killed by the watchdog. A row on a HARQ unit runs that unit's own testbench
+(``harq_tx``, ``harq_kept``, ``harq_rx_req`` and the others of the regression
+list) at the buffer size and depth of the run's build, under the bench's own
+cycle watchdog, so its cap is ``-``. The script that runs each bench is the
+one the regression uses (``dv/scripts/unit_bench.sh``). Every run must first
+pass on an unchanged copy. A
 mutant run gets ten times that run's wall time plus two minutes, and a
 wall-clock time-out is not a kill, nor is a build error. A failing check, a
 bound assertion or the watchdog kills a mutant.
 
 A survivor with a proof ``dv/mutants/equiv/ID.sby`` is run against the
 unchanged RTL by SymbiYosys with every input and reset free, and counts as
-equivalent when the proof passes. At most two survivors may be waived, each
+equivalent when the proof passes. A proof ``dv/mutants/equiv/ID.ys`` is a
+Yosys script instead: it matches every register and output of the unchanged
+module and of the mutant copy by name and proves them equal over two steps
+and then by induction (``equiv_simple``, ``equiv_induct``), and the row counts
+as equivalent only when every ``equiv_status -assert`` of the script
+reports every cell proven. This kind of proof needs the two copies to keep
+the same registers with the same reset values. At most two survivors may be waived, each
 with its reason in ``dv/mutants/waivers.tsv``. A row whose line is gone stays
 in the table as ``line-gone`` and counts as gone only while the line is
 still missing. The target fails on any other survivor, on a third waiver,
@@ -512,6 +523,19 @@ m36, in the top unit. It was run once before it was committed: it survived ``smo
 ``min``, which does not read the counters its fault merges, and its test was then set to
 ``mut_counters``, which kills it. Of the 30 rows that now have their line, 18 are in control
 logic and 12 in data.
+
+The counter merge of the top gained the HARQ receiver's vector, so the lines of m30 and m36 are
+gone too, and 28 rows kept their line. We then let the draw reach the HARQ units: their file list
+``rtl/harq.f`` is among the candidate lists, each file's unit is named after it (``harq_tx`` for the
+sender's five files, ``harq_rx_req`` for the request builder's four, ``harq_rx`` for the receiver
+and its held list, and ``harq_kept``, ``harq_replay``, ``harq_patch``, ``harq_crc``), and each unit's
+row is killed by its own testbench. ``draw.sh --add 10 dv/mutants/draw5.rand 'harq_*'`` (phrase
+"bonham harq draw five") drew m37 to m46 from the 1,199 candidate lines of these units alone. The
+unit shares gave one row to each of the seven units and the three spare rows to the three largest
+(sender, request builder and patch mapper), five in control logic and five in data. Each row runs
+its bench at ``min`` seed 2 and then at ``default`` seed 1, the two rows of CI's list, and the rows
+were committed before their first run. Of the 38 rows that now have their line, 21 are in control
+logic and 17 in data.
 
 The table below gives the results of the last ``make mutants`` run on the
 current RTL, which ``dv/mutants/mutants.tsv`` records in its status column.
@@ -679,7 +703,7 @@ assertions.
      - top
      - control
      - or_to_and
-     - killed by ``mut_counters`` seed 1 min within 50000 cycles
+     - line gone: the merge gained ``hqr_csr_cnt`` (killed by ``mut_counters`` seed 1 min before)
    * - m31
      - reorder
      - control
@@ -709,7 +733,58 @@ assertions.
      - top
      - control
      - or_to_and
-     - killed by ``mut_counters`` seed 1 min within 50000 cycles (survived ``smoke`` seed 2 min)
+     - line gone, as m30 (killed by ``mut_counters`` seed 1 min before, survived ``smoke`` seed 2
+       min)
+   * - m37
+     - harq_patch
+     - control
+     - add_to_sub
+     - killed by ``harq_patch`` seed 2 min
+   * - m38
+     - harq_rx_req
+     - control
+     - zero_to_one
+     - survives ``harq_rx_req`` seed 2 min and seed 1 default; not waived, no proof
+   * - m39
+     - harq_tx
+     - control
+     - zero_to_one
+     - survives ``harq_tx`` seed 2 min and seed 1 default; not waived, no proof
+   * - m40
+     - harq_kept
+     - control
+     - land_to_lor
+     - killed by ``harq_kept`` seed 2 min
+   * - m41
+     - harq_tx
+     - data
+     - zero_to_one
+     - killed by ``harq_tx`` seed 2 min
+   * - m42
+     - harq_rx_req
+     - data
+     - index_plus_one
+     - killed by ``harq_rx_req`` seed 2 min
+   * - m43
+     - harq_replay
+     - control
+     - negate_condition
+     - killed by ``harq_replay`` seed 1 default (the bench's watchdog)
+   * - m44
+     - harq_rx
+     - data
+     - index_plus_one
+     - killed by ``harq_rx`` seed 2 min
+   * - m45
+     - harq_crc
+     - data
+     - shr_to_shl
+     - killed by ``harq_crc`` seed 2 min
+   * - m46
+     - harq_patch
+     - data
+     - eq_to_ne
+     - equivalent (``dv/mutants/equiv/m46.ys``)
 
 - m08 changes the refusal of an access in flight from "clk or the
   handshake is in reset" to "both are in reset". Both signals fall together
@@ -748,6 +823,33 @@ assertions.
   reasoning. It is a reading of the RTL and not a proof, because ``bnh_ack``
   with its section builder is too large for the kind of proof used for m08
   and m17.
+- m38 raises the CRC input valid of the request builder's CRC for one cycle
+  after every clear (a build start or link-down) instead of dropping it. That
+  beat goes in without ``in_first`` and without ``in_last``, so it changes the
+  CRC state but raises no result, and the first real beat of the build
+  restarts the CRC from its initial value. The state differs only until then,
+  while ``done`` is low. An empty build captures the CRC without ``done``,
+  but its section has length 0 and its reads return zeros. We found no run
+  that could see it. No proof was written, because the register-matching
+  proof of m46 cannot take a mutant whose CRC state itself differs. This is
+  a reading of the RTL.
+- m39 resets the sender's held-list read flag (``fifo_rd_pend``) to 1. For
+  one cycle after reset the sweep sees a beat from the range FIFO that was
+  never written, and the head register keeps it as valid. Nothing reads the
+  head before the next request's ``start``, because the sweep steps only
+  while a list is building, and ``start`` drops the head and clears the flag.
+  We found no run that could see it. A proof would need to keep the two
+  range FIFOs equal over free read data, since the reset values differ and
+  registers cannot be matched, and none was written. This is a reading of
+  the RTL.
+- m46 inverts the patch mapper's last-beat test for RS(255,223), so every
+  later beat but the last is taken as the last one and the last as an
+  ordinary one. At both legal depths 223 mod P + 1 equals P (8 at depth 8,
+  4 at depth 16), so the last beat's lane base equals the other beats' and
+  the data index is the same. ``dv/mutants/equiv/m46.ys`` proves the mapper
+  and the mutant equal at depths 8 and 16 (64 KiB, where the table is a flop
+  array). Its control, the depth-8 half of the same script over m37, reports
+  23 cells unproven and fails.
 
 m22 reads a class's completion-queue room from the next class. The case it
 changes is a class's completion queue full while another fragment of that
@@ -779,6 +881,11 @@ budget on two cores leaves about 7,400 CPU seconds beside the regression's
 5,800. The run
 before it, without cycle caps, with 16 baselines (some at the default
 build) and with ``store_full`` still on m09, took 2,446 CPU seconds.
+
+The last run of the whole table, with the HARQ rows (``dv/mutants/run.sh --ci --record``,
+``JOBS=2``), took about 7.5 minutes of wall time under a load average near 5. It ran 26 baselines,
+all of which passed, and the proofs of m08, m17 and m46, and it fails on m38 and m39 only. Its CPU
+time was not counted.
 
 HARQ codec and receive-side testbenches
 ---------------------------------------
