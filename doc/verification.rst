@@ -883,7 +883,7 @@ before it, without cycle caps, with 16 baselines (some at the default
 build) and with ``store_full`` still on m09, took 2,446 CPU seconds.
 
 The last run of the whole table, with the HARQ rows (``dv/mutants/run.sh --ci --record``,
-``JOBS=2``), took about 7.5 minutes of wall time under a load average near 5. It ran 26 baselines,
+``JOBS=2``), took about 7.5 minutes of wall time under a load average near 5. It ran 25 baselines,
 all of which passed, and the proofs of m08, m17 and m46, and it fails on m38 and m39 only. Its CPU
 time was not counted.
 
