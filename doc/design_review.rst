@@ -283,8 +283,7 @@ that covers it. The status of each covering test is in the known-issues list whe
 
 The HARQ plan was reviewed the same way by a reviewer who had no part in it, working ordinary
 operation, limits and errors, and budgets (rows H-1 to H-5), and the HARQ protocol model added M-4.
-HARQ is not yet built end to end (see the known issues), so a row whose fix lies in a unit not yet
-built has no covering test yet, and says so.
+The results of the tests named here are in the regression (``make test``) and the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -304,9 +303,10 @@ built has no covering test yet, and says so.
      - At RS(255,249) a codeword corrected in exactly three symbols is suspect and kept with its
        correction. A fragment that fails its CRC over kept suspects is held, and the replay undoes
        the first correction. Suspects are asked for only under a held fragment.
-     - replay testbench (``dv/irs/run_replay.sh``): miscorrected RS(255,249) words undone and
-       decoded, correct suspects with an empty net correction. The decoder's suspect flag and the
-       hold rule at the ports are not yet covered.
+     - test ``harq_suspect`` (suspects kept at RS(255,249) and their fragments recovered, against
+       the reference model), the receive check's testbench (holds over suspect bytes), and the
+       replay testbench (``dv/irs/run_replay.sh``): miscorrected RS(255,249) words undone and
+       decoded, correct suspects with an empty net correction
    * - H-2
      - The trailer of a held fragment in the reorder store needs a block that credit did not
        reserve, so at the 64 KiB build with one class ten held 1 KiB fragments behind a hole need
@@ -314,8 +314,10 @@ built has no covering test yet, and says so.
      - high
      - The CRC field as received, and the CRC computed on arrival, go in the held record. The
        store holds payload only.
-     - CRC table testbench (``make harq-crc``): trailer corrections applied to the record. The
-       reorder store side is not yet built.
+     - test ``harq_trailer_hole`` at the 64 KiB build with one class (CRC fields in failed
+       codewords, delivery in order behind the held slots), the CRC table testbench (``make
+       harq-crc``, trailer corrections applied to the record), and the reorder store's bound
+       assertion that patch writes land only in a held slot's blocks
    * - H-3
      - A held seq expires at the sender and its SKIP arrives while a patch write to one of its
        blocks waits behind receive writes. The SKIP frees the slot, the block goes to the next
@@ -323,8 +325,10 @@ built has no covering test yet, and says so.
      - high
      - A SKIP marks a held slot skipped, and its blocks stay until the record retires after its
        last pending write. Link-down drops pending writes with the flush.
-     - HARQ protocol model (``make model``), and its rule-removal copy of a SKIP that frees at once.
-       No test at the ports yet.
+     - test ``harq_skip_held``, the reorder store's testbench (``make reorder-harq``: SKIPs of held
+       slots meeting unwritten patches in every run, checked), the bound assertions that a held
+       slot's blocks are freed only by its late verdict or the flush, and the HARQ protocol model
+       (``make model``) with its rule-removal copy of a SKIP that frees at once
    * - H-4
      - The transmit store's scan of a peer ACK ends before the same burst's request replaces the
        held list, so a seq released by the replay is masked as held by the stale list and goes
@@ -332,16 +336,20 @@ built has no covering test yet, and says so.
      - medium
      - The scan starts once the same burst's request section has been checked, and uses its list
        (empty if it failed).
-     - HARQ sender testbench (``make test TEST=harq_tx``): the list-ready signal falls at the
-       region's first beat and rises when the new list is in place. The scan side is not yet built.
+     - test ``harq_release_scan``, the transmit store's testbench (``make txbuf-harq``: a list
+       ready late, held seqs neither resent nor freed), its bound assertion that the scan starts
+       only with the list ready, and the HARQ sender testbench (``make test TEST=harq_tx``) for
+       the list-ready signal
    * - H-5
      - The replay rate left out the CRC check of held fragments, which needs each patched fragment
        read back, about 86 read cycles per kept codeword at 1e-3 and RS(255,239).
      - high
      - The held record keeps the CRC computed on arrival, and each correction updates it by
        linearity. The replay reads and writes only corrected beats.
-     - replay testbench (64.00 cycles per kept codeword, asserted), CRC table testbench (updates by
-       linearity checked against a recomputed CRC and zlib vectors)
+     - replay testbench (64.00 cycles per kept codeword, asserted), the HARQ receiver's testbench
+       (``make harq-rx``: at most 64 cycles per kept codeword with patch writes and CRC updates,
+       asserted), CRC table testbench (updates by linearity checked against a recomputed CRC and
+       zlib vectors), test ``harq_recovery_1e3``
    * - M-4
      - A held fragment's verdict follows as soon as its last codeword is done. A release frees its
        blocks while a patch write into them still waits behind receive writes, and the write lands
@@ -349,4 +357,7 @@ built has no covering test yet, and says so.
      - high
      - Every verdict takes effect only once the last patch write into the held payload has been
        written.
-     - HARQ protocol model (``make model``). No test at the ports yet.
+     - the reorder store's testbench (late verdicts that wait for patch writes in every run) and
+       its bound assertion that a late verdict is taken only once every earlier patch is written,
+       the HARQ receiver's assertion that a record is queried only after all its patches were
+       taken, and the HARQ protocol model (``make model``)
