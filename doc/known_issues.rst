@@ -32,26 +32,20 @@ held or served, and each test also misses its own scenario count.
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
-- Incremental-redundancy HARQ (interface specification, section "Incremental-redundancy HARQ") is
-  not built end to end. Built, linted, checked against the elaboration rules and tested at their own
-  ports are the encoder's redundancy values, the decoder's syndromes up to alpha^47 with its suspect
-  and kept-codeword offers (both tied off in ``bnh_top``), the sender ``bnh_harq_tx``, and the
-  receive-side parts ``bnh_harq_kept``, ``bnh_harq_replay``, ``bnh_harq_patch`` and
-  ``bnh_harq_crc``, which no top instantiates yet, and the HARQ changes of ``bnh_rxchk``, whose new
-  ports ``bnh_top`` does not connect yet. Not built: the unit ``bnh_harq_rx`` that joins the
-  receive-side parts with the held queue and the request section, and the HARQ changes of
-  ``bnh_reorder``, ``bnh_txbuf``, ``bnh_burst``, ``bnh_hdr`` and ``bnh_csr``. So
-  receiver ``bnh_harq_rx`` with its parts ``bnh_harq_kept``, ``bnh_harq_replay``,
-  ``bnh_harq_patch``, ``bnh_harq_crc`` and the held queue, which no top instantiates yet. The
-  receiver's testbench runs it with a port stub of the request builder ``bnh_harq_rx_req``, which
-  is not in ``rtl/`` yet. Not built: the request builder, and the HARQ changes of
-  ``bnh_rxchk``, ``bnh_reorder``, ``bnh_txbuf``, ``bnh_burst``, ``bnh_hdr`` and ``bnh_csr``. So
-  ``FEC.HARQ`` reads as zero and ignores writes, ``STATUS.HARQ`` is zero, counters 36 to 44 do not
-  exist yet, and a header with ``req_len``, ``ir_count`` or ``harq`` set fails as with any spare
-  bit, which is the specification's behaviour with HARQ inactive except for ``harq`` in SETUP and
-  SETUP_ACK. No top-level HARQ test exists, the HARQ targets are not measured but for the replay
-  rate, and the HARQ parts have no proof, layout or line coverage of their own (the decoder's are
-  counted through its testbench rows in ``make coverage``).
+- Goodput at BER 5e-4 with RS(255,249) fixed and HARQ at both ends is 103.31 Gbps over bursts 3
+  to 10, against the target of at least 105 (HARQ off at the same seed: 55.14 Gbps; ``make test
+  TEST=harq_goodput_5e4``, which fails for this reason alone). Two tries: the first build, which
+  started the replay of a burst at the end of the next burst heard, gave 90.24 Gbps; starting it as
+  soon as that burst's IR section is in gave 103.31. What remains is credit: every second burst of
+  the sender carries no fragment, because the reorder store is full behind the holes of the last
+  burst until its replay has ended (cover point "store full behind a hole", 160 times in the run).
+- The HARQ closure is not done: no proof of the held-record and kept-bank bookkeeping or of the
+  combined decode, no HARQ cover points in the test plan, and ``make synth`` and ``make gl`` were
+  not run on the current RTL. The adaptation target with HARQ on, and every target of the
+  requirements with HARQ on at both ends, were not measured. ``make pnr`` has rows for the HARQ
+  sender, the replay decoder and the HARQ receiver, and was run for these and for the changed
+  units listed in the README; the decoder, header front end, encoder and reorder store rows of the
+  current RTL are the README's where it gives them.
 - The synthesis, layout and gate-level figures of the README are those of the release 1.0 RTL. The
   encoder grew by about 38 % in area with its evaluators (synthesis estimate of the unit alone at
   depth 16, clock met with 132 ps to spare), and the decoder at depth 8 from 297,559 to 331,566

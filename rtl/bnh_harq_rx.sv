@@ -268,25 +268,6 @@ module bnh_harq_rx
   );
 
   // HELD QUEUE
-  // VERDICT HOLD
-  // Late verdicts wait from the end of each burst heard until the planner has copied the ACK and
-  // request sections that answer it, so that both sections are built from one state of the two
-  // bitmaps. Otherwise a seq recovered between the two builds reads as neither received nor held,
-  // and the peer sends it again.
-  logic verdict_hold_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      verdict_hold_q <= 1'b0;
-    end else if (bst_all_linkdown || !bst_all_harq) begin
-      verdict_hold_q <= 1'b0;
-    end else if (rxc_hqr_ack_done) begin
-      verdict_hold_q <= 1'b1;
-    end else if (bst_hqr_req_taken) begin
-      verdict_hold_q <= 1'b0;
-    end
-  end
-
 
   bnh_harq_rx_held #(
       .BUF_BYTES(BUF_BYTES)
@@ -344,8 +325,7 @@ module bnh_harq_rx
       .ror_hqr_patch_ready  (ror_hqr_patch_ready),
       .hqr_rxc_verdict_valid(hqr_rxc_verdict_valid),
       .hqr_rxc_verdict      (hqr_rxc_verdict),
-      .rxc_hqr_verdict_ready(rxc_hqr_verdict_ready),
-      .verdict_hold         (verdict_hold_q)
+      .rxc_hqr_verdict_ready(rxc_hqr_verdict_ready)
   );
 
   // REQUEST SECTION

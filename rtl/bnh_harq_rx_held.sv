@@ -83,10 +83,7 @@ module bnh_harq_rx_held
     // Late verdicts to the receive check
     output logic          hqr_rxc_verdict_valid,
     output harq_verdict_t hqr_rxc_verdict,
-    input  logic          rxc_hqr_verdict_ready,
-
-    // New verdicts wait while the sections answering a burst are built
-    input logic verdict_hold
+    input  logic          rxc_hqr_verdict_ready
 );
 
   // SIZES
@@ -458,19 +455,9 @@ module bnh_harq_rx_held
   assign verdict_rd_en = answer;
 
   // No verdict leaves in the cycle of a link-down, which ends every record still held
-  // A verdict already offered stays offered through a hold, as the handshake requires
-  logic verdict_offer_q;
-
-  assign hqr_rxc_verdict_valid = verdict_any && !link_flush && (!verdict_hold || verdict_offer_q);
+  assign hqr_rxc_verdict_valid = verdict_any && !link_flush;
   assign verdict_pop = hqr_rxc_verdict_valid && rxc_hqr_verdict_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      verdict_offer_q <= 1'b0;
-    end else begin
-      verdict_offer_q <= hqr_rxc_verdict_valid && !rxc_hqr_verdict_ready;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -17,6 +17,7 @@ module bnh_rxchk
     input logic               bst_rxc_linked,
     input logic [EPOCH_W-1:0] bst_rxc_epoch,
     input logic               bst_all_harq,
+    input logic               bst_rxc_sec_taken, // our ACK and request sections copied
 
     // Burst ends and the header of the region leaving the decoder
     input logic             hrx_rxc_hdr_valid,     // every burst header decision
@@ -344,10 +345,30 @@ module bnh_rxchk
   assign rxc_hqr_hold_valid = rxc_ror_verdict_hold;
 
   // LATE VERDICTS
+  logic done_fire;
+
   // A verdict is taken when the bitmap's port is free for it and the one before it has left for
   // the reorder store
-  assign rxc_hqr_verdict_ready = bst_all_harq && late_slot && !clear &&
-                                 (!rxc_ror_late_valid || ror_rxc_late_ready);
+  // Late verdicts also wait from each burst's done pulse until the planner has copied the ACK and
+  // request sections that answer it, so that both are built from one state of the two bitmaps.
+  // Otherwise a seq recovered between the two builds reads as neither received nor held, and the
+  // peer sends it again.
+  logic late_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_hold_q <= 1'b0;
+    end else if (clear || !bst_all_harq) begin
+      late_hold_q <= 1'b0;
+    end else if (done_fire) begin
+      late_hold_q <= 1'b1;
+    end else if (bst_rxc_sec_taken) begin
+      late_hold_q <= 1'b0;
+    end
+  end
+
+  assign rxc_hqr_verdict_ready = bst_all_harq && late_slot && !clear && !late_hold_q &&
+                                 !done_fire && (!rxc_ror_late_valid || ror_rxc_late_ready);
   assign lop_valid = hqr_rxc_verdict_valid && rxc_hqr_verdict_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -415,7 +436,6 @@ module bnh_rxchk
   logic [          2:0] regions_ended;
   logic                 idle;
   logic                 head_needs;
-  logic                 done_fire;
   logic                 region_end;
   logic [         15:0] burst_frags;
   logic [         15:0] burst_failed;

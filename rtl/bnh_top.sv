@@ -645,6 +645,7 @@ module bnh_top
       .dec_rxc_kept         (dec_rxc_kept),
       .dec_rxc_suspect      (dec_rxc_suspect),
       .bst_all_harq         (bst_all_harq),
+      .bst_rxc_sec_taken    (bst_hqr_req_taken),
       .rxc_hqr_hold_valid   (rxc_hqr_hold_valid),
       .rxc_hqr_hold         (rxc_hqr_hold),
       .hqr_rxc_hold_room    (hqr_rxc_hold_room),

@@ -92,6 +92,7 @@ module tb_rxchk_harq;
   logic          [           SEQ_W-1:0]                ack_base;
   logic          [           SEQ_W-1:0]                ack_end;
   logic                                                ack_done;
+  logic                                                sec_taken;
   logic                                                la_valid;
   logic                                                la_hdr_ok;
   fec_mode_e                                           la_mode;
@@ -99,6 +100,19 @@ module tb_rxchk_harq;
   logic          [                15:0]                la_frags;
   logic          [                15:0]                la_frags_failed;
   cnt_inc_t                                            cnt;
+
+  // The planner copies our sections a few cycles after each done pulse; late verdicts wait for it
+  logic [3:0] taken_pipe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_pipe_q <= '0;
+    end else begin
+      taken_pipe_q <= {taken_pipe_q[2:0], ack_done};
+    end
+  end
+
+  assign sec_taken = taken_pipe_q[3];
 
   bnh_rxchk #(
       .BUF_BYTES  (BUF_BYTES),
@@ -112,6 +126,7 @@ module tb_rxchk_harq;
       .bst_rxc_linked       (linked),
       .bst_rxc_epoch        (EPOCH),
       .bst_all_harq         (harq),
+      .bst_rxc_sec_taken    (sec_taken),
       .hrx_rxc_hdr_valid    (hdr_valid),
       .hrx_rxc_hdr_ok       (hdr_ok),
       .hrx_rxc_region_valid (region_valid),
