@@ -365,8 +365,9 @@ is. The table fixes the connections that the units on either side rely on.
    * - ``hqr_rxc_verdict_valid``, ``hqr_rxc_verdict`` (``harq_verdict_t``), ``rxc_hqr_verdict_ready``
      - The late verdict on a held seq, valid/ready, recovered (``deliver``) or released, exactly one for
        every held record that the flush does not end, and only after every patch write of its
-       payload was taken by bnh_reorder. No verdict is newly offered from an ``rxc_hqr_ack_done``
-       until the next ``bst_hqr_req_taken``, and one already offered stays offered. bnh_rxchk sets
+       payload was taken by bnh_reorder. bnh_rxchk takes none from the cycle before its
+       ``rxc_ack_done`` until the next ``bst_hqr_req_taken`` (its input ``bst_rxc_sec_taken``), so
+       that the ACK and request sections are built from one state of its two bitmaps. It sets
        the bitmap bit of a recovered seq that is still held, clears the held bit, counts the verdict
        unless a SKIP resolved the seq first, and passes it on to bnh_reorder.
    * - ``rxc_ror_verdict_hold``
@@ -1088,12 +1089,12 @@ A bank whose IR section never came resolves the same way: every codeword fails a
 decode, and every record is released.
 
 Room does not wait for the bank's first kept codeword, because a fragment in the first block can
-end before that block's offers arrive. While the verdict hold is set, the verdict queue offers
-nothing new, but a verdict already offered stays on offer until it is taken, as valid/ready
-requires. Queries go on meanwhile until eight verdicts wait, as above. Since the next replay
-starts only after the last verdict of this one, a replay can wait for the planner's copy. The
-releases of a bank that got no IR are therefore sent after the sections answering that burst
-are copied, and those sections still list the records as held.
+end before that block's offers arrive. The receive check takes no late verdict from its done pulse
+until the planner has copied the sections that answer the burst (see bnh_rxchk), so verdicts then
+wait in the queue, and queries go on until eight wait, as above. Since the next replay starts only
+after the last verdict of this one, a replay can wait for the planner's copy. The releases of a
+bank that got no IR are therefore applied after the sections answering that burst are copied, and
+those sections still list the records as held.
 
 A payload patch from the patch mapper names its record index and beat. The held queue reads the
 record's class and class_seq in one stage and sends ``hqr_ror_patch_*`` from an output register,
