@@ -53,13 +53,11 @@ make coverage                  # Verilator line and branch coverage, and the cov
 make synth                     # full-size chip synthesis and timing, outside CI
 make pnr                       # unit layouts at the sign-off build, both corners, equivalence, outside CI
 make gl                        # sign-off netlist (gl-netlist), reset test and smoke test (gl-sim), outside CI
-make irs-enc                   # testbench of the encoder's HARQ redundancy values, both depths
-make harq-crc                  # testbenches of the HARQ receive-side parts at two builds each
-make harq-kept
-make harq-patch
-make harq-rx
-make txbuf-harq                # testbench of the transmit store with a peer-held list, two builds
-make test TEST=harq_replay     # testbench of the HARQ replay decoder (also harq_tx, irs_enc, harq_crc, ...)
+make irs-enc                   # HARQ unit testbenches, each at two builds: the encoder's redundancy values
+make harq-crc harq-kept harq-patch harq-rx harq-rx-req   # the receiver's parts and the receiver
+make txbuf-harq rxchk-harq reorder-harq burst-harq      # the HARQ changes of the older units
+make test TEST=harq_replay     # a unit testbench as a regression row (also harq_tx, harq_rx, ...)
+make test TEST=harq_recover    # a top-level HARQ test (harq_*, doc: dv/tests/testplan.rst)
 ```
 
 The builds are `min` (64 KiB, depth 8, one class), `default` and `max` (2 MiB, depth 16, four
@@ -90,7 +88,7 @@ is not shown.
 
 ## Features that work
 
-All eleven units are built and run end to end between two instances in the top-level testbench:
+All eleven units of release 1.0 are built and run end to end between two instances in the top-level testbench:
 four classes with strict priority for class 0 and deficit round robin among the rest, byte-packed
 class streams with held delimiters, fragments of 256 B to 4 KiB with CRC-32, selective
 retransmission and SKIP on expiry out of a 2 MiB store, RS(255,249), RS(255,239) and RS(255,223)
@@ -100,15 +98,17 @@ requests and link-down, the hold limit on received bursts, adaptation of the mod
 length from the measured errors, in-order delivery per class through the 2 MiB reorder store, APB
 registers with 64-bit counters and interrupts, and reset of either clock domain alone.
 
-Incremental-redundancy HARQ is specified (`doc/interface.rst`) and model-checked (`make model`),
-and part of it is built and tested at the units' own ports: the encoder's redundancy values, the
-decoder's syndromes up to alpha^47 with its suspect and kept-codeword offers, the sender
-`bnh_harq_tx`, and the receiver `bnh_harq_rx` with the kept store and its IR combine, the replay
-decoder, the patch mapper, the held-record CRC table and the held queue (its request builder is a
-port stub in the testbench until it is built). In `bnh_top` the new encoder and decoder inputs are
-tied low and the other parts are not instantiated, so HARQ is not active and the block behaves as
-release 1.0. The receive check, reorder store, transmit store, planner, header and register changes
-that HARQ needs are not built yet (`doc/known_issues.rst`).
+Incremental-redundancy HARQ is built end to end and runs between the two instances when
+`FEC.HARQ` is set at both ends (`STATUS.HARQ` shows it): the decoder keeps failed and, at
+RS(255,249), suspect codewords as their syndromes, the receive check holds the fragments over them,
+the request section names the kept codewords and held seqs, the sender answers with one IR entry of
+16 redundancy values per codeword in its next burst, and the receiver combines, decodes again,
+patches the held payloads in the reorder store, updates their CRCs by linearity and delivers or
+releases them. Thirteen units now make the block: the HARQ sender `bnh_harq_tx` and receiver
+`bnh_harq_rx` joined the eleven. With HARQ off the block behaves as release 1.0 (the regression's
+cycle counts are unchanged). The HARQ closure is not finished: the goodput target at 5e-4 is
+missed by 1.7 Gbps, and proofs, cover points, synthesis and gate level of the HARQ RTL are not
+done (`doc/known_issues.rst`).
 
 ## Measured results
 
