@@ -9,26 +9,6 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-These HARQ top-level tests fail because ``bnh_top`` does not yet connect the HARQ units:
-``STATUS.HARQ`` reads 0 after a link-up with ``FEC.HARQ`` set at both ends, so nothing is kept,
-held or served, and each test also misses its own scenario count.
-
-- ``harq_recover``
-- ``harq_suspect``
-- ``harq_ir_lost``
-- ``harq_req_fail``
-- ``harq_ir_corrupt``
-- ``harq_keep_full``
-- ``harq_held_full``
-- ``harq_skip_held``
-- ``harq_link_down``
-- ``harq_reset_replay``
-- ``harq_mode_change``
-- ``harq_fail_again``
-- ``harq_dup_copy``
-- ``harq_trailer_hole``
-- ``harq_release_scan``
-
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 

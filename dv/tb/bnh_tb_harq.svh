@@ -464,7 +464,8 @@ class bnh_harq_dir;
   bit req_due;  // the receiver's next burst carries the request built now
   bnh_harq_request req_pred;  // null: empty
   bit may_list[int];  // seqs whose verdict may land before the request is built
-  bit recovered_late[int];  // of those, the ones recovered
+  int deferred[int];  // verdicts held back until our answer's sections: 1 recovered, 2 released
+  int settled[int];  // those verdicts, in effect from the next answer on
 
   // Sender
   bnh_parsed sent_by_num[int];
@@ -528,6 +529,8 @@ class bnh_harq_dir;
     req_due = 0;
     req_pred = null;
     may_list.delete();
+    deferred.delete();
+    settled.delete();
     sent_by_num.delete();
     last_sent_num = -1;
     serve_due = 0;
@@ -603,9 +606,9 @@ class bnh_harq_dir;
       end
     end
 
-    // Fragments in order, while their headers decode
+    // Fragments in order, while their headers decode. Each kept-store bank has half of the held
+    // queue, so one burst holds at most HARQ_KEEP fragments.
     pending = 0;
-    if (wait_for != null) foreach (wait_for.held[i]) if (wait_for.held[i].state == 0) pending++;
     if (p.hdr.btype == BURST_DATA)
       foreach (p.frags[i]) begin
         bnh_frag fr;
@@ -679,7 +682,7 @@ class bnh_harq_dir;
             continue;
           end
           if (((any_failed && all_failed_kept) || (!any_failed && !crc_good && any_suspect && all_suspect_kept)) &&
-              pending < held_max) begin
+              pending < keep_max) begin
             bnh_harq_held h;
             h = new();
             h.seq = seq;
@@ -721,21 +724,20 @@ class bnh_harq_dir;
     // End of the wait: replay and verdicts
     if (wait_for != null && p.mode != wait_for.mode && p.ir.size() != 0) cov_mode_changes++;
     may_list.delete();
-    recovered_late.delete();
     if (wait_for != null) end_wait(wait_for, v.t_last);
     wait_for = k.kept.size() != 0 ? k : null;
 
     // Request built for this burst
     req_due = 1;
     req_pred = null;
-    if (wait_for != null) begin
+    if (wait_for != null || deferred.size() != 0) begin
       bnh_harq_request q;
       bit listed[int];
       bit any;
       q = new();
       q.ok = 1;
       q.burst_num = k.burst_num;
-      for (int blk = 0; blk < v.nblocks; blk++) begin
+      for (int blk = 0; blk < v.nblocks && wait_for != null; blk++) begin
         int mask;
         mask = 0;
         for (int lane = 0; lane < 16; lane++) if (k.asked.exists(blk * 16 + lane)) mask |= 1 << lane;
@@ -749,12 +751,16 @@ class bnh_harq_dir;
         listed[k.held[i].seq] = 1;
         any = 1;
       end
+      if (!any && k.held.size() != 0) inexact("every held seq of a burst skipped before its request");
+      foreach (deferred[s]) begin
+        listed[s] = 1;
+        any = 1;
+      end
       foreach (listed[s]) begin
         q.first.push_back(s);
         q.count.push_back(1);
       end
       if (any || q.blk.size() != 0) req_pred = q;
-      if (!any && k.held.size() != 0) inexact("every held seq of a burst skipped before its request");
     end
   endfunction
 
@@ -783,15 +789,14 @@ class bnh_harq_dir;
       if (h.state != 0) continue;
       good = h.rest_right && with_entry != 0;
       foreach (h.keys[j]) if (w.kept.exists(h.keys[j]) && outcome[h.keys[j]] != 0) good = 0;
-      // The replay may still run when the next request is built
-      if (with_entry != 0) may_list[h.seq] = 1;
+      // The verdict lands after the end of the burst heard, so it waits for our answer's sections
+      deferred[h.seq] = good ? 1 : 2;
       if (good) begin
         h.state = 1;
         count(CNT_HELD_RECOVERED);
         cov_recovered++;
         recovered_seqs++;
         resolved[h.seq] = 1;
-        recovered_late[h.seq] = 1;
       end else begin
         h.state = 2;
         count(CNT_HELD_RELEASED);
@@ -814,20 +819,39 @@ class bnh_harq_dir;
                        $sformatf("%0d and %0d", p.hdr.req_len, p.hdr.ir_count));
       return;
     end
+
+    // The ACK section and the request section show every held seq in the same state
+    if (p.ack_ok && p.req != null && p.req.ok)
+      foreach (p.req.first[i])
+        for (int j = 0; j < p.req.count[i]; j++)
+          if (p.is_resolved((p.req.first[i] + j) & 'hFFFF)) begin
+            bnh_log::error({tag, " sections agree"}, $sformatf("seq %0d listed as held and unresolved in the ACK section",
+                           (p.req.first[i] + j) & 'hFFFF), $sformatf("resolved in ACK base %0d end %0d beside %s",
+                           p.ack_base, p.ack_end, p.req.describe()));
+            break;
+          end
+
+    // Verdicts held back by the answer before this one have taken effect: a recovered seq is
+    // acknowledged, and no such seq is listed again
+    if (exact)
+      foreach (settled[s]) begin
+        if (p.req != null && p.req.ok && p.req.lists(s))
+          bnh_log::error({tag, " settled seq"}, $sformatf("seq %0d, %s one answer earlier, not listed", s,
+                         settled[s] == 1 ? "recovered" : "released"), "listed");
+        else if (settled[s] == 1 && p.ack_ok && !p.is_resolved(s)) begin
+          cov_recovered_unlisted++;
+          bnh_log::error({tag, " recovered seq"}, $sformatf("seq %0d resolved in the ACK section", s),
+                         $sformatf("unresolved in ACK base %0d end %0d", p.ack_base, p.ack_end));
+        end
+      end
+    settled.delete();
+    foreach (deferred[s]) settled[s] = deferred[s];
+    deferred.delete();
+
     if (!req_due) return;
     req_due = 0;
     if (!exact) return;
     cov_requests_checked++;
-
-    // A recovered seq is shown resolved by the ACK section or still listed beside it, or the
-    // sender would send it again, and only fragments whose replay fails are sent again
-    foreach (recovered_late[s])
-      if (p.ack_ok && !p.is_resolved(s) && !(p.req != null && p.req.ok && p.req.lists(s))) begin
-        cov_recovered_unlisted++;
-        bnh_log::error({tag, " recovered seq"}, $sformatf("seq %0d resolved in the ACK section or listed", s),
-                       $sformatf("unresolved in ACK base %0d end %0d and %s", p.ack_base, p.ack_end,
-                                 p.req == null ? "no request" : "not listed"));
-      end
     if (req_pred == null) begin
       if (p.hdr.req_len != 0)
         bnh_log::error({tag, " empty"}, "req_len 0, nothing held", $sformatf("%0d: %s", p.hdr.req_len,

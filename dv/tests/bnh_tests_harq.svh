@@ -238,7 +238,8 @@
     harq_expect("held fragments", env.harq.dir[0].cov_held, 1);
   endtask
 
-  // More fragments over kept codewords than HARQ_HELD: the rest are dropped
+  // Two bursts in a row with more fragments over kept codewords than HARQ_KEEP: each burst holds
+  // HARQ_KEEP, its half of the held queue, which is then full, and the rest are dropped
   task t_harq_held_full();
     bnh_burst_rec rec;
     int keep;
@@ -254,9 +255,10 @@
     // Blocks that end within the first 1 MiB, whose values the sender surely keeps
     for (int b = 0; b < keep && (b + 1) * block_bytes(2) <= 1048576; b++)
       harq_hooks[SIDE_A].add(4, b * 16 + b % env.irs_depth, t_of(2) + 1);
+    harq_hooks[SIDE_A].repeat_bursts = 1;
     harq_hooks[SIDE_A].armed = 1;
     harq_hit(SIDE_A, 2000000, rec);
-    harq_bursts(SIDE_A, 3);
+    harq_bursts(SIDE_A, 4);
     harq_finish("held queue full", 0);
     harq_expect("held fragments", env.harq.dir[0].cov_held, 2 * keep);
   endtask
@@ -464,7 +466,11 @@
     harq_bring_up(2);
     traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
     wait_data_bursts(SIDE_A, 2, 1000000);
-    n = env.buf_bytes / 4096 < 16 ? env.buf_bytes / 4096 - 1 : 16;
+    // Held fragments of one burst cover about HARQ_KEEP slots of 1,060 bytes from the region's
+    // start, so the blocks asked for, the last one included, must lie within them
+    n = (env.buf_bytes / 4096) * 1060 / block_bytes(2) - 3;
+    if (n > 16) n = 16;
+    if (n < 1) n = 1;
     for (int round = 0; round < 3; round++) begin
       harq_hooks[SIDE_A].clear();
       harq_hooks[SIDE_A].want_mode = 2;
