@@ -291,6 +291,7 @@ endclass
 class bnh_harq_view;
   bnh_parsed p;
   bit [511:0] rx[$];
+  longint t_beat[$];  // cycle of each beat
   longint t_first;
   longint t_last;
   bit exact = 1;  // the model knows how the receiver decoded it
@@ -451,6 +452,8 @@ class bnh_harq_dir;
   int keep_max;
   int held_max;
   int store_limit;  // region bytes whose values the sender keeps
+  longint hold_off;  // cycles after a clk reset in which no fragment is held
+  longint rst_rise = -1;  // last release of the receiver's clk reset
   int burst_max = 'h100000;
   bnh_arq_dir arq;  // ARQ model of the same direction
   bit exact = 1;  // cleared for the rest of the epoch at anything the model cannot follow
@@ -462,10 +465,12 @@ class bnh_harq_dir;
   bnh_harq_kept wait_for;  // burst waiting for its IR
   bnh_harq_kept prev;  // burst of the last wait that ended, replay maybe under way
   bit req_due;  // the receiver's next burst carries the request built now
-  bnh_harq_request req_pred;  // null: empty
+  bnh_harq_request req_pred;  // null: empty, or only undecided seqs
+  int req_num;  // burst_num of the request due
   bit may_list[int];  // seqs whose verdict may land before the request is built
   int deferred[int];  // verdicts held back until our answer's sections: 1 recovered, 2 released
-  int settled[int];  // those verdicts, in effect from the next answer on
+  int undecided[int];  // verdicts that may land before or after the end of the burst heard
+  int settled[int];  // verdicts in effect at our next answer
 
   // Sender
   bnh_parsed sent_by_num[int];
@@ -494,9 +499,12 @@ class bnh_harq_dir;
   longint cov_copies;  // copies of a held seq heard while it waits
   longint cov_recovered_unlisted;  // recovered seqs neither acknowledged nor listed
   longint cov_mode_changes;  // IR bursts in another mode than the burst they serve
+  longint cov_held_back;  // verdicts listed once more in the answer to the burst that ended the wait
+  longint cov_in_time;  // verdicts in effect at that answer
 
-  function new(int d, int buf_bytes);
+  function new(int d, int buf_bytes, int num_classes);
     this.d = d;
+    hold_off = longint'(num_classes) * (buf_bytes / 256);
     name = d ? "B to A" : "A to B";
     keep_max = buf_bytes / 4096;
     held_max = 2 * keep_max;
@@ -530,6 +538,7 @@ class bnh_harq_dir;
     req_pred = null;
     may_list.delete();
     deferred.delete();
+    undecided.delete();
     settled.delete();
     sent_by_num.delete();
     last_sent_num = -1;
@@ -607,8 +616,13 @@ class bnh_harq_dir;
     end
 
     // Fragments in order, while their headers decode. Each kept-store bank has half of the held
-    // queue, so one burst holds at most HARQ_KEEP fragments.
+    // queue, so one burst holds at most HARQ_KEEP fragments, and none while the reorder store
+    // prepares its held-slot table after a clk reset.
     pending = 0;
+    if (rst_rise >= 0 && v.t_first < rst_rise + hold_off) begin
+      if (v.t_last >= rst_rise + hold_off) inexact($sformatf("burst %0d heard as holds become possible after reset", p.rec.index));
+      pending = keep_max;
+    end
     if (p.hdr.btype == BURST_DATA)
       foreach (p.frags[i]) begin
         bnh_frag fr;
@@ -724,11 +738,12 @@ class bnh_harq_dir;
     // End of the wait: replay and verdicts
     if (wait_for != null && p.mode != wait_for.mode && p.ir.size() != 0) cov_mode_changes++;
     may_list.delete();
-    if (wait_for != null) end_wait(wait_for, v.t_last);
+    if (wait_for != null) end_wait(wait_for, v);
     wait_for = k.kept.size() != 0 ? k : null;
 
     // Request built for this burst
     req_due = 1;
+    req_num = k.burst_num;
     req_pred = null;
     if (wait_for != null || deferred.size() != 0) begin
       bnh_harq_request q;
@@ -764,9 +779,44 @@ class bnh_harq_dir;
     end
   endfunction
 
-  function void end_wait(bnh_harq_kept w, longint t);
+  // Cycles from the last beat of the IR section to its verdicts: the block's decode, the replay's
+  // 64 cycles per codeword with an entry, a few per kept codeword and the patch writes. Only a wait
+  // without an entry, whose releases need no decode or patch write, is taken as surely done within
+  // them; other verdicts before the end of the burst heard are taken as undecided.
+  function longint verdict_bound(int kept, int with_entry);
+    return 8 * 4 * bnh_harq_geom::depth + 64 * with_entry + 16 * kept + 512;
+  endfunction
+
+  // The wait ends once the IR section of v has been received, or at the end of its region
+  function void ir_received(bnh_harq_view v, output longint t_ir, output longint t_blk);
+    int off;
+    int key;
+    int beat;
+    int pos;
+    int slot;
+    int blk_end;
+    bnh_parsed p;
+    p = v.p;
+    off = p.frag_start > 0 ? p.frag_start - 1 : 0;
+    if (p.mode == 0) begin
+      beat = 1 + off / 64;
+      blk_end = beat;
+    end else begin
+      bnh_harq_geom::locate(p.mode, off, key, beat, pos, slot);
+      blk_end = (off / bnh_harq_geom::block_bytes(p.mode) + 1) * 4 * bnh_harq_geom::depth;
+    end
+    if (beat >= v.t_beat.size()) beat = v.t_beat.size() - 1;
+    if (blk_end >= v.t_beat.size()) blk_end = v.t_beat.size() - 1;
+    t_ir = v.t_beat[beat];
+    t_blk = v.t_beat[blk_end];
+  endfunction
+
+  function void end_wait(bnh_harq_kept w, bnh_harq_view v);
     int with_entry;
     int outcome[int];
+    longint t_ir;
+    longint t_blk;
+    longint t_done;
     with_entry = 0;
     foreach (w.kept[key]) begin
       if (!w.entry.exists(key)) begin
@@ -782,6 +832,8 @@ class bnh_harq_dir;
         end
       end
     end
+    ir_received(v, t_ir, t_blk);
+    t_done = t_blk + verdict_bound(w.kept.size(), with_entry);
     foreach (w.held[i]) begin
       bnh_harq_held h;
       bit good;
@@ -789,8 +841,13 @@ class bnh_harq_dir;
       if (h.state != 0) continue;
       good = h.rest_right && with_entry != 0;
       foreach (h.keys[j]) if (w.kept.exists(h.keys[j]) && outcome[h.keys[j]] != 0) good = 0;
-      // The verdict lands after the end of the burst heard, so it waits for our answer's sections
-      deferred[h.seq] = good ? 1 : 2;
+      // A verdict that lands after the end of the burst heard waits for our answer's sections
+      if (t_ir >= v.t_last) deferred[h.seq] = good ? 1 : 2;
+      else if (with_entry == 0 && t_done < v.t_last) settled[h.seq] = good ? 1 : 2;
+      else begin
+        undecided[h.seq] = good ? 1 : 2;
+        may_list[h.seq] = 1;
+      end
       if (good) begin
         h.state = 1;
         count(CNT_HELD_RECOVERED);
@@ -805,7 +862,7 @@ class bnh_harq_dir;
       held_by_seq.delete(h.seq);
     end
     w.waiting = 0;
-    w.replay_end = t + 64 * with_entry + 256;
+    w.replay_end = t_done;
     prev = w;
   endfunction
 
@@ -831,12 +888,18 @@ class bnh_harq_dir;
             break;
           end
 
-    // Verdicts held back by the answer before this one have taken effect: a recovered seq is
-    // acknowledged, and no such seq is listed again
+    // An undecided verdict that this answer lists was held back, and one that it leaves out has
+    // taken effect
+    foreach (undecided[s])
+      if (p.req != null && p.req.ok && p.req.lists(s)) deferred[s] = undecided[s];
+      else if (!settled.exists(s)) settled[s] = undecided[s];
+    undecided.delete();
+
+    // Verdicts in effect: a recovered seq is acknowledged, and no such seq is listed again
     if (exact)
       foreach (settled[s]) begin
         if (p.req != null && p.req.ok && p.req.lists(s))
-          bnh_log::error({tag, " settled seq"}, $sformatf("seq %0d, %s one answer earlier, not listed", s,
+          bnh_log::error({tag, " settled seq"}, $sformatf("seq %0d, %s, not listed", s,
                          settled[s] == 1 ? "recovered" : "released"), "listed");
         else if (settled[s] == 1 && p.ack_ok && !p.is_resolved(s)) begin
           cov_recovered_unlisted++;
@@ -844,6 +907,8 @@ class bnh_harq_dir;
                          $sformatf("unresolved in ACK base %0d end %0d", p.ack_base, p.ack_end));
         end
       end
+    cov_in_time += settled.size();
+    cov_held_back += deferred.size();
     settled.delete();
     foreach (deferred[s]) settled[s] = deferred[s];
     deferred.delete();
@@ -853,7 +918,12 @@ class bnh_harq_dir;
     if (!exact) return;
     cov_requests_checked++;
     if (req_pred == null) begin
-      if (p.hdr.req_len != 0)
+      bit only_undecided;
+      only_undecided = p.req != null && p.req.ok && p.req.burst_num == req_num && p.req.blk.size() == 0;
+      if (only_undecided)
+        foreach (p.req.first[i])
+          for (int j = 0; j < p.req.count[i]; j++) if (!may_list.exists((p.req.first[i] + j) & 'hFFFF)) only_undecided = 0;
+      if (p.hdr.req_len != 0 && !only_undecided)
         bnh_log::error({tag, " empty"}, "req_len 0, nothing held", $sformatf("%0d: %s", p.hdr.req_len,
                        p.req == null ? "unparsed" : p.req.describe()));
       return;
@@ -1003,9 +1073,9 @@ class bnh_harq_dir;
 
   function string cover_line();
     return $sformatf(
-        "HARQ %s: held %0d recovered %0d released %0d skipped %0d, suspects kept %0d, not kept %0d, entries rejected %0d, failed again %0d, requests checked %0d, IR sections checked %0d%s",
+        "HARQ %s: held %0d recovered %0d released %0d skipped %0d, suspects kept %0d, not kept %0d, entries rejected %0d, failed again %0d, requests checked %0d, IR sections checked %0d, verdicts in effect at the answer %0d, held back %0d%s",
         name, cov_held, cov_recovered, cov_released, cov_skipped, cov_suspect_kept, cov_not_kept,
-        cov_entries_rejected, cov_failed_again, cov_requests_checked, cov_ir_checked,
+        cov_entries_rejected, cov_failed_again, cov_requests_checked, cov_ir_checked, cov_in_time, cov_held_back,
         exact ? "" : {", bounds only: ", why_inexact});
   endfunction
 endclass
@@ -1021,17 +1091,19 @@ class bnh_harq_model;
 
   // Beats as the receiver of each side got them
   bit [511:0] cap[2][$];
+  longint cap_t[2][$];
   longint cap_first[2];
+  bit in_reset[2];
   bit cap_open[2];
   bnh_harq_view ready_q[2][$];  // closed captures
   bnh_parsed sent_q[2][$];  // bursts as sent, by transmitter, waiting for their capture
 
-  function new(virtual bnh_bb_if a, virtual bnh_bb_if b, int buf_bytes, int irs_depth);
+  function new(virtual bnh_bb_if a, virtual bnh_bb_if b, int buf_bytes, int irs_depth, int num_classes);
     bb[0] = a;
     bb[1] = b;
     bnh_harq_geom::build(irs_depth);
-    dir[0] = new(0, buf_bytes);
-    dir[1] = new(1, buf_bytes);
+    dir[0] = new(0, buf_bytes, num_classes);
+    dir[1] = new(1, buf_bytes, num_classes);
   endfunction
 
   function void set_burst_max(int n);
@@ -1044,17 +1116,25 @@ class bnh_harq_model;
     for (int r = 0; r < 2; r++) begin
       if (!bb[r].rst_n) begin
         cap_open[r] = 0;
+        in_reset[r] = 1;
         continue;
+      end
+      if (in_reset[r]) begin
+        // Side r receives direction 1 - r
+        dir[1-r].rst_rise = bnh_log::cycle;
+        in_reset[r] = 0;
       end
       if (bb[r].rx_valid) begin
         if (bb[r].rx_first) begin
           if (cap_open[r]) close(r);
           cap[r].delete();
+          cap_t[r].delete();
           cap_first[r] = bnh_log::cycle;
           cap_open[r] = 1;
         end
         if (cap_open[r]) begin
           cap[r].push_back(bb[r].rx_data);
+          cap_t[r].push_back(bnh_log::cycle);
           if (bb[r].rx_last) close(r);
         end
       end
@@ -1066,6 +1146,7 @@ class bnh_harq_model;
     bnh_harq_view v;
     v = new();
     v.rx = cap[r];
+    v.t_beat = cap_t[r];
     v.t_first = cap_first[r];
     v.t_last = bnh_log::cycle;
     ready_q[r].push_back(v);

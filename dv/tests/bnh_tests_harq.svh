@@ -4,7 +4,7 @@
 
   // Both ends reset, configured with their HARQ offers and linked; STATUS.HARQ is checked at both
   task harq_bring_up(int fec_mode, bit offer_a = 1, bit offer_b = 1);
-    env.harq = new(env.bb[0], env.bb[1], env.buf_bytes, env.irs_depth);
+    env.harq = new(env.bb[0], env.bb[1], env.buf_bytes, env.irs_depth, env.num_classes);
     env.harq.set_burst_max(burst_max);
     env.harq.dir[0].arq = env.arq[0];
     env.harq.dir[1].arq = env.arq[1];
@@ -18,6 +18,14 @@
     configure_both(fec_mode);
     link_up_both();
     harq_status(offer_a && offer_b);
+    harq_hold_ready();
+  endtask
+
+  // No fragment is held until the reorder store has prepared its held-slot table after a clk reset
+  task harq_hold_ready();
+    for (int d = 0; d < 2; d++)
+      while (bnh_log::cycle < env.harq.dir[d].rst_rise + env.harq.dir[d].hold_off + 64 && !env.stop_requested)
+        cycles(64);
   endtask
 
   task harq_status(bit want);
@@ -348,6 +356,7 @@
     clk_reset(SIDE_B, 64);
     relink(SIDE_B);
     harq_status(1);
+    harq_hold_ready();
 
     // clk of A alone, right after it sent the IR burst
     harq_arm_slots(SIDE_A, t_of(2) + 2, block_bytes(2), 2, 4);
