@@ -500,7 +500,7 @@ class bnh_harq_dir;
   longint cov_recovered_unlisted;  // recovered seqs neither acknowledged nor listed
   longint cov_mode_changes;  // IR bursts in another mode than the burst they serve
   longint cov_held_back;  // verdicts listed once more in the answer to the burst that ended the wait
-  longint cov_in_time;  // verdicts in effect at that answer
+  longint cov_in_time;  // verdicts checked as in effect at an answer
 
   function new(int d, int buf_bytes, int num_classes);
     this.d = d;
@@ -1073,7 +1073,7 @@ class bnh_harq_dir;
 
   function string cover_line();
     return $sformatf(
-        "HARQ %s: held %0d recovered %0d released %0d skipped %0d, suspects kept %0d, not kept %0d, entries rejected %0d, failed again %0d, requests checked %0d, IR sections checked %0d, verdicts in effect at the answer %0d, held back %0d%s",
+        "HARQ %s: held %0d recovered %0d released %0d skipped %0d, suspects kept %0d, not kept %0d, entries rejected %0d, failed again %0d, requests checked %0d, IR sections checked %0d, verdicts checked in effect %0d, held back a turn %0d%s",
         name, cov_held, cov_recovered, cov_released, cov_skipped, cov_suspect_kept, cov_not_kept,
         cov_entries_rejected, cov_failed_again, cov_requests_checked, cov_ir_checked, cov_in_time, cov_held_back,
         exact ? "" : {", bounds only: ", why_inexact});
