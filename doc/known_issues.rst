@@ -9,6 +9,17 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
+These HARQ top-level runs fail on the design. In each, the request section of B's answer lists the
+highest seq heard so far, a held one, as held, while the ACK section beside it shows that seq
+resolved. The specification has both sections show every held seq in the same state.
+
+- ``harq_fail_again`` (``PARAMS=min``, seed 2): seq 7, held in A's first burst with errors,
+  is listed as held and resolved in the ACK section (base 0, end 8) of B's burst at cycle 5,280.
+- ``harq_reset_replay`` (``PARAMS=min``, seed 2): the same at seq 7 and cycle 5,280, with seqs 0 to
+  7 held.
+- ``harq_keep_full`` (``PARAMS=default``, seed 1): the same at seq 297, the last of the held seqs
+  282 to 297 (ACK base 282, end 298), at cycle 54,152.
+
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
