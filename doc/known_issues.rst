@@ -20,6 +20,16 @@ resolved. The specification has both sections show every held seq in the same st
 - ``harq_keep_full`` (``PARAMS=default``, seed 1): the same at seq 297, the last of the held seqs
   282 to 297 (ACK base 282, end 298), at cycle 54,152.
 
+These HARQ tests fail on their own scenario, not on the design. Since the wait for IR ends at the
+IR section, a resent copy or a SKIP of a held seq arrives in the next burst only after the wait has
+ended, and meets the held record only while its verdict is still pending. The model cannot time
+that, so it turns to bounds, and the tests miss their scenario counts. They need a new scenario.
+
+- ``harq_dup_copy``: no copy heard while its record surely waits, and the model not exact (``min``
+  seed 2, ``default`` seed 1).
+- ``harq_skip_held``: no SKIP heard while its record surely waits (``min`` seed 2). At ``min`` seed
+  2 the run also shows the design failure above, at seq 403 (cycle 60,134).
+
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 

@@ -471,6 +471,8 @@ class bnh_harq_dir;
   int deferred[int];  // verdicts held back until our answer's sections: 1 recovered, 2 released
   int undecided[int];  // verdicts that may land before or after the end of the burst heard
   int settled[int];  // verdicts in effect at our next answer
+  longint verdict_due[int];  // cycle by which the verdicts of the last wait surely landed
+  int verdict_cnt[int];  // and the counter of each
 
   // Sender
   bnh_parsed sent_by_num[int];
@@ -615,6 +617,32 @@ class bnh_harq_dir;
       end
     end
 
+    // IR entries of this burst, for the burst waiting
+    foreach (p.ir[i]) begin
+      bnh_harq_entry e;
+      int key;
+      e = p.ir[i];
+      key = e.block * 16 + e.lane;
+      if (e.ok && wait_for != null && e.burst_num == wait_for.burst_num && wait_for.kept.exists(key) &&
+          !wait_for.entry.exists(key) && v.block_good(e.off) && v.block_good(e.off + 32) &&
+          (p.mode == 0 || 64 * (i + 1) + int'(p.hdr.ack_len) + int'(p.hdr.req_len) <=
+           v.nblocks * bnh_harq_geom::block_bytes(p.mode))) begin
+        wait_for.entry[key] = 1;
+        count(CNT_IR_ACCEPTED);
+      end else begin
+        count(CNT_IR_REJECTED);
+        cov_entries_rejected++;
+      end
+    end
+
+    // End of the wait: replay and verdicts
+    if (wait_for != null && p.mode != wait_for.mode && p.ir.size() != 0) cov_mode_changes++;
+    may_list.delete();
+    verdict_due.delete();
+    verdict_cnt.delete();
+    if (wait_for != null) end_wait(wait_for, v);
+    wait_for = k.kept.size() != 0 ? k : null;
+
     // Fragments in order, while their headers decode. Each kept-store bank has half of the held
     // queue, so one burst holds at most HARQ_KEEP fragments, and none while the reorder store
     // prepares its held-slot table after a clk reset.
@@ -632,6 +660,18 @@ class bnh_harq_dir;
         if (fr.h.ftype == FRAG_END) break;
         if (fr.slot_end > v.nblocks * bnh_harq_geom::block_bytes(p.mode) && p.mode != 0) break;
         if (!v.block_good(fr.off)) break;
+        // The wait ended at the IR section, before the fragments, but a verdict may still land
+        // after this one was heard. A copy is then taken as dropped, which keeps the counts lower
+        // bounds, and a SKIP may have ended the record before its verdict.
+        if (verdict_due.exists(seq) && frag_time(v, fr.off) < verdict_due[seq]) begin
+          inexact($sformatf("seq %0d heard again in burst %0d while its verdict may be pending", seq, p.rec.index));
+          if (fr.h.ftype == FRAG_SKIP) begin
+            lo[verdict_cnt[seq]]--;
+            resolved[seq] = 1;
+          end else if (arq != null) arq.sure.delete(seq);
+          verdict_due.delete(seq);
+          continue;
+        end
         if (fr.h.ftype == FRAG_SKIP) begin
           if (held_by_seq.exists(seq) && held_by_seq[seq].state == 0) begin
             held_by_seq[seq].state = 3;
@@ -717,30 +757,6 @@ class bnh_harq_dir;
         end
       end
 
-    // IR entries of this burst, for the burst waiting
-    foreach (p.ir[i]) begin
-      bnh_harq_entry e;
-      int key;
-      e = p.ir[i];
-      key = e.block * 16 + e.lane;
-      if (e.ok && wait_for != null && e.burst_num == wait_for.burst_num && wait_for.kept.exists(key) &&
-          !wait_for.entry.exists(key) && v.block_good(e.off) && v.block_good(e.off + 32) &&
-          (p.mode == 0 || 64 * (i + 1) + int'(p.hdr.ack_len) + int'(p.hdr.req_len) <=
-           v.nblocks * bnh_harq_geom::block_bytes(p.mode))) begin
-        wait_for.entry[key] = 1;
-        count(CNT_IR_ACCEPTED);
-      end else begin
-        count(CNT_IR_REJECTED);
-        cov_entries_rejected++;
-      end
-    end
-
-    // End of the wait: replay and verdicts
-    if (wait_for != null && p.mode != wait_for.mode && p.ir.size() != 0) cov_mode_changes++;
-    may_list.delete();
-    if (wait_for != null) end_wait(wait_for, v);
-    wait_for = k.kept.size() != 0 ? k : null;
-
     // Request built for this burst
     req_due = 1;
     req_num = k.burst_num;
@@ -811,6 +827,18 @@ class bnh_harq_dir;
     t_blk = v.t_beat[blk_end];
   endfunction
 
+  // Cycle at which the header of the fragment at a region offset was received
+  function longint frag_time(bnh_harq_view v, int off);
+    int key;
+    int beat;
+    int pos;
+    int slot;
+    if (v.p.mode == 0) beat = 1 + (off + 31) / 64;
+    else bnh_harq_geom::locate(v.p.mode, off + 31, key, beat, pos, slot);
+    if (beat >= v.t_beat.size()) beat = v.t_beat.size() - 1;
+    return v.t_beat[beat];
+  endfunction
+
   function void end_wait(bnh_harq_kept w, bnh_harq_view v);
     int with_entry;
     int outcome[int];
@@ -841,6 +869,8 @@ class bnh_harq_dir;
       if (h.state != 0) continue;
       good = h.rest_right && with_entry != 0;
       foreach (h.keys[j]) if (w.kept.exists(h.keys[j]) && outcome[h.keys[j]] != 0) good = 0;
+      verdict_due[h.seq] = t_done;
+      verdict_cnt[h.seq] = good ? CNT_HELD_RECOVERED : CNT_HELD_RELEASED;
       // A verdict that lands after the end of the burst heard waits for our answer's sections
       if (t_ir >= v.t_last) deferred[h.seq] = good ? 1 : 2;
       else if (with_entry == 0 && t_done < v.t_last) settled[h.seq] = good ? 1 : 2;
@@ -898,6 +928,8 @@ class bnh_harq_dir;
     // Verdicts in effect: a recovered seq is acknowledged, and no such seq is listed again
     if (exact)
       foreach (settled[s]) begin
+        // A released seq may have been heard and held again since
+        if (held_by_seq.exists(s) && held_by_seq[s].state == 0) continue;
         if (p.req != null && p.req.ok && p.req.lists(s))
           bnh_log::error({tag, " settled seq"}, $sformatf("seq %0d, %s, not listed", s,
                          settled[s] == 1 ? "recovered" : "released"), "listed");
