@@ -27,8 +27,9 @@ that, so it turns to bounds, and the tests miss their scenario counts. They need
 
 - ``harq_dup_copy``: no copy heard while its record surely waits, and the model not exact (``min``
   seed 2, ``default`` seed 1).
-- ``harq_skip_held``: no SKIP heard while its record surely waits (``min`` seed 2). At ``min`` seed
-  2 the run also shows the design failure above, at seq 403 (cycle 60,134).
+- ``harq_skip_held``: no SKIP heard while its record surely waits (``min`` seed 2, ``default``
+  seed 1). At ``min`` seed 2 the run also shows the design failure above, at seq 403 (cycle
+  60,134).
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
