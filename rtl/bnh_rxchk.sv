@@ -78,6 +78,7 @@ module bnh_rxchk
     output logic [     63:0] rxc_ack_bm_rd_data,
     output logic [SEQ_W-1:0] rxc_ack_base,
     output logic [SEQ_W-1:0] rxc_ack_end,
+    output logic [SEQ_W-1:0] rxc_hqr_held_end,    // rxc_ack_end, or past the highest held seq
     output logic             rxc_ack_done,
 
     // Adaptation and counters
@@ -220,6 +221,7 @@ module bnh_rxchk
       .held_rd_data(rxc_hqr_held_rd_data),
       .base        (rxc_ack_base),
       .end_seq     (rxc_ack_end),
+      .held_end    (rxc_hqr_held_end),
       .busy        (bitmap_busy)
   );
 

@@ -53,6 +53,7 @@ module bnh_rxchk_bitmap
 
     output logic [SEQ_W-1:0] base,
     output logic [SEQ_W-1:0] end_seq,
+    output logic [SEQ_W-1:0] held_end,  // end_seq, or past the highest held seq above it
     output logic             busy
 );
 
@@ -124,6 +125,7 @@ module bnh_rxchk_bitmap
   // STATE
   logic   [SEQ_W-1:0] base_q;
   logic   [SEQ_W-1:0] end_q;
+  logic   [SEQ_W-1:0] held_end_q;
   words_t             live;  // RAM word holds data of the current lap
   words_t             full;  // word all ones
   word_t              base_word;
@@ -594,19 +596,25 @@ module bnh_rxchk_bitmap
   // BASE, END AND WORD FLAGS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_q <= '0;
-      end_q  <= '0;
-      live   <= '0;
-      full   <= '0;
+      base_q     <= '0;
+      end_q      <= '0;
+      held_end_q <= '0;
+      live       <= '0;
+      full       <= '0;
     end else if (clear) begin
-      base_q <= '0;
-      end_q  <= '0;
-      live   <= '0;
-      full   <= '0;
+      base_q     <= '0;
+      end_q      <= '0;
+      held_end_q <= '0;
+      live       <= '0;
+      full       <= '0;
     end else begin
-      // A held seq is unresolved but inside [base, end), so the request section can name it
-      if ((ram_wr_en || ver_hold) && !seq_lt(m_seq, end_q)) begin
+      // The ACK section takes seq end - 1 as received, so only a received seq moves end. A held
+      // seq moves the request section's end alone, so that the section can name it.
+      if (ram_wr_en && !seq_lt(m_seq, end_q)) begin
         end_q <= m_seq + SEQ_W'(1);
+      end
+      if ((ram_wr_en || ver_hold) && !seq_lt(m_seq, held_end_q)) begin
+        held_end_q <= m_seq + SEQ_W'(1);
       end
       if (b_move) begin
         if (b_from_read) begin
@@ -629,6 +637,7 @@ module bnh_rxchk_bitmap
 
   assign base = base_q;
   assign end_seq = end_q;
+  assign held_end = held_end_q;
   assign busy = hop_valid || m_valid || hres_valid || b_valid || s1_valid || search_busy ||
                 base_req || (vq_count != '0);
 

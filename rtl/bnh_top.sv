@@ -280,6 +280,7 @@ module bnh_top
   logic [CW_CNT_W-1:0] dec_hqr_kept_inc;
   logic [CW_CNT_W-1:0] dec_hqr_notkept_inc;
   logic rxc_hqr_hold_valid;
+  logic [SEQ_W-1:0] rxc_hqr_held_end;
   hold_rec_t rxc_hqr_hold;
   logic hqr_rxc_hold_room;
   logic rxc_hqr_ir_valid;
@@ -681,6 +682,7 @@ module bnh_top
       .rxc_ack_bm_rd_data   (rxc_ack_bm_rd_data),
       .rxc_ack_base         (rxc_ack_base),
       .rxc_ack_end          (rxc_ack_end),
+      .rxc_hqr_held_end     (rxc_hqr_held_end),
       .rxc_ack_done         (rxc_ack_done),
       .rxc_la_valid         (rxc_la_valid),
       .rxc_la_hdr_ok        (rxc_la_hdr_ok),
@@ -840,7 +842,7 @@ module bnh_top
       .rxc_hqr_ack_done     (rxc_ack_done),
       .rxc_hqr_ack_hdr_ok   (rxc_hqr_ack_hdr_ok),
       .rxc_hqr_ack_base     (rxc_ack_base),
-      .rxc_hqr_ack_end      (rxc_ack_end),
+      .rxc_hqr_ack_end      (rxc_hqr_held_end),
       .hqr_rxc_held_rd_en   (hqr_rxc_held_rd_en),
       .hqr_rxc_held_rd_addr (hqr_rxc_held_rd_addr),
       .rxc_hqr_held_rd_gnt  (rxc_hqr_held_rd_gnt),

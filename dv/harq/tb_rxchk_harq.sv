@@ -93,6 +93,7 @@ module tb_rxchk_harq;
   logic          [           SEQ_W-1:0]                ack_end;
   logic                                                ack_done;
   logic                                                sec_taken;
+  logic          [          SEQ_W-1:0]                held_end;
   logic                                                la_valid;
   logic                                                la_hdr_ok;
   fec_mode_e                                           la_mode;
@@ -177,6 +178,7 @@ module tb_rxchk_harq;
       .rxc_ack_bm_rd_data   (bm_rd_data),
       .rxc_ack_base         (ack_base),
       .rxc_ack_end          (ack_end),
+      .rxc_hqr_held_end     (held_end),
       .rxc_ack_done         (ack_done),
       .rxc_la_valid         (la_valid),
       .rxc_la_hdr_ok        (la_hdr_ok),

@@ -83,6 +83,7 @@ module bnh_rxchk_bitmap_fv
       .held_rd_data(),
       .base        (base),
       .end_seq     (end_seq),
+      .held_end    (),
       .busy        (busy)
   );
 
