@@ -9,16 +9,8 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-These HARQ top-level runs fail on the design. In each, the request section of B's answer lists the
-highest seq heard so far, a held one, as held, while the ACK section beside it shows that seq
-resolved. The specification has both sections show every held seq in the same state.
-
-- ``harq_fail_again`` (``PARAMS=min``, seed 2): seq 7, held in A's first burst with errors,
-  is listed as held and resolved in the ACK section (base 0, end 8) of B's burst at cycle 5,280.
-- ``harq_reset_replay`` (``PARAMS=min``, seed 2): the same at seq 7 and cycle 5,280, with seqs 0 to
-  7 held.
-- ``harq_keep_full`` (``PARAMS=default``, seed 1): the same at seq 297, the last of the held seqs
-  282 to 297 (ACK base 282, end 298), at cycle 54,152.
+- ``harq_goodput_5e4``: goodput with HARQ at BER 5e-4 and RS(255,249) below the target of
+  105 Gbps (see the first entry of the next section).
 
 These HARQ tests fail on their own scenario, not on the design. Since the wait for IR ends at the
 IR section, a resent copy or a SKIP of a held seq arrives in the next burst only after the wait has
@@ -28,8 +20,7 @@ that, so it turns to bounds, and the tests miss their scenario counts. They need
 - ``harq_dup_copy``: no copy heard while its record surely waits, and the model not exact (``min``
   seed 2, ``default`` seed 1).
 - ``harq_skip_held``: no SKIP heard while its record surely waits (``min`` seed 2, ``default``
-  seed 1). At ``min`` seed 2 the run also shows the design failure above, at seq 403 (cycle
-  60,134).
+  seed 1).
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
@@ -48,11 +39,11 @@ Targets and checks not yet met or not yet run
   sender, the replay decoder and the HARQ receiver, and was run for these and for the changed
   units listed in the README; the decoder, header front end, encoder and reorder store rows of the
   current RTL are the README's where it gives them.
-- The synthesis, layout and gate-level figures of the README are those of the release 1.0 RTL. The
-  encoder grew by about 38 % in area with its evaluators (synthesis estimate of the unit alone at
-  depth 16, clock met with 132 ps to spare), and the decoder at depth 8 from 297,559 to 331,566
-  cells (met with 136 ps). Neither ``make synth``, ``make pnr`` nor ``make gl`` was run on the
-  current RTL.
+- The synthesis and gate-level figures of the README are those of the release 1.0 RTL; ``make synth``
+  and ``make gl`` were not run on the current RTL. ``make pnr`` was run on the current RTL for the
+  HARQ sender, the replay decoder, the HARQ receiver, and the receive check, reorder store, transmit
+  store, burst unit, header front end and registers (rows in the README); the encoder and decoder
+  rows are those of the release 1.0 RTL.
 - CI is not shown to finish within 100 minutes on two cores. CI's regression list is now every test
   once and every build at least once (95 rows, against 178 in the full list), but the coverage step
   is unchanged. A run of ``.ci/run`` pinned to two cores (``taskset -c 0,1``, ``nproc`` 2, a clean
@@ -78,6 +69,25 @@ Targets and checks not yet met or not yet run
 
 Weaknesses found in the design
 ------------------------------
+
+- The HARQ receiver's testbench measured 64.73 cycles per kept codeword at 64 KiB with seed 1 (``make
+  harq-rx SEED=1``), over the limit of 64, with every port ready; seeds 2 and 3 and the 2 MiB build
+  gave 54.71 to 59.73. The replay decoder alone takes exactly 64 cycles per codeword, so the
+  receiver has no margin, and a short rate run with the first codeword's feed in its window can
+  pass the limit.
+- The reorder store clears its held-slot table one entry a cycle after a reset of clk, so no
+  fragment is held for ``NUM_CLASSES * WINDOW`` cycles (32,768 at 2 MiB), which the specification
+  states. A link that comes up sooner loses HARQ for its first bursts.
+- A burst whose header decoded but that carries no region does not end a kept bank's wait for IR in
+  the kept store, which waits for the next burst with a region; the specification ends the wait at
+  the first burst heard with a decoded header. No test reaches it.
+- A request section is never cut: if the ACK section, the request section and END do not fit in
+  ``BURST_MAX``, the burst carries no IR and no fragment and goes over ``BURST_MAX``. By reasoning,
+  not a test, a request can reach 6,156 bytes against the smallest ``BURST_MAX`` of 5,232.
+- A held seq above the ACK section's end (the last seqs of a burst, held) is outside the range the
+  ACK section speaks of, and the sender's scan treats it as the tail of its burst. Whether the
+  peer-held list then keeps it from being sent again was not checked; a copy sent again is dropped
+  as a duplicate.
 
 - Elaboration at ``mid_three`` (256 KiB, depth 8, three classes) warns that reads of two flop
   tables of 48 and 10 entries behind ``bnh_ram_1r1w`` can address past their end, where simulation
