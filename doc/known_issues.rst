@@ -27,7 +27,9 @@ Targets and checks not yet met or not yet run
 
 - Goodput at BER 5e-4 with RS(255,249) fixed and HARQ at both ends is 103.31 Gbps over bursts 3
   to 10, against the target of at least 105 (HARQ off at the same seed: 55.14 Gbps; ``make test
-  TEST=harq_goodput_5e4``, which fails for this reason alone). Two tries: the first build, which
+  TEST=harq_goodput_5e4``, which fails on this and on its check that every burst of the sender is
+  in the fixed mode: the sender's bursts without fragments are in RS(255,223), as the specification
+  requires, so that check is wrong for them). Two tries: the first build, which
   started the replay of a burst at the end of the next burst heard, gave 90.24 Gbps; starting it as
   soon as that burst's IR section is in gave 103.31. What remains is credit: every second burst of
   the sender carries no fragment, because the reorder store is full behind the holes of the last
