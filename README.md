@@ -136,7 +136,7 @@ parts. The regression runs each test at the seeds of `dv/tests/regress.list`.
 | Planted faults | every row killed, at most two waived | 36 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32) | `make mutants` |
 | Proofs | every task decided and passing | every task passes; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
 | HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 103.31 Gbps, missed (HARQ off 55.14 Gbps); 1,907 fragments held and all recovered, no fragment sent again | `make test TEST=harq_goodput_5e4` |
-| HARQ recovery, BER 1e-3, RS(255,239) fixed | at least 99 % of failed codewords recovered, resends at most 10 % of HARQ off, goodput not below HARQ off | RECOVERY_FIGURES | `make test TEST=harq_recovery_1e3` |
+| HARQ recovery, BER 1e-3, RS(255,239) fixed | at least 99 % of failed codewords recovered, resends at most 10 % of HARQ off, goodput not below HARQ off | 100 % (18 of 18 failed codewords recovered), 0 fragments sent again against 81 with HARQ off, 108.81 Gbps against 103.89 | `make test TEST=harq_recovery_1e3` |
 | HARQ replay rate, patch side always ready | one kept codeword per 64 cycles or better | 64.00 cycles per codeword, asserted by the replay decoder's own testbench (63.99 to 64.07 with the patch side ready half the time); the HARQ receiver with patch writes and CRC updates 54.71 to 59.73 in CI's rows and seeds 2 and 3, but 64.73 at 64 KiB seed 1 (known issues) | `make test TEST=harq_replay`, `make harq-rx` |
 | Regression | no unexpected failure | CI's list, 95 rows, no unexpected failure and no listed failing test (8-core CI run above); the full list was not run whole on the current RTL | `make test`, `make test LIST=full` |
 
