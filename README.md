@@ -69,11 +69,10 @@ CI runs `.ci/run`: the proofs beside `make lint` and `make elab`, then `make cov
 mutants` and `make test` side by side, and a last step that merges the cover points of the coverage
 runs, the regression and the proofs. Each step prints its wall and CPU seconds. CI must finish
 within 100 minutes on two cores and aims at 30 minutes on eight. `make test` in CI runs CI's list
-(95 rows: every test once, every build at least once); the full list (178 rows) runs with `make
-test LIST=full` outside CI. Both runs below were made on a clean clone of the current RTL and tests
-with an empty HOME and nothing else on the machine. The 8-core run passed. The 2-core run, of the
-tree before mutant m36 was drawn, was stopped after 40 minutes (known issues), so the 2-core time
-is not shown.
+(127 rows: every test once, every build at least once, the HARQ unit testbenches); the full list
+(231 rows) runs with `make test LIST=full` outside CI. The table gives the runs of the tree before
+HARQ was wired in, on a clean clone with an empty HOME and nothing else on the machine; the current
+tree's CI run is not in it. The 2-core run was stopped after 40 minutes (known issues).
 
 | Step | 8 cores (`bash .ci/run`, `nproc` 8): wall, CPU seconds | 2 cores (`taskset -c 0,1 bash .ci/run`, `nproc` 2): wall, CPU seconds |
 |---|---|---|
