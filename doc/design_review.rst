@@ -325,10 +325,11 @@ The results of the tests named here are in the regression (``make test``) and th
      - high
      - A SKIP marks a held slot skipped, and its blocks stay until the record retires after its
        last pending write. Link-down drops pending writes with the flush.
-     - test ``harq_skip_held``, the reorder store's testbench (``make reorder-harq``: SKIPs of held
+     - the reorder store's testbench (``make reorder-harq``: SKIPs of held
        slots meeting unwritten patches in every run, checked), the bound assertions that a held
        slot's blocks are freed only by its late verdict or the flush, and the HARQ protocol model
-       (``make model``) with its rule-removal copy of a SKIP that frees at once
+       (``make model``) with its rule-removal copy of a SKIP that frees at once. The top-level test
+       ``harq_skip_held`` does not yet reach a SKIP while a record waits (known issues)
    * - H-4
      - The transmit store's scan of a peer ACK ends before the same burst's request replaces the
        held list, so a seq released by the replay is masked as held by the stale list and goes
