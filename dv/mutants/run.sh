@@ -5,10 +5,14 @@
 # have their line. A row recorded as line-gone counts as gone only while its line is missing.
 # dv/mutants/tests.tsv gives the runs of a row (test, seed, error rate, build, cycle cap), tried in
 # order until one fails; a row without one runs its table test at every regression entry. A survivor
-# with a proof dv/mutants/equiv/ID.sby counts as equivalent once the proof passes.
+# with a proof dv/mutants/equiv/ID.sby or ID.ys counts as equivalent once the proof passes.
+# A row's test may be a unit testbench of the regression list (harq_kept, harq_tx, ...), which runs
+# at the buffer size and depth of the run's build under its own cycle watchdog (cycles is then -).
 # --record writes each result into the table's status column.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
+# shellcheck source=dv/scripts/unit_bench.sh
+. dv/scripts/unit_bench.sh
 
 top=$PWD
 out=${MUT_OUT:-$top/build/mut}
@@ -46,7 +50,7 @@ make_copy() {
   mkdir -p "$root/doc"
   cp -r rtl dv tools formal Makefile "$root/"
   cp doc/known_issues.rst "$root/doc/" 2> /dev/null || true
-  if grep -rlE "^(-[fF] )?/" "$root"/rtl/*.f "$root"/dv/*.f "$root"/dv/irs/*.f 2> /dev/null | grep -q .; then
+  if grep -rlE "^(-[fF] )?/" "$root"/rtl/*.f "$root"/dv/*.f "$root"/dv/irs/*.f "$root"/dv/harq/*.f 2> /dev/null | grep -q .; then
     echo "mutants: a file list names an absolute path, the copy would not be used" >&2
     return 1
   fi
@@ -81,6 +85,15 @@ run_entry() {
   elif [[ "$name" == irs_d* ]]; then
     (cd "$root" && SIM=tools SIM_CMD=tools/simulate IRS_DEPTH="${name#irs_d}" SEED="$seed" \
       timeout "$limit" dv/irs/run.sh) > "$log" 2>&1
+    rc=$?
+  elif [ -n "$(unit_bench "$name")" ]; then
+    if [ "$cycles" != - ]; then
+      echo "mutants: $name is a unit testbench with its own watchdog, its cycle cap must be -" > "$log"
+      echo error
+      return
+    fi
+    (cd "$root" && env $(unit_bench_sizes "$params") SIM=tools SIM_CMD=tools/simulate SEED="$seed" \
+      timeout "$limit" "$(unit_bench "$name")") > "$log" 2>&1
     rc=$?
   else
     (cd "$root" && SIM=sim TEST="$name" SEED="$seed" BER="$ber" PARAMS="$params" RTL_F=rtl/bnh_sim.f \
@@ -144,33 +157,44 @@ run_mutant() {
     [ "$cycles" = - ] || detail="$detail within $cycles cycles"
     [ "$verdict" = pass ] || break
   done < <(runs_of "$id")
-  if [ "$verdict" = pass ] && [ -f "dv/mutants/equiv/$id.sby" ]; then
+  if [ "$verdict" = pass ] && { [ -f "dv/mutants/equiv/$id.sby" ] || [ -f "dv/mutants/equiv/$id.ys" ]; }; then
     verdict=$(equiv_proof "$id" "$root")
-    detail="proof dv/mutants/equiv/$id.sby after $detail"
+    detail="proof $(ls dv/mutants/equiv/"$id".{sby,ys} 2> /dev/null | head -n 1) after $detail"
   fi
   [ "$verdict" = pass ] && verdict=survived
   echo "$id $verdict $detail"
 }
 
 # Equivalence proof of a survivor: the unchanged RTL against the mutant copy, whose module is
-# renamed with _mutant. Prints equivalent, or pass when the proof fails or does not run.
+# renamed with _mutant. ID.sby is a SymbiYosys proof over a wrapper; ID.ys is a Yosys script that
+# matches the registers of the two modules by name and must end with every one proven. Prints
+# equivalent, or pass when the proof fails or does not run.
 equiv_proof() {
-  local id="$1" root="$2" dir="$out/$1/equiv" file name
+  local id="$1" root="$2" dir="$out/$1/equiv" file name proof steps
+  proof=dv/mutants/equiv/$id.sby
+  [ -f "$proof" ] || proof=dv/mutants/equiv/$id.ys
   rm -rf "$dir"
   mkdir -p "$dir/gold" "$dir/mutant"
-  cp dv/mutants/equiv/*.sv formal/common/bnh_fv_step.v "dv/mutants/equiv/$id.sby" "$dir/"
-  for file in $(sed -n 's|^gold/||p' "dv/mutants/equiv/$id.sby"); do
+  cp dv/mutants/equiv/*.sv formal/common/bnh_fv_step.v "$proof" "$dir/"
+  for file in $(grep -oE '(^|[ ])gold/[A-Za-z0-9_.]+' "$proof" | sed 's|.*gold/||' | sort -u); do
     cp "rtl/$file" "$dir/gold/"
   done
-  for file in $(sed -n 's|^mutant/||p' "dv/mutants/equiv/$id.sby"); do
+  for file in $(grep -oE '(^|[ ])mutant/[A-Za-z0-9_.]+' "$proof" | sed 's|.*mutant/||' | sort -u); do
     name=${file%_mutant.sv}
     sed "s/^module $name\b/module ${name}_mutant/" "$root/rtl/$name.sv" > "$dir/mutant/$file"
   done
-  if (cd "$dir" && timeout 1800 sby -f "$id.sby") > "$dir/sby.log" 2>&1 && grep -q "DONE (PASS" "$dir/sby.log"; then
+  if [ "${proof##*.}" = sby ]; then
+    if (cd "$dir" && timeout 1800 sby -f "$id.sby") > "$dir/sby.log" 2>&1 && grep -q "DONE (PASS" "$dir/sby.log"; then
+      echo equivalent
+      return
+    fi
+  elif steps=$(grep -c '^equiv_status -assert' "$proof") && [ "$steps" -gt 0 ] &&
+    (cd "$dir" && timeout 1800 yosys -q -l yosys.log "$id.ys") > "$dir/yosys.out" 2>&1 &&
+    [ "$(grep -c 'Equivalence successfully proven' "$dir/yosys.log")" -eq "$steps" ]; then
     echo equivalent
-  else
-    echo pass
+    return
   fi
+  echo pass
 }
 
 # BASELINES, side by side; a baseline that passes leaves its seconds
@@ -181,7 +205,7 @@ for id in "${ids[@]}"; do
     runs[$(run_key "$name" "$seed" "$ber" "$params" "$cycles")]="$name $seed $ber $params $cycles"
   done < <(runs_of "$id")
 done
-export -f make_copy runs_of run_key run_entry baseline run_mutant equiv_proof field
+export -f make_copy runs_of run_key run_entry baseline run_mutant equiv_proof field unit_bench unit_bench_sizes
 export out top
 for key in "${!runs[@]}"; do
   echo "$key ${runs[$key]}"
