@@ -9,17 +9,6 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-These HARQ top-level runs fail on the design. In each, the request section of B's answer lists the
-highest seq heard so far, a held one, as held, while the ACK section beside it shows that seq
-resolved. The specification has both sections show every held seq in the same state.
-
-- ``harq_fail_again`` (``PARAMS=min``, seed 2): seq 7, held in A's first burst with errors,
-  is listed as held and resolved in the ACK section (base 0, end 8) of B's burst at cycle 5,280.
-- ``harq_reset_replay`` (``PARAMS=min``, seed 2): the same at seq 7 and cycle 5,280, with seqs 0 to
-  7 held.
-- ``harq_keep_full`` (``PARAMS=default``, seed 1): the same at seq 297, the last of the held seqs
-  282 to 297 (ACK base 282, end 298), at cycle 54,152.
-
 These HARQ tests fail on their own scenario, not on the design. Since the wait for IR ends at the
 IR section, a resent copy or a SKIP of a held seq arrives in the next burst only after the wait has
 ended, and meets the held record only while its verdict is still pending. The model cannot time
@@ -28,8 +17,7 @@ that, so it turns to bounds, and the tests miss their scenario counts. They need
 - ``harq_dup_copy``: no copy heard while its record surely waits, and the model not exact (``min``
   seed 2, ``default`` seed 1).
 - ``harq_skip_held``: no SKIP heard while its record surely waits (``min`` seed 2, ``default``
-  seed 1). At ``min`` seed 2 the run also shows the design failure above, at seq 403 (cycle
-  60,134).
+  seed 1).
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
