@@ -76,6 +76,11 @@ Targets and checks not yet met or not yet run
 
 Weaknesses found in the design
 ------------------------------
+- In Verilator at ``small_deep`` (64 KiB, depth 16, four classes), ``harq_recover`` seed 1 (and
+  ``harq_ir_lost`` seed 1 on an earlier tree) ends with three assertion failures of the adaptation
+  checker on side A at cycle 1,302, before the link is up: ``decision_in_time_a``,
+  ``owed_bounded_a`` and ``fails_held_a``. The simulator does not show them. Not analysed; the row
+  is kept out of the coverage runs for this reason.
 
 - The HARQ receiver's testbench measured 64.73 cycles per kept codeword at 64 KiB with seed 1 (``make
   harq-rx SEED=1``), over the limit of 64, with every port ready; seeds 2 and 3 and the 2 MiB build
