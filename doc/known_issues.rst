@@ -38,9 +38,8 @@ Targets and checks not yet met or not yet run
   combined decode, no HARQ cover points in the test plan, and ``make synth`` and ``make gl`` were
   not run on the current RTL. The adaptation target with HARQ on, and every target of the
   requirements with HARQ on at both ends, were not measured. ``make pnr`` has rows for the HARQ
-  sender, the replay decoder and the HARQ receiver, and was run for these and for the changed
-  units listed in the README; the decoder, header front end, encoder and reorder store rows of the
-  current RTL are the README's where it gives them.
+  sender, the replay decoder and the HARQ receiver; it was run for these and for the changed units
+  but the decoder (README).
 - ``make coverage`` leaves the HARQ units (``rtl/bnh_harq_*``) and the reorder store's held-slot
   part (``rtl/bnh_reorder_harq.sv``) out of its line and branch figure, as its configuration says:
   their coverage belongs to the HARQ closure and was not measured. Their unit testbenches run in
@@ -49,8 +48,8 @@ Targets and checks not yet met or not yet run
 - The synthesis and gate-level figures of the README are those of the release 1.0 RTL; ``make synth``
   and ``make gl`` were not run on the current RTL. ``make pnr`` was run on the current RTL for the
   HARQ sender, the replay decoder, the HARQ receiver, and the receive check, reorder store, transmit
-  store, burst unit, header front end and registers (rows in the README); the encoder and decoder
-  rows are those of the release 1.0 RTL.
+  store, burst unit, header front end, registers and encoder (rows in the README); the decoder's
+  row is that of the release 1.0 RTL.
 - CI is not shown to finish within 100 minutes on two cores. CI's regression list is now every test
   once and every build at least once (95 rows, against 178 in the full list), but the coverage step
   is unchanged. A run of ``.ci/run`` pinned to two cores (``taskset -c 0,1``, ``nproc`` 2, a clean

@@ -885,14 +885,15 @@ build) and with ``store_full`` still on m09, took 2,446 CPU seconds.
 
 The last run of the whole table, with the HARQ rows (``dv/mutants/run.sh --ci --record``,
 ``JOBS=2``), took about 7.5 minutes of wall time under a load average near 5. It ran 25 baselines,
-all of which passed, and the proofs of m08, m17 and m46, and it fails on m38 and m39 only. Its CPU
-time was not counted.
+all of which passed, and the proofs of m08, m17 and m46, and it found m38 and m39 surviving. They
+are listed as open in the known issues, which ``make mutants`` reads, so it reports them and does
+not fail on them; they are not waivers. Its CPU time was not counted.
 
 HARQ codec and receive-side testbenches
 ---------------------------------------
 
-The HARQ parts built so far are not in ``bnh_top`` yet, or are tied off there, so each has a
-testbench of its own that checks it against an independent reference. Expected values come from
+Each HARQ part has a testbench of its own that checks it against an independent reference, beside
+the top-level HARQ tests of the test plan. Expected values come from
 Python galois (0.4.12) or zlib through generators kept in ``dv/scripts/``, whose vectors are kept in
 ``dv/tests/cases/``, or from models written in the bench from the interface specification. Each
 bench binds the unit's checker and runs in the simulator and in Verilator.

@@ -112,9 +112,8 @@ done (`doc/known_issues.rst`).
 ## Measured results
 
 Every figure was measured in the simulator or the named tool, with the make target given, on the
-current RTL unless its row says otherwise. The synthesis and gate-level rows, and the layouts of
-the encoder and decoder, were measured on the release 1.0 RTL; both have since gained their HARQ
-parts. The regression runs each test at the seeds of `dv/tests/regress.list`.
+current RTL unless its row says otherwise. The synthesis and gate-level rows, and the layout of the
+decoder, were measured on the release 1.0 RTL; the decoder has since gained its HARQ parts. The regression runs each test at the seeds of `dv/tests/regress.list`.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
@@ -128,11 +127,11 @@ parts. The regression runs each test at the seeds of `dv/tests/regress.list`.
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
 | DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled, a pick within 4 cycles of a request | 18 of 18 bursts filled, shares 0.143, 0.286, 0.571 for quanta 1:2:4; the pick bound is asserted in every run | `make test TEST=drr_min_quantum SEED=1` |
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner (release 1.0 RTL) | 2,604 ps | met with 270 ps to spare by the layout estimate, 1,178,744 cells; the sign-off build meets it with 174 ps (`make gl-netlist`) | `make synth` |
-| Layouts of the HARQ units and of the units HARQ changed, sign-off build, both corners, equivalence (current RTL) | every unit passes | 9 pass every check: HARQ receiver 257,253 cells and 32 macros (+178.5 ps at WC), HARQ sender 59,783 and 2 (+317.3 ps), replay decoder 46,677 (+874.3 ps), reorder store 212,610 and 20 (+93.8 ps), burst unit 74,420 and 8 (+114.9 ps), receive check 73,070 and 22 (+348.7 ps), transmit store 47,492 and 13 (+556.2 ps), header front end 31,072 (+481.8 ps), registers 25,098 (+306.3 ps) | `make pnr-harq_rx` and the other rows of `make pnr` |
+| Layouts of the HARQ units and of the units HARQ changed, sign-off build, both corners, equivalence (current RTL) | every unit passes | 10 pass every check: encoder 194,897 cells (+538.2 ps), HARQ receiver 257,253 cells and 32 macros (+178.5 ps at WC), HARQ sender 59,783 and 2 (+317.3 ps), replay decoder 46,677 (+874.3 ps), reorder store 212,610 and 20 (+93.8 ps), burst unit 74,420 and 8 (+114.9 ps), receive check 73,070 and 22 (+348.7 ps), transmit store 47,492 and 13 (+556.2 ps), header front end 31,072 (+481.8 ps), registers 25,098 (+306.3 ps) | `make pnr-harq_rx` and the other rows of `make pnr` |
 | Unit layouts at the sign-off build, both corners, equivalence (release 1.0 RTL) | every unit passes | 17 layouts pass every check, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros); the tightest at WC are burst (+95.8 ps) and ingress (+147.8 ps) | `make pnr` |
 | Gate level, sign-off netlist (release 1.0 RTL) | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
 | Line and branch coverage of the RTL, the HARQ units left out (known issues) | at least 90 % of each, every cover point of the test plan | 92.3 % of lines (2,663 of 2,885) and 94.5 % of branches (1,660 of 1,756) in the 8-core CI run above, exclusions listed by the target; all 25 cover points hit, merged in CI over the coverage runs, the regression and the proofs (the ACK builder's bitmap read meeting a receive-side access by the cover task of the proof `rxchk_bitmap` alone) | `make coverage` |
-| Planted faults | every row killed, at most two waived | 36 rows drawn, 30 with their line: 26 killed, 2 proved equivalent (m08, m17), 2 waived (m09, m32) | `make mutants` |
+| Planted faults | every row killed, at most two waived | 46 rows drawn, 38 with their line: 31 killed, 3 proved equivalent (m08, m17, m46), 2 waived (m09, m32), 2 open and listed (m38, m39 on the HARQ units, missed) | `make mutants` |
 | Proofs | every task decided and passing | every task passes; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
 | HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 103.31 Gbps, missed (HARQ off 55.14 Gbps); 1,907 fragments held and all recovered, no fragment sent again | `make test TEST=harq_goodput_5e4` |
 | HARQ recovery, BER 1e-3, RS(255,239) fixed | at least 99 % of failed codewords recovered, resends at most 10 % of HARQ off, goodput not below HARQ off | 100 % (18 of 18 failed codewords recovered), 0 fragments sent again against 81 with HARQ off, 108.81 Gbps against 103.89 | `make test TEST=harq_recovery_1e3` |
