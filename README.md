@@ -127,7 +127,7 @@ decoder, were measured on the release 1.0 RTL; the decoder has since gained its 
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
 | DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled, a pick within 4 cycles of a request | 18 of 18 bursts filled, shares 0.143, 0.286, 0.571 for quanta 1:2:4; the pick bound is asserted in every run | `make test TEST=drr_min_quantum SEED=1` |
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner (release 1.0 RTL) | 2,604 ps | met with 270 ps to spare by the layout estimate, 1,178,744 cells; the sign-off build meets it with 174 ps (`make gl-netlist`) | `make synth` |
-| Layouts of the HARQ units and of the units HARQ changed, sign-off build, both corners, equivalence (current RTL) | every unit passes | 10 pass every check: encoder 194,897 cells (+538.2 ps), HARQ receiver 257,253 cells and 32 macros (+178.5 ps at WC), HARQ sender 59,783 and 2 (+317.3 ps), replay decoder 46,677 (+874.3 ps), reorder store 212,610 and 20 (+93.8 ps), burst unit 74,420 and 8 (+114.9 ps), receive check 73,070 and 22 (+348.7 ps), transmit store 47,492 and 13 (+556.2 ps), header front end 31,072 (+481.8 ps), registers 25,098 (+306.3 ps) | `make pnr-harq_rx` and the other rows of `make pnr` |
+| Layouts of the HARQ units and of the units HARQ changed, sign-off build, both corners, equivalence (current RTL) | every unit passes | 10 pass every check: encoder 194,897 cells (+538.2 ps), HARQ receiver 257,253 cells and 32 macros (+178.5 ps at WC), HARQ sender 59,783 and 2 (+317.3 ps), replay decoder 46,677 (+874.3 ps), reorder store 212,610 and 20 (+93.8 ps), burst unit 74,420 and 8 (+114.9 ps), receive check 74,393 and 22 (+326.0 ps), transmit store 47,492 and 13 (+556.2 ps), header front end 31,072 (+481.8 ps), registers 25,098 (+306.3 ps) | `make pnr-harq_rx` and the other rows of `make pnr` |
 | Unit layouts at the sign-off build, both corners, equivalence (release 1.0 RTL) | every unit passes | 17 layouts pass every check, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros); the tightest at WC are burst (+95.8 ps) and ingress (+147.8 ps) | `make pnr` |
 | Gate level, sign-off netlist (release 1.0 RTL) | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
 | Line and branch coverage of the RTL, the HARQ units left out (known issues) | at least 90 % of each, every cover point of the test plan | 92.3 % of lines (2,663 of 2,885) and 94.5 % of branches (1,660 of 1,756) in the 8-core CI run above, exclusions listed by the target; all 25 cover points hit, merged in CI over the coverage runs, the regression and the proofs (the ACK builder's bitmap read meeting a receive-side access by the cover task of the proof `rxchk_bitmap` alone) | `make coverage` |
