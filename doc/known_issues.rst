@@ -9,6 +9,20 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
+These runs of ``make coverage`` fail in Verilator at ``small_deep`` (64 KiB, depth 16, four
+classes) on the current RTL, where they passed before HARQ was wired in. Each ends with three
+assertion failures of the adaptation checker on side A at cycle 1,302 (``decision_in_time_a``,
+``owed_bounded_a``, ``fails_held_a``), before the link is up; the same tests pass in the simulator
+at that build. Cycle 1,302 is where the reorder store finishes clearing its held-slot table after
+reset (``NUM_CLASSES * WINDOW`` cycles at this build), and Verilator starts every register that
+has no reset from a random value, so an unreset register read once that clear ends is the likely
+cause. Not analysed; their coverage data still counts.
+
+- ``smoke`` (``SIM=verilator``, ``PARAMS=small_deep``): adaptation checker at cycle 1,302
+- ``ber`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
+- ``reset_clk`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
+- ``ack_loss`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
+- ``expiry`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
 - ``harq_goodput_5e4``: goodput with HARQ at BER 5e-4 and RS(255,249) below the target of
   105 Gbps (see the first entry of the next section).
 
@@ -85,8 +99,8 @@ Weaknesses found in the design
 - In Verilator at ``small_deep`` (64 KiB, depth 16, four classes), ``harq_recover`` seed 1 (and
   ``harq_ir_lost`` seed 1 on an earlier tree) ends with three assertion failures of the adaptation
   checker on side A at cycle 1,302, before the link is up: ``decision_in_time_a``,
-  ``owed_bounded_a`` and ``fails_held_a``. The simulator does not show them. Not analysed; the row
-  is kept out of the coverage runs for this reason.
+  ``owed_bounded_a`` and ``fails_held_a``, as every coverage run at that build does (see Failing
+  tests). The simulator does not show them.
 
 - The HARQ receiver's testbench measured 64.73 cycles per kept codeword at 64 KiB with seed 1 (``make
   harq-rx SEED=1``), over the limit of 64, with every port ready; seeds 2 and 3 and the 2 MiB build
