@@ -130,7 +130,7 @@ decoder, were measured on the release 1.0 RTL; the decoder has since gained its 
 | Layouts of the HARQ units and of the units HARQ changed, sign-off build, both corners, equivalence (current RTL) | every unit passes | 10 pass every check: encoder 194,897 cells (+538.2 ps), HARQ receiver 257,253 cells and 32 macros (+178.5 ps at WC), HARQ sender 59,783 and 2 (+317.3 ps), replay decoder 46,677 (+874.3 ps), reorder store 212,610 and 20 (+93.8 ps), burst unit 74,420 and 8 (+114.9 ps), receive check 74,393 and 22 (+326.0 ps), transmit store 47,492 and 13 (+556.2 ps), header front end 31,072 (+481.8 ps), registers 25,098 (+306.3 ps) | `make pnr-harq_rx` and the other rows of `make pnr` |
 | Unit layouts at the sign-off build, both corners, equivalence (release 1.0 RTL) | every unit passes | 17 layouts pass every check, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros); the tightest at WC are burst (+95.8 ps) and ingress (+147.8 ps) | `make pnr` |
 | Gate level, sign-off netlist (release 1.0 RTL) | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
-| Line and branch coverage of the RTL, the HARQ units left out (known issues) | at least 90 % of each, every cover point of the test plan | 92.3 % of lines (2,663 of 2,885) and 94.5 % of branches (1,660 of 1,756) in the 8-core CI run above, exclusions listed by the target; all 25 cover points hit, merged in CI over the coverage runs, the regression and the proofs (the ACK builder's bitmap read meeting a receive-side access by the cover task of the proof `rxchk_bitmap` alone) | `make coverage` |
+| Line and branch coverage of the RTL, the HARQ units left out (known issues) | at least 90 % of each, every cover point of the test plan | 92.5 % of lines (2,838 of 3,068) and 94.6 % of branches (1,777 of 1,878) on the current RTL, with the five runs at `small_deep` failing on the adaptation checker in Verilator (known issues); the cover points of the release 1.0 run (all 25 hit) were not merged again for this row | `make coverage` |
 | Planted faults | every row killed, at most two waived | 46 rows drawn, 38 with their line: 31 killed, 3 proved equivalent (m08, m17, m46), 2 waived (m09, m32), 2 open and listed (m38, m39 on the HARQ units, missed) | `make mutants` |
 | Proofs | every task decided and passing | every task passes; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
 | HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 103.31 Gbps, missed (HARQ off 55.14 Gbps); 1,907 fragments held and all recovered, no fragment sent again | `make test TEST=harq_goodput_5e4` |
