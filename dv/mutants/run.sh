@@ -167,7 +167,8 @@ run_mutant() {
 
 # Equivalence proof of a survivor: the unchanged RTL against the mutant copy, whose module is
 # renamed with _mutant. ID.sby is a SymbiYosys proof over a wrapper; ID.ys is a Yosys script that
-# matches the registers of the two modules by name and must end with every one proven. Prints
+# matches the registers of the two modules by name and must end with every one proven. Other
+# files named ID.* (a blacklist of names not to match) go with the proof. Prints
 # equivalent, or pass when the proof fails or does not run.
 equiv_proof() {
   local id="$1" root="$2" dir="$out/$1/equiv" file name proof steps
@@ -175,7 +176,7 @@ equiv_proof() {
   [ -f "$proof" ] || proof=dv/mutants/equiv/$id.ys
   rm -rf "$dir"
   mkdir -p "$dir/gold" "$dir/mutant"
-  cp dv/mutants/equiv/*.sv formal/common/bnh_fv_step.v "$proof" "$dir/"
+  cp dv/mutants/equiv/*.sv formal/common/bnh_fv_step.v dv/mutants/equiv/"$id".* "$dir/"
   for file in $(grep -oE '(^|[ ])gold/[A-Za-z0-9_.]+' "$proof" | sed 's|.*gold/||' | sort -u); do
     cp "rtl/$file" "$dir/gold/"
   done
