@@ -499,7 +499,9 @@ module and of the mutant copy by name and proves them equal over two steps
 and then by induction (``equiv_simple``, ``equiv_induct``), and the row counts
 as equivalent only when every ``equiv_status -assert`` of the script
 reports every cell proven. This kind of proof needs the two copies to keep
-the same registers with the same reset values. At most two survivors may be waived, each
+the same registers with the same reset values. A register that the mutant
+changes can be left unmatched by naming it in ``dv/mutants/equiv/ID.blacklist``,
+and the induction must then show that it reaches no matched point. At most two survivors may be waived, each
 with its reason in ``dv/mutants/waivers.tsv``. A row whose line is gone stays
 in the table as ``line-gone`` and counts as gone only while the line is
 still missing. The target fails on any other survivor, on a third waiver,
@@ -744,7 +746,7 @@ assertions.
      - harq_rx_req
      - control
      - zero_to_one
-     - survives ``harq_rx_req`` seed 2 min and seed 1 default; not waived, no proof
+     - equivalent (``dv/mutants/equiv/m38.ys``)
    * - m39
      - harq_tx
      - control
@@ -824,15 +826,20 @@ assertions.
   with its section builder is too large for the kind of proof used for m08
   and m17.
 - m38 raises the CRC input valid of the request builder's CRC for one cycle
-  after every clear (a build start or link-down) instead of dropping it. That
-  beat goes in without ``in_first`` and without ``in_last``, so it changes the
-  CRC state but raises no result, and the first real beat of the build
-  restarts the CRC from its initial value. The state differs only until then,
-  while ``done`` is low. An empty build captures the CRC without ``done``,
-  but its section has length 0 and its reads return zeros. We found no run
-  that could see it. No proof was written, because the register-matching
-  proof of m46 cannot take a mutant whose CRC state itself differs. This is
-  a reading of the RTL.
+  after every clear (a build start or link-down) instead of dropping it. The
+  clear also zeroes the beat's byte count and drops ``in_first`` and
+  ``in_last``, and a beat of no bytes leaves the CRC state as it is and raises
+  no result. ``dv/mutants/equiv/m38.ys`` proves the unit and the mutant equal
+  at the 64 KiB and 2 MiB builds (``SEC_AW``, ``WORD_W`` and ``RANGE_CNT_W``
+  of 2, 7, 6 and 7, 11, 11). The input valid is the only register left
+  unmatched (``m38.blacklist``), every other register and output is proved
+  equal over two steps, and identical logic of the two copies is shared
+  forward only (``equiv_struct`` with multiplexers, flops and ANDs kept out of
+  backward merges), because a backward merge ties the two input valids
+  together and leaves the constants 0 and 1 to be proved equal. The script
+  took 205 s. Its control, the 64 KiB half of the same script over a copy
+  whose input valid is always raised, reports the 32 bits of the CRC state
+  unproven and fails.
 - m39 resets the sender's held-list read flag (``fifo_rd_pend``) to 1. For
   one cycle after reset the sweep sees a beat from the range FIFO that was
   never written, and the head register keeps it as valid. Nothing reads the
@@ -840,8 +847,13 @@ assertions.
   while a list is building, and ``start`` drops the head and clears the flag.
   We found no run that could see it. A proof would need to keep the two
   range FIFOs equal over free read data, since the reset values differ and
-  registers cannot be matched, and none was written. This is a reading of
-  the RTL.
+  registers cannot be matched. A SymbiYosys wrapper at the 64 KiB build
+  (window of 256, four FIFO beats) that asserts the invariants of this
+  reading (list state, sweep and written bitmap words always equal, the FIFO,
+  head and pending read equal on their live entries while a list is building
+  or closing) passed its base case but did not decide. Induction with yices
+  had not finished after 10 minutes and abc pdr after 15, so it is not part
+  of the tree and the row stays a survivor. This is a reading of the RTL.
 - m46 inverts the patch mapper's last-beat test for RS(255,223), so every
   later beat but the last is taken as the last one and the last as an
   ordinary one. At both legal depths 223 mod P + 1 equals P (8 at depth 8,
@@ -885,7 +897,9 @@ build) and with ``store_full`` still on m09, took 2,446 CPU seconds.
 The last run of the whole table, with the HARQ rows (``dv/mutants/run.sh --ci --record``,
 ``JOBS=2``), took about 7.5 minutes of wall time under a load average near 5. It ran 25 baselines,
 all of which passed, and the proofs of m08, m17 and m46, and it fails on m38 and m39 only. Its CPU
-time was not counted.
+time was not counted. ``dv/mutants/run.sh --record m38 m39`` then ran the four bench baselines, both
+rows on their benches and the proof of m38 in 3.5 minutes of wall time, and ended with m38
+equivalent and m39 survived.
 
 HARQ codec and receive-side testbenches
 ---------------------------------------
