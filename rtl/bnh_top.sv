@@ -280,11 +280,13 @@ module bnh_top
   logic [CW_CNT_W-1:0] dec_hqr_kept_inc;
   logic [CW_CNT_W-1:0] dec_hqr_notkept_inc;
   logic rxc_hqr_hold_valid;
+  logic [SEQ_W-1:0] rxc_hqr_held_end;
   hold_rec_t rxc_hqr_hold;
   logic hqr_rxc_hold_room;
   logic rxc_hqr_ir_valid;
   logic [IR_ENTRY_BYTES*8-1:0] rxc_hqr_ir_entry;
   logic rxc_hqr_ir_end;
+  logic rxc_hqr_ack_hdr_ok;
   logic hqr_rxc_held_rd_en;
   logic [7:0] hqr_rxc_held_rd_addr;
   logic rxc_hqr_held_rd_gnt;
@@ -302,6 +304,7 @@ module bnh_top
   logic rxc_ror_late_valid;
   harq_verdict_t rxc_ror_late;
   logic ror_rxc_late_ready;
+  logic ror_rxc_hold_ok;
   logic hqr_ror_patch_valid;
   patch_addr_t hqr_ror_patch_addr;
   logic [BEAT_BYTES-1:0] hqr_ror_patch_mask;
@@ -643,12 +646,14 @@ module bnh_top
       .dec_rxc_kept         (dec_rxc_kept),
       .dec_rxc_suspect      (dec_rxc_suspect),
       .bst_all_harq         (bst_all_harq),
+      .bst_rxc_sec_taken    (bst_hqr_req_taken),
       .rxc_hqr_hold_valid   (rxc_hqr_hold_valid),
       .rxc_hqr_hold         (rxc_hqr_hold),
       .hqr_rxc_hold_room    (hqr_rxc_hold_room),
       .rxc_hqr_ir_valid     (rxc_hqr_ir_valid),
       .rxc_hqr_ir_entry     (rxc_hqr_ir_entry),
       .rxc_hqr_ir_end       (rxc_hqr_ir_end),
+      .rxc_hqr_ack_hdr_ok   (rxc_hqr_ack_hdr_ok),
       .hqr_rxc_held_rd_en   (hqr_rxc_held_rd_en),
       .hqr_rxc_held_rd_addr (hqr_rxc_held_rd_addr),
       .rxc_hqr_held_rd_gnt  (rxc_hqr_held_rd_gnt),
@@ -660,6 +665,7 @@ module bnh_top
       .rxc_ror_late_valid   (rxc_ror_late_valid),
       .rxc_ror_late         (rxc_ror_late),
       .ror_rxc_late_ready   (ror_rxc_late_ready),
+      .ror_rxc_hold_ok      (ror_rxc_hold_ok),
       .rxc_ror_frag_valid   (rxc_ror_frag_valid),
       .rxc_ror_frag         (rxc_ror_frag),
       .rxc_ror_data_valid   (rxc_ror_data_valid),
@@ -676,6 +682,7 @@ module bnh_top
       .rxc_ack_bm_rd_data   (rxc_ack_bm_rd_data),
       .rxc_ack_base         (rxc_ack_base),
       .rxc_ack_end          (rxc_ack_end),
+      .rxc_hqr_held_end     (rxc_hqr_held_end),
       .rxc_ack_done         (rxc_ack_done),
       .rxc_la_valid         (rxc_la_valid),
       .rxc_la_hdr_ok        (rxc_la_hdr_ok),
@@ -714,6 +721,7 @@ module bnh_top
       .rxc_ror_skip_valid   (rxc_ror_skip_valid),
       .rxc_ror_skip         (rxc_ror_skip),
       .ror_rxc_free_blks    (ror_rxc_free_blks),
+      .ror_rxc_hold_ok      (ror_rxc_hold_ok),
       .ror_ack_freed        (ror_ack_freed),
       .m_axis_tvalid        (m_axis_tvalid),
       .m_axis_tready        (m_axis_tready),
@@ -832,9 +840,9 @@ module bnh_top
       .rxc_hqr_ir_entry     (rxc_hqr_ir_entry),
       .rxc_hqr_ir_end       (rxc_hqr_ir_end),
       .rxc_hqr_ack_done     (rxc_ack_done),
-      .rxc_hqr_ack_hdr_ok   (rxc_hqr_ir_end),
+      .rxc_hqr_ack_hdr_ok   (rxc_hqr_ack_hdr_ok),
       .rxc_hqr_ack_base     (rxc_ack_base),
-      .rxc_hqr_ack_end      (rxc_ack_end),
+      .rxc_hqr_ack_end      (rxc_hqr_held_end),
       .hqr_rxc_held_rd_en   (hqr_rxc_held_rd_en),
       .hqr_rxc_held_rd_addr (hqr_rxc_held_rd_addr),
       .rxc_hqr_held_rd_gnt  (rxc_hqr_held_rd_gnt),
