@@ -79,18 +79,17 @@ Targets and checks not yet met or not yet run
   not laid out on its own.
 - Mutant m32 is waived by reading the RTL (it changes only the latency count before the first burst is
   heard, when no ACK section is built), not by a proof.
-- Two of the ten planted faults drawn on the HARQ units survive their unit testbenches at both
-  builds and are neither proved equivalent nor waived (both waivers are taken), so the target of
-  every row killed with at most two waived is not met. ``make mutants`` reports them as open and
-  does not fail on them while they are listed under "Open planted faults" below. By our reading of
-  the RTL neither can be seen at the ports, but neither has a proof yet. The planted-fault section
-  of the verification notes gives the details.
+- One of the ten planted faults drawn on the HARQ units, m39, survives its unit testbench at both
+  builds and is neither proved equivalent nor waived (both waivers are taken), so the target of
+  every row killed with at most two waived is not met. ``make mutants`` reports it as open and
+  does not fail on it while it is listed under "Open planted faults" below. By our reading of the
+  RTL it cannot be seen at the ports, but its proof did not decide (k-induction ran out of time).
+  m38, the other survivor, is proved equivalent. The planted-fault section of the verification
+  notes gives the details.
 
 Open planted faults
 -------------------
 
-- ``m38`` (``rtl/bnh_harq_rx_req_crc.sv``, the clear branch sets ``crc_in_q``): the CRC takes one
-  extra beat after each clear, which the build's first beat restarts.
 - ``m39`` (``rtl/bnh_harq_tx_held.sv``, the reset value of ``fifo_rd_pend`` set): after reset a
   never-written range beat becomes the head, and the next request's start drops it.
 

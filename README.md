@@ -131,7 +131,7 @@ decoder, were measured on the release 1.0 RTL; the decoder has since gained its 
 | Unit layouts at the sign-off build, both corners, equivalence (release 1.0 RTL) | every unit passes | 17 layouts pass every check, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros); the tightest at WC are burst (+95.8 ps) and ingress (+147.8 ps) | `make pnr` |
 | Gate level, sign-off netlist (release 1.0 RTL) | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
 | Line and branch coverage of the RTL, the HARQ units left out (known issues) | at least 90 % of each, every cover point of the test plan | 92.5 % of lines (2,838 of 3,068) and 94.6 % of branches (1,777 of 1,878) on the current RTL, with the five runs at `small_deep` failing on the adaptation checker in Verilator (known issues); the cover points of the release 1.0 run (all 25 hit) were not merged again for this row | `make coverage` |
-| Planted faults | every row killed, at most two waived | 46 rows drawn, 38 with their line: 31 killed, 3 proved equivalent (m08, m17, m46), 2 waived (m09, m32), 2 open and listed (m38, m39 on the HARQ units, missed) | `make mutants` |
+| Planted faults | every row killed, at most two waived | 46 rows drawn, 38 with their line: 31 killed, 4 proved equivalent (m08, m17, m38, m46), 2 waived (m09, m32), 1 open and listed (m39 on the HARQ sender, missed) | `make mutants` |
 | Proofs | every task decided and passing | every task passes; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
 | HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 103.31 Gbps, missed (HARQ off 55.14 Gbps); 1,907 fragments held and all recovered, no fragment sent again | `make test TEST=harq_goodput_5e4` |
 | HARQ recovery, BER 1e-3, RS(255,239) fixed | at least 99 % of failed codewords recovered, resends at most 10 % of HARQ off, goodput not below HARQ off | 100 % (18 of 18 failed codewords recovered), 0 fragments sent again against 81 with HARQ off, 108.81 Gbps against 103.89 | `make test TEST=harq_recovery_1e3` |
@@ -145,7 +145,7 @@ every target of the requirements was met at the default build, the regression ha
 every row of `make pnr` and both tests of `make gl` passed, and the known-issues list held no data
 corruption or hang. Since then the main branch carries incremental-redundancy HARQ, built end to
 end, and the adaptation fix for a late section failure. Version 1.1 (HARQ) is not declared: the
-goodput target with HARQ at 5e-4 is missed, two HARQ tests and two planted faults are open, and the
+goodput target with HARQ at 5e-4 is missed, two HARQ tests and one planted fault are open, and the
 HARQ proofs, cover points, synthesis and gate level are not done (`doc/known_issues.rst`).
 
 ## Known issues
