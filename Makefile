@@ -52,7 +52,7 @@ $(addprefix lint-,$(ALL_SETS)): lint-%:
 	@{ $(call slang_lint,$(PARAMS_$*)); } > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 	@echo "lint: $* clean"
 
-# The HARQ sender is not in bnh_top yet, so it is linted as its own top, at the buffer size and
+# The HARQ sender is also linted as its own top, at the buffer size and
 # depth of each build
 HARQ_TX_RTL   := rtl/bnh_pkg.sv rtl/bnh_ram_sp.sv rtl/bnh_ram_1r1w.sv rtl/bnh_fifo.sv rtl/bnh_fifo_chk.sv \
                  rtl/bnh_golay_enc.sv rtl/bnh_hdr_crc.sv rtl/bnh_hdr_enc.sv rtl/bnh_crc32.sv -f rtl/harq_tx.f
@@ -68,7 +68,7 @@ lint-harq_tx:
 	    > $(BUILD)/lint/slang_harq_tx_$(p).log 2>&1 || { cat $(BUILD)/lint/slang_harq_tx_$(p).log; exit 1; }; \
 	  echo "lint: harq_tx at $(p) clean";)
 
-# The HARQ replay decoder on its own, until a top instantiates it
+# The HARQ replay decoder on its own
 REPLAY_F := rtl/harq_replay.f
 lint-replay:
 	@mkdir -p $(BUILD)/lint
@@ -76,63 +76,26 @@ lint-replay:
 	@{ $(call slang_lint_unit,-f $(REPLAY_F),bnh_harq_replay); } > $(BUILD)/lint/slang_replay.log 2>&1 || { cat $(BUILD)/lint/slang_replay.log; exit 1; }
 	@echo "lint: replay clean"
 
-# The held-record CRC table on its own, at the largest and smallest buffers
-HARQ_CRC_F := rtl/harq_crc.f
-lint-harq_crc:
-	@mkdir -p $(BUILD)/lint
-	@set -e; for b in 2097152 65536; do \
-	  { $(call verilator_lint_unit,-f $(HARQ_CRC_F),bnh_harq_crc,BUF_BYTES=$$b); } > $(BUILD)/lint/verilator_harq_crc_$$b.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_crc_$$b.log; exit 1; }; \
-	  { $(call slang_lint_unit,-f $(HARQ_CRC_F),bnh_harq_crc,BUF_BYTES=$$b); } > $(BUILD)/lint/slang_harq_crc_$$b.log 2>&1 || { cat $(BUILD)/lint/slang_harq_crc_$$b.log; exit 1; }; \
+# HARQ parts linted on their own, each at the builds given as NAME=VALUE joined by +:
+# name, file list, top module, builds
+define unit_lint
+lint-$(1):
+	@mkdir -p $$(BUILD)/lint
+	@set -e; for p in $(4); do \
+	  g=$$$$(echo $$$$p | sed 's/^/-G/; s/+/ -G/g'); n=_$$$$(echo $$$$p | sed 's/BUF_BYTES=//; s/+IRS_DEPTH=/_/'); \
+	  { $$(call verilator_lint_unit,$(2) $$$$g,$(3)); } > $$(BUILD)/lint/verilator_$(1)$$$$n.log 2>&1 || { cat $$(BUILD)/lint/verilator_$(1)$$$$n.log; exit 1; }; \
+	  { $$(call slang_lint_unit,$(2) $$$$g,$(3)); } > $$(BUILD)/lint/slang_$(1)$$$$n.log 2>&1 || { cat $$(BUILD)/lint/slang_$(1)$$$$n.log; exit 1; }; \
 	done
-	@echo "lint: harq_crc clean"
-
-# The HARQ kept store on its own, at the largest and the smallest buffer, until a top instantiates it
-KEPT_F := rtl/harq_kept.f -f $(MODELS_F)
-KEPT_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
-lint-harq_kept:
-	@mkdir -p $(BUILD)/lint
-	@set -e; for p in $(KEPT_SETS); do \
-	  g=$$(echo $$p | sed 's/^/-G/; s/+/ -G/g'); \
-	  { $(call verilator_lint_unit,-f $(KEPT_F) $$g,bnh_harq_kept); } > $(BUILD)/lint/verilator_harq_kept.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_kept.log; exit 1; }; \
-	  { $(call slang_lint_unit,-f $(KEPT_F) $$g,bnh_harq_kept); } > $(BUILD)/lint/slang_harq_kept.log 2>&1 || { cat $(BUILD)/lint/slang_harq_kept.log; exit 1; }; \
-	done
-	@echo "lint: harq_kept clean"
-
-# The HARQ patch mapper on its own, at the largest buffer and depth and at the smallest
-PATCH_F := rtl/harq_patch.f
-PATCH_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
-lint-harq_patch:
-	@mkdir -p $(BUILD)/lint
-	@set -e; for p in $(PATCH_SETS); do \
-	  g=$$(echo $$p | sed 's/^/-G/; s/+/ -G/g'); n=_$$(echo $$p | sed 's/BUF_BYTES=//; s/+IRS_DEPTH=/_/'); \
-	  { $(call verilator_lint_unit,-f $(PATCH_F) $$g,bnh_harq_patch); } > $(BUILD)/lint/verilator_harq_patch$$n.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_patch$$n.log; exit 1; }; \
-	  { $(call slang_lint_unit,-f $(PATCH_F) $$g,bnh_harq_patch); } > $(BUILD)/lint/slang_harq_patch$$n.log 2>&1 || { cat $(BUILD)/lint/slang_harq_patch$$n.log; exit 1; }; \
-	done
-	@echo "lint: harq_patch clean"
-
-# The HARQ receiver on its own, at the largest buffer and depth and at the smallest
+	@echo "lint: $(1) clean"
+endef
+UNIT_LINT_SIZES := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
 HARQ_RX_RTL := rtl/harq_rx.f
-HARQ_RX_F := $(HARQ_RX_RTL) -f $(MODELS_F)
-HARQ_RX_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
-lint-harq_rx:
-	@mkdir -p $(BUILD)/lint
-	@set -e; for p in $(HARQ_RX_SETS); do \
-	  g=$$(echo $$p | sed 's/^/-G/; s/+/ -G/g'); n=_$$(echo $$p | sed 's/BUF_BYTES=//; s/+IRS_DEPTH=/_/'); \
-	  { $(call verilator_lint_unit,-f $(HARQ_RX_F) $$g,bnh_harq_rx); } > $(BUILD)/lint/verilator_harq_rx$$n.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_rx$$n.log; exit 1; }; \
-	  { $(call slang_lint_unit,-f $(HARQ_RX_F) $$g,bnh_harq_rx); } > $(BUILD)/lint/slang_harq_rx$$n.log 2>&1 || { cat $(BUILD)/lint/slang_harq_rx$$n.log; exit 1; }; \
-	done
-	@echo "lint: harq_rx clean"
-# The HARQ request section on its own, at the largest buffer and depth and at the smallest
-RX_REQ_F := rtl/harq_rx_req.f -f $(MODELS_F)
-RX_REQ_SETS := BUF_BYTES=2097152+IRS_DEPTH=16 BUF_BYTES=65536+IRS_DEPTH=8
-lint-harq_rx_req:
-	@mkdir -p $(BUILD)/lint
-	@set -e; for p in $(RX_REQ_SETS); do \
-	  g=$$(echo $$p | sed 's/^/-G/; s/+/ -G/g'); n=_$$(echo $$p | sed 's/BUF_BYTES=//; s/+IRS_DEPTH=/_/'); \
-	  { $(call verilator_lint_unit,-f $(RX_REQ_F) $$g,bnh_harq_rx_req); } > $(BUILD)/lint/verilator_harq_rx_req$$n.log 2>&1 || { cat $(BUILD)/lint/verilator_harq_rx_req$$n.log; exit 1; }; \
-	  { $(call slang_lint_unit,-f $(RX_REQ_F) $$g,bnh_harq_rx_req); } > $(BUILD)/lint/slang_harq_rx_req$$n.log 2>&1 || { cat $(BUILD)/lint/slang_harq_rx_req$$n.log; exit 1; }; \
-	done
-	@echo "lint: harq_rx_req clean"
+HARQ_RX_SETS := $(UNIT_LINT_SIZES)
+$(eval $(call unit_lint,harq_crc,-f rtl/harq_crc.f,bnh_harq_crc,BUF_BYTES=2097152 BUF_BYTES=65536))
+$(eval $(call unit_lint,harq_kept,-f rtl/harq_kept.f -f $(MODELS_F),bnh_harq_kept,$(UNIT_LINT_SIZES)))
+$(eval $(call unit_lint,harq_patch,-f rtl/harq_patch.f,bnh_harq_patch,$(UNIT_LINT_SIZES)))
+$(eval $(call unit_lint,harq_rx,-f $(HARQ_RX_RTL) -f $(MODELS_F),bnh_harq_rx,$(UNIT_LINT_SIZES)))
+$(eval $(call unit_lint,harq_rx_req,-f rtl/harq_rx_req.f -f $(MODELS_F),bnh_harq_rx_req,$(UNIT_LINT_SIZES)))
 
 # Regression of CI's list, or of the full list with LIST=full, or one test with TEST=name; PARAMS=name
 # alone runs the rows of that set
