@@ -347,14 +347,12 @@ module bnh_rxchk
   assign rxc_hqr_hold_valid = rxc_ror_verdict_hold;
 
   // LATE VERDICTS
-  logic done_fire;
-
   // A verdict is taken when the bitmap's port is free for it and the one before it has left for
-  // the reorder store
-  // Late verdicts also wait from each burst's done pulse until the planner has copied the ACK and
-  // request sections that answer it, so that both are built from one state of the two bitmaps.
-  // Otherwise a seq recovered between the two builds reads as neither received nor held, and the
-  // peer sends it again.
+  // the reorder store. Verdicts also wait from each burst's done pulse until the planner has copied
+  // the ACK and request sections that answer it, so that both are built from one state of the two
+  // bitmaps. Otherwise a seq recovered between the two builds reads as neither received nor held,
+  // and the peer sends it again.
+  logic done_fire;
   logic late_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
