@@ -4,7 +4,6 @@ module bnh_harq_rx
 #(
     parameter  int unsigned BUF_BYTES  = BUF_BYTES_MAX,
     parameter  int unsigned IRS_DEPTH  = IRS_DEPTH_MAX,
-    localparam int unsigned CW_CNT_W   = $clog2(IRS_DEPTH_MAX) + 1,
     localparam int unsigned PAY_BEAT_W = LEN_W - BEAT_W_LOG
 ) (
     input logic clk,
@@ -19,12 +18,12 @@ module bnh_harq_rx
     input burst_hdr_t hrx_hqr_hdr,
 
     // Decoder
-    output logic                      hqr_dec_en,
-    output logic     [KEEP_CNT_W-1:0] hqr_dec_limit,
-    input  logic                      dec_hqr_valid,
-    input  keep_cw_t                  dec_hqr_cw,
-    input  logic     [  CW_CNT_W-1:0] dec_hqr_kept_inc,
-    input  logic     [  CW_CNT_W-1:0] dec_hqr_notkept_inc,
+    output logic                        hqr_dec_en,
+    output logic     [  KEEP_CNT_W-1:0] hqr_dec_limit,
+    input  logic                        dec_hqr_valid,
+    input  keep_cw_t                    dec_hqr_cw,
+    input  logic     [BLK_CW_CNT_W-1:0] dec_hqr_kept_inc,
+    input  logic     [BLK_CW_CNT_W-1:0] dec_hqr_notkept_inc,
 
     // Receive check: holds, IR entries, ACK section built, held bitmap
     input  logic                             rxc_hqr_hold_valid,

@@ -3,33 +3,32 @@ module bnh_irs_dec
   import bnh_pkg::*;
   import bnh_rs_pkg::*;
 #(
-    parameter  int unsigned IRS_DEPTH = 16,
-    localparam int unsigned CW_CNT_W  = $clog2(IRS_DEPTH_MAX) + 1
+    parameter int unsigned IRS_DEPTH = 16
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       hrx_dec_valid,
-    input  logic      [    BEAT_W-1:0] hrx_dec_data,
-    input  logic                       hrx_dec_first,
-    input  logic                       hrx_dec_last,
-    input  logic                       hrx_dec_trunc,
-    input  fec_mode_e                  hrx_dec_mode,
-    input  logic                       hqr_dec_en,          // taken with each burst's first beat
-    input  logic      [KEEP_CNT_W-1:0] hqr_dec_limit,       // taken with each burst's first beat
-    output logic                       dec_rxc_valid,
-    output logic      [    BEAT_W-1:0] dec_rxc_data,
-    output logic      [BEAT_BYTES-1:0] dec_rxc_fail,
-    output logic      [BEAT_BYTES-1:0] dec_rxc_suspect,
-    output logic                       dec_rxc_kept,
-    output logic                       dec_rxc_first,
-    output logic                       dec_rxc_last,
-    output logic                       dec_la_stat_valid,
-    output dec_stat_t                  dec_la_stat,
-    output cnt_inc_t                   dec_csr_cnt,
-    output logic                       dec_hqr_valid,
-    output keep_cw_t                   dec_hqr_cw,
-    output logic      [  CW_CNT_W-1:0] dec_hqr_kept_inc,    // codewords kept, per block
-    output logic      [  CW_CNT_W-1:0] dec_hqr_notkept_inc  // failed codewords not kept, per block
+    input logic clk,
+    input logic rst_n,
+    input logic hrx_dec_valid,
+    input logic [BEAT_W-1:0] hrx_dec_data,
+    input logic hrx_dec_first,
+    input logic hrx_dec_last,
+    input logic hrx_dec_trunc,
+    input fec_mode_e hrx_dec_mode,
+    input logic hqr_dec_en,  // taken with each burst's first beat
+    input logic [KEEP_CNT_W-1:0] hqr_dec_limit,  // taken with each burst's first beat
+    output logic dec_rxc_valid,
+    output logic [BEAT_W-1:0] dec_rxc_data,
+    output logic [BEAT_BYTES-1:0] dec_rxc_fail,
+    output logic [BEAT_BYTES-1:0] dec_rxc_suspect,
+    output logic dec_rxc_kept,
+    output logic dec_rxc_first,
+    output logic dec_rxc_last,
+    output logic dec_la_stat_valid,
+    output dec_stat_t dec_la_stat,
+    output cnt_inc_t dec_csr_cnt,
+    output logic dec_hqr_valid,
+    output keep_cw_t dec_hqr_cw,
+    output logic [BLK_CW_CNT_W-1:0] dec_hqr_kept_inc,  // codewords kept, per block
+    output logic [BLK_CW_CNT_W-1:0] dec_hqr_notkept_inc  // failed codewords not kept, per block
 );
 
   localparam int unsigned D = IRS_DEPTH;
@@ -585,10 +584,10 @@ module bnh_irs_dec
       dec_hqr_kept_inc    <= '0;
       dec_hqr_notkept_inc <= '0;
       if (pop && head_keep) begin
-        dec_hqr_kept_inc <= CW_CNT_W'(head_flagged);
+        dec_hqr_kept_inc <= BLK_CW_CNT_W'(head_flagged);
       end
       if (pop && head_harq && !head_keep) begin
-        dec_hqr_notkept_inc <= head.trunc ? CW_CNT_W'(D) : CW_CNT_W'(stat_failed);
+        dec_hqr_notkept_inc <= head.trunc ? BLK_CW_CNT_W'(D) : BLK_CW_CNT_W'(stat_failed);
       end
       if (pop && head.coded) begin
         dec_la_stat.codewords <= 5'(D);

@@ -101,6 +101,7 @@ package bnh_pkg;
   localparam int unsigned IRS_BLK_W = 12;  // IRS block index within a burst
   localparam int unsigned LANE_IDX_W = 4;  // lane of an IRS block, depth 16
   localparam int unsigned IRS_DEPTH_MAX = 16;
+  localparam int unsigned BLK_CW_CNT_W = $clog2(IRS_DEPTH_MAX) + 1;  // codewords of one block
   localparam int unsigned REQ_HEAD_BYTES = 8;  // burst_num, block entries, range entries, zero
   localparam int unsigned REQ_ENTRY_BYTES = 4;  // one kept block or one held range
   localparam int unsigned IR_ENTRY_BYTES = 2 * CODE_BLOCK_BYTES;
@@ -208,7 +209,7 @@ package bnh_pkg;
     logic [4:0]                     spare;
     logic [IR_HALF_VALUES-1:0][7:0] values;     // value 8 * half + i in element i
     fec_mode_e                      mode;       // mode of the burst the values belong to
-    logic [LANE_IDX_W-1:0]              lane;
+    logic [LANE_IDX_W-1:0]          lane;
     logic [IRS_BLK_W-1:0]           block;
     logic [BURST_NUM_W-1:0]         burst_num;  // burst whose codeword is answered
     logic                           half;
@@ -338,7 +339,7 @@ package bnh_pkg;
     logic                      first;   // first codeword of a burst: switch banks
     fec_mode_e                 mode;
     logic [IRS_BLK_W-1:0]      block;
-    logic [LANE_IDX_W-1:0]         lane;
+    logic [LANE_IDX_W-1:0]     lane;
     logic [IR_VALUES-1:0][7:0] values;  // c(alpha^(2t+j)) in element j
   } ir_values_t;
 
@@ -350,7 +351,7 @@ package bnh_pkg;
     logic                         suspect;
     fec_mode_e                    mode;
     logic [IRS_BLK_W-1:0]         block;
-    logic [LANE_IDX_W-1:0]            lane;
+    logic [LANE_IDX_W-1:0]        lane;
   } keep_cw_t;
 
   // Fragment held by the receive check, for the held queue
@@ -424,50 +425,50 @@ package bnh_pkg;
   localparam int unsigned CNT_INC_W = 16;
 
   typedef enum logic [5:0] {
-    CNT_GOODPUT_BYTES  = 6'd0,   // payload bytes delivered to egress ports
-    CNT_FRAG_SENT      = 6'd1,
-    CNT_FRAG_RESENT    = 6'd2,
-    CNT_FRAG_EXPIRED   = 6'd3,
-    CNT_CW_CORRECTED   = 6'd4,   // codewords with at least one correction
-    CNT_CW_FAILED      = 6'd5,
-    CNT_SYM_CORRECTED  = 6'd6,
-    CNT_HDR_FAIL       = 6'd7,   // burst headers failed
-    CNT_FHDR_FAIL      = 6'd8,   // fragment headers failed
-    CNT_CRC_FAIL       = 6'd9,   // fragments failing CRC or a failed codeword
-    CNT_DUP_DROP       = 6'd10,
-    CNT_TIMEOUT        = 6'd11,
-    CNT_LINK_DOWN      = 6'd12,
-    CNT_ACK_FAIL       = 6'd13,
-    CNT_EPOCH_DROP     = 6'd14,  // bursts of another epoch
-    CNT_BURST_TX       = 6'd15,
-    CNT_BURST_RX       = 6'd16,
-    CNT_FRAG_RCVD      = 6'd17,  // good fragments written to the reorder store
-    CNT_SKIP_SENT      = 6'd18,
-    CNT_SKIP_RCVD      = 6'd19,
-    CNT_FRAME_BAD      = 6'd20,  // frames delivered with tuser set
-    CNT_RX_NOSPACE     = 6'd21,  // fragments dropped for lack of store space
-    CNT_UNSENT_EXPIRED = 6'd22,  // unsent fragments expired at a queue head
-    CNT_FRAME_IN       = 6'd23,  // frames accepted on the ingress ports
-    CNT_DROP_C0        = 6'd24,  // per-class drops at the reorder store
-    CNT_DROP_C1        = 6'd25,
-    CNT_DROP_C2        = 6'd26,
-    CNT_DROP_C3        = 6'd27,
-    CNT_ACK_ONLY_TX    = 6'd28,  // bursts sent without fragments
-    CNT_TRUNC_RX       = 6'd29,  // bursts cut off or over the hold limit
-    CNT_SETUP_TX       = 6'd30,
-    CNT_RESTART        = 6'd31,  // SETUP heard while linked that restarted the link
-    CNT_LDN_DROP_C0    = 6'd32,  // per-class sent fragments dropped at a link-down
-    CNT_LDN_DROP_C1    = 6'd33,
-    CNT_LDN_DROP_C2    = 6'd34,
-    CNT_LDN_DROP_C3    = 6'd35,
-    CNT_CW_KEPT        = 6'd36,
-    CNT_CW_NOT_KEPT    = 6'd37,  // failed codewords not kept
-    CNT_FRAG_HELD      = 6'd38,
-    CNT_HELD_RECOVERED = 6'd39,
-    CNT_HELD_RELEASED  = 6'd40,
-    CNT_IR_SENT        = 6'd41,
-    CNT_IR_ACCEPTED    = 6'd42,
-    CNT_IR_REJECTED    = 6'd43,
+    CNT_GOODPUT_BYTES   = 6'd0,   // payload bytes delivered to egress ports
+    CNT_FRAG_SENT       = 6'd1,
+    CNT_FRAG_RESENT     = 6'd2,
+    CNT_FRAG_EXPIRED    = 6'd3,
+    CNT_CW_CORRECTED    = 6'd4,   // codewords with at least one correction
+    CNT_CW_FAILED       = 6'd5,
+    CNT_SYM_CORRECTED   = 6'd6,
+    CNT_HDR_FAIL        = 6'd7,   // burst headers failed
+    CNT_FHDR_FAIL       = 6'd8,   // fragment headers failed
+    CNT_CRC_FAIL        = 6'd9,   // fragments failing CRC or a failed codeword
+    CNT_DUP_DROP        = 6'd10,
+    CNT_TIMEOUT         = 6'd11,
+    CNT_LINK_DOWN       = 6'd12,
+    CNT_ACK_FAIL        = 6'd13,
+    CNT_EPOCH_DROP      = 6'd14,  // bursts of another epoch
+    CNT_BURST_TX        = 6'd15,
+    CNT_BURST_RX        = 6'd16,
+    CNT_FRAG_RCVD       = 6'd17,  // good fragments written to the reorder store
+    CNT_SKIP_SENT       = 6'd18,
+    CNT_SKIP_RCVD       = 6'd19,
+    CNT_FRAME_BAD       = 6'd20,  // frames delivered with tuser set
+    CNT_RX_NOSPACE      = 6'd21,  // fragments dropped for lack of store space
+    CNT_UNSENT_EXPIRED  = 6'd22,  // unsent fragments expired at a queue head
+    CNT_FRAME_IN        = 6'd23,  // frames accepted on the ingress ports
+    CNT_DROP_C0         = 6'd24,  // per-class drops at the reorder store
+    CNT_DROP_C1         = 6'd25,
+    CNT_DROP_C2         = 6'd26,
+    CNT_DROP_C3         = 6'd27,
+    CNT_ACK_ONLY_TX     = 6'd28,  // bursts sent without fragments
+    CNT_TRUNC_RX        = 6'd29,  // bursts cut off or over the hold limit
+    CNT_SETUP_TX        = 6'd30,
+    CNT_RESTART         = 6'd31,  // SETUP heard while linked that restarted the link
+    CNT_LDN_DROP_C0     = 6'd32,  // per-class sent fragments dropped at a link-down
+    CNT_LDN_DROP_C1     = 6'd33,
+    CNT_LDN_DROP_C2     = 6'd34,
+    CNT_LDN_DROP_C3     = 6'd35,
+    CNT_CW_KEPT         = 6'd36,
+    CNT_CW_NOT_KEPT     = 6'd37,  // failed codewords not kept
+    CNT_FRAG_HELD       = 6'd38,
+    CNT_HELD_RECOVERED  = 6'd39,
+    CNT_HELD_RELEASED   = 6'd40,
+    CNT_IR_SENT         = 6'd41,
+    CNT_IR_ACCEPTED     = 6'd42,
+    CNT_IR_REJECTED     = 6'd43,
     CNT_CW_FAILED_AGAIN = 6'd44   // kept codewords that failed again at the replay
   } cnt_id_e;
 

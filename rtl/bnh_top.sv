@@ -268,7 +268,6 @@ module bnh_top
   logic bst_hqt_ir_ready;
 
   // HARQ RECEIVER
-  localparam int unsigned CW_CNT_W = $clog2(IRS_DEPTH_MAX) + 1;  // codewords of one block
   logic hrx_hqr_start;
   burst_hdr_t hrx_hqr_hdr;
   logic hqr_dec_en;
@@ -277,8 +276,8 @@ module bnh_top
   logic dec_rxc_kept;
   logic dec_hqr_valid;
   keep_cw_t dec_hqr_cw;
-  logic [CW_CNT_W-1:0] dec_hqr_kept_inc;
-  logic [CW_CNT_W-1:0] dec_hqr_notkept_inc;
+  logic [BLK_CW_CNT_W-1:0] dec_hqr_kept_inc;
+  logic [BLK_CW_CNT_W-1:0] dec_hqr_notkept_inc;
   logic rxc_hqr_hold_valid;
   logic [SEQ_W-1:0] rxc_hqr_held_end;
   hold_rec_t rxc_hqr_hold;

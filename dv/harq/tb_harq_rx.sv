@@ -12,7 +12,6 @@ module tb_harq_rx;
   localparam int unsigned DRAIN_LIMIT = 200000;
   localparam int unsigned RATE_LIMIT = 64;  // cycles per kept codeword
   localparam logic [31:0] CRC_POLY = 32'hEDB88320;
-  localparam int unsigned CW_CNT_W = $clog2(IRS_DEPTH_MAX) + 1;
 
   // CLOCK, RESET, COUNTERS
   logic        clk;
@@ -39,8 +38,8 @@ module tb_harq_rx;
   logic          [      KEEP_CNT_W-1:0] hqr_dec_limit;
   logic                                 dec_hqr_valid;
   keep_cw_t                             dec_hqr_cw;
-  logic          [        CW_CNT_W-1:0] dec_hqr_kept_inc;
-  logic          [        CW_CNT_W-1:0] dec_hqr_notkept_inc;
+  logic          [        BLK_CW_CNT_W-1:0] dec_hqr_kept_inc;
+  logic          [        BLK_CW_CNT_W-1:0] dec_hqr_notkept_inc;
   logic                                 rxc_hqr_hold_valid;
   hold_rec_t                            rxc_hqr_hold;
   logic                                 hqr_rxc_hold_room;
@@ -824,8 +823,8 @@ module tb_harq_rx;
       fork
         begin
           offer_burst(b);
-          dec_hqr_kept_inc = CW_CNT_W'(b.kept.size() % (1 << CW_CNT_W));
-          dec_hqr_notkept_inc = CW_CNT_W'(rnd(3));
+          dec_hqr_kept_inc = BLK_CW_CNT_W'(b.kept.size() % (1 << BLK_CW_CNT_W));
+          dec_hqr_notkept_inc = BLK_CW_CNT_W'(rnd(3));
           kept_inc_sum += int'(dec_hqr_kept_inc);
           notkept_inc_sum += int'(dec_hqr_notkept_inc);
           @(negedge clk);
