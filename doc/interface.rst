@@ -490,7 +490,10 @@ passed becomes a SKIP, and its blocks are freed), then new fragments while credi
 ``BURST_MAX`` allow, then END. No fragment is sent twice in one burst. ``BURST_MAX`` counts coded-region
 bytes before FEC: the ACK section, every slot with its fill, and END. It must be at least the
 largest ACK section, the largest slot and END (5,232 bytes), or a picked fragment that never fits holds
-back every new fragment. Fragments use the fragment
+back every new fragment. With HARQ active it also counts the request section and the IR section.
+A request section is never longer than the largest slot (see Request section), so the ACK section,
+the request section and END always fit, and the IR entries and fragments share the room that is
+left. Fragments use the fragment
 length requested by the peer's last good burst header when ``FEC.ADAPTIVE`` is set, else ``FRAG``. The
 coded region is sent in the mode the peer requested (``FEC.ADAPTIVE``, ``FEC`` bits 5:4 until the
 first request after link-up) or in the fixed mode, except that a burst without fragments always uses
@@ -725,11 +728,55 @@ All fields are little-endian.
 ``req_len = 12 + 4 * (B + R)``. The block entries name the kept codewords of N that lie under at least
 one fragment held in N (see Hold). A kept codeword that no held fragment lies over is not asked for.
 The range entries name every held seq that is still unresolved at the time the section is built,
-whatever burst it was held in, in ascending order from the receive base, as maximal runs. A seq
-resolved by a SKIP is left out. A section that fails its CRC is ignored whole, and so is one whose
-CRC passes but whose ``req_len`` is not ``12 + 4 * (B + R)``, whose zero bits are set, whose block
-entries do not rise, or whose ranges overlap, fall, hold no seq or reach past ``WINDOW`` seqs from
-the first one.
+whatever burst it was held in, in ascending order from the receive base, as maximal runs, up to
+the limit below. A seq resolved by a SKIP is left out. A section that fails its CRC is ignored
+whole, and so is one whose CRC passes but whose ``req_len`` is not ``12 + 4 * (B + R)``, whose zero
+bits are set, whose block entries do not rise, or whose ranges overlap, fall, hold no seq or reach
+past ``WINDOW`` seqs from the first one.
+
+A request section is at most 4,132 bytes, the largest slot, so that it fits in ``BURST_MAX`` beside
+the largest ACK section and END. Block entries are always listed whole, because the sender needs
+each of them to serve IR, and ``HARQ_KEEP`` of them take at most 2,048 bytes. Range entries are
+listed from the receive base upward while ``B + R <= 1030``. The runs above the last one listed are
+left out of the section. Only the 2 MiB build can reach the limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``BUF_BYTES``
+     - Longest section
+     - Range entries
+   * - 64 KiB
+     - 204 bytes
+     - every run (at most 32)
+   * - 128 KiB
+     - 396 bytes
+     - every run (at most 64)
+   * - 256 KiB
+     - 780 bytes
+     - every run (at most 128)
+   * - 512 KiB
+     - 1,548 bytes
+     - every run (at most 256)
+   * - 1 MiB
+     - 3,084 bytes
+     - every run (at most 512)
+   * - 2 MiB
+     - 4,132 bytes
+     - the lowest ``min(runs, 1030 - B)`` runs, at least 518
+
+At 2 MiB a section with more runs than ``1030 - B`` is therefore exactly 4,132 bytes long. The seqs
+left out stay held at the receiver like the listed ones. Their slots and held records are kept, the
+kept codewords under them are still named in the block entries, and the replay gives their verdicts
+as for any held fragment. They stay unresolved in the ACK section until then, and a copy that
+arrives while the seq is held is dropped as a duplicate. Every section is built afresh from the
+held bitmap, so a seq left out of one section is listed in a later one if it is still held and
+falls within the limit there.
+
+The sender takes only the listed ranges into its peer-held list (see Request and serve), so a seq
+left out is handled like any seq that is not held: it is queued again when the ACK section shows it
+missing. The copy costs bandwidth only. If the held fragment is released before the copy arrives,
+the copy is received as new, and if it was recovered, the copy is a duplicate.
 
 IR section
 ~~~~~~~~~~
@@ -822,7 +869,8 @@ are not sent. A request for an older burst, or one that arrives after the sender
 burst, is not served.
 
 The range entries of every request that passed its CRC replace the sender's peer-held list, and a
-request that failed, or a burst whose request section is empty, empties it. The sender neither
+request that failed, or a burst whose request section is empty, empties it. A held seq that the
+request left out for its length is not in the list. The sender neither
 queues for retransmission nor frees a seq in the peer-held list, and frees it or queues it again
 only when a later ACK section resolves it or a later list drops it. A held seq's lifetime still
 runs, and one that has passed, or that is SKIP pending, is queued as a SKIP. A seq queued before a
