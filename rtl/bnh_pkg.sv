@@ -104,6 +104,8 @@ package bnh_pkg;
   localparam int unsigned BLK_CW_CNT_W = $clog2(IRS_DEPTH_MAX) + 1;  // codewords of one block
   localparam int unsigned REQ_HEAD_BYTES = 8;  // burst_num, block entries, range entries, zero
   localparam int unsigned REQ_ENTRY_BYTES = 4;  // one kept block or one held range
+  // The longest request section is the largest slot, so it fits beside the largest ACK section
+  localparam int unsigned REQ_LEN_MAX = CODE_BLOCK_BYTES + FRAG_BYTES_MAX + CRC32_BYTES;
   localparam int unsigned IR_ENTRY_BYTES = 2 * CODE_BLOCK_BYTES;
   localparam int unsigned IR_HALF_VALUES = IR_VALUES / 2;
 

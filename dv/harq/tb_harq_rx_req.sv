@@ -8,6 +8,8 @@ module tb_harq_rx_req;
   localparam int unsigned HARQ_KEEP = BUF_BYTES / HARQ_KEEP_BYTES;
   localparam int unsigned HARQ_HELD = 2 * HARQ_KEEP;
   localparam int unsigned RING_WORDS = 2 * WINDOW / 64;
+  // Block and range entries of the longest section, 4,132 bytes
+  localparam int unsigned ENTRIES_MAX = (REQ_LEN_MAX - REQ_HEAD_BYTES - CRC32_BYTES) / REQ_ENTRY_BYTES;
   localparam int unsigned WATCHDOG = 4000000;
   localparam int unsigned WAIT_LIMIT = 20000;
 
@@ -367,11 +369,15 @@ module tb_harq_rx_req;
   int unsigned run_first[$];
   int unsigned run_count[$];
 
-  // A burst without a bank of its own has no block entries; without a burst, burst_num is zero
+  int unsigned cuts;
+
+  // A burst without a bank of its own has no block entries; without a burst, burst_num is zero.
+  // Runs past the section's length limit are left out.
   function automatic void expected(burst_c b, bit harq, bit has_burst, ref byte unsigned sec[$],
                                    input bit has_bank = 1);
     int unsigned blocks[$];
     int unsigned lanes [$];
+    int unsigned listed;
     sec.delete();
     if (has_burst && has_bank && (b.mode != 0)) begin
       for (int unsigned i = 0; i < b.kept_block.size(); i++) begin
@@ -391,15 +397,20 @@ module tb_harq_rx_req;
       end
     end
     if (!harq || ((blocks.size() == 0) && (run_first.size() == 0))) return;
+    listed = run_first.size();
+    if (blocks.size() + listed > ENTRIES_MAX) begin
+      listed = ENTRIES_MAX - blocks.size();
+      cuts++;
+    end
     put16(sec, has_burst ? b.burst_num : 0);
     put16(sec, blocks.size());
-    put16(sec, run_first.size());
+    put16(sec, listed);
     put16(sec, 0);
     foreach (blocks[i]) begin
       put16(sec, blocks[i] % 4096);
       put16(sec, lanes[i]);
     end
-    foreach (run_first[i]) begin
+    for (int unsigned i = 0; i < listed; i++) begin
       put16(sec, run_first[i]);
       put16(sec, run_count[i]);
     end
@@ -474,6 +485,11 @@ module tb_harq_rx_req;
     cycles = cyc - start + 1;
     if (cycles > build_max) build_max = cycles;
     sections++;
+    if (32'(hqr_bst_req_len) > REQ_LEN_MAX) begin
+      $error("tb_harq_rx_req: %s: length %0d, over the limit of %0d", what, hqr_bst_req_len,
+             REQ_LEN_MAX);
+      errors++;
+    end
     if (32'(hqr_bst_req_len) != exp.size()) begin
       $error("tb_harq_rx_req: %s: length %0d, expected %0d", what, hqr_bst_req_len, exp.size());
       errors++;
@@ -542,6 +558,25 @@ module tb_harq_rx_req;
     check_section(exp, what, cycles);
     if ((shape == 1) && (gnt_pct == 100) && (cycles > build_largest)) build_largest = cycles;
     if ((shape == 1) && (gnt_pct != 100) && (cycles > build_shared)) build_shared = cycles;
+  endtask
+
+  // The most runs the held queue allows beside a random set of kept blocks, so that at 2 MiB the
+  // ranges are cut at every block count
+  task automatic many_runs(int unsigned num);
+    burst_c       b;
+    byte unsigned exp    [$];
+    int unsigned  base;
+    int unsigned  cycles;
+    b = make_burst(num, 0);
+    bst_all_harq = 1'b1;
+    start_burst(b);
+    repeat (1 + rnd(3)) @(negedge clk);
+    drive_events(b, 1, 1, rnd(30));
+    base = rnd(65536);
+    make_bitmap(base, WINDOW, 1);
+    expected(b, 1, 1, exp);
+    ack_done(base, WINDOW);
+    check_section(exp, "many runs", cycles);
   endtask
 
   // Burst N + 1 starts and keeps codewords before N's verdicts are final
@@ -725,6 +760,7 @@ module tb_harq_rx_req;
     build_shared        = 0;
     sections            = 0;
     empties             = 0;
+    cuts                = 0;
     bytes_checked       = 0;
     num                 = rnd(65536);
     cyc                 = 0;
@@ -747,6 +783,12 @@ module tb_harq_rx_req;
     // FRAGMENTS AT BLOCK EDGES
     for (int unsigned i = 0; i < 12; i++) begin
       one_burst(num++, 3, 1, "block edges");
+    end
+
+    // MOST RUNS, RANDOM BLOCK ENTRIES
+    for (int unsigned i = 0; i < 12; i++) begin
+      gnt_pct = 40 + rnd(61);
+      many_runs(num++);
     end
 
     // HARQ INACTIVE AND EMPTY SECTIONS
@@ -780,8 +822,14 @@ module tb_harq_rx_req;
     end
 
     $display(
-        "tb_harq_rx_req: %0d sections (%0d empty), %0d bytes checked, build at most %0d cycles",
-        sections, empties, bytes_checked, build_max);
+        "tb_harq_rx_req: %0d sections (%0d empty, %0d with ranges left out), %0d bytes checked, build at most %0d cycles",
+        sections, empties, cuts, bytes_checked, build_max);
+    // Only a build whose longest section passes the limit can cut
+    if ((REQ_HEAD_BYTES + CRC32_BYTES + REQ_ENTRY_BYTES * (HARQ_KEEP + HARQ_HELD) > REQ_LEN_MAX) &&
+        (cuts == 0)) begin
+      $error("tb_harq_rx_req: no section reached the length limit");
+      errors++;
+    end
     $display(
         "tb_harq_rx_req: largest section built in %0d cycles (budget %0d), %0d with the bitmap port granted on %0d %% of cycles",
         build_largest, BUILD_BUDGET, build_shared, 70);
