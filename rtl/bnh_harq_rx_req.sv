@@ -55,6 +55,8 @@ module bnh_harq_rx_req
   localparam int unsigned SEC_AW = (SEC_BEATS > 1) ? $clog2(SEC_BEATS) : 1;
   localparam int unsigned WORD_W = $clog2(SEC_BEATS * BEAT_WORDS + 1);
   localparam int unsigned RANGE_CNT_W = $clog2(HARQ_HELD + 1);
+  localparam int unsigned ENTRIES_MAX = (REQ_LEN_MAX - REQ_HEAD_BYTES - CRC32_BYTES) / REQ_ENTRY_BYTES;
+  localparam int unsigned ENTRY_CNT_W = $clog2(ENTRIES_MAX + 1);
   localparam int unsigned BANKS = 2;
   localparam int unsigned OFF_W = BYTE_CNT_W + 1;
   localparam int unsigned RECIP_SHIFT = OFF_W + IRS_BLK_W;
@@ -413,16 +415,23 @@ module bnh_harq_rx_req
   );
 
   // RANGE ENTRIES AFTER THE BLOCK ENTRIES
-  // The count is held to the HARQ_HELD records that can be held, which keeps the section in
-  // its RAM; the bound checker reports a cut
+  // Ranges stop where the section reaches REQ_LEN_MAX bytes, which only the 2 MiB build can do.
+  // No more than HARQ_HELD runs can be held, and the bound checker fails any other cut.
+  logic [ ENTRY_CNT_W-1:0]       start_blocks;
+  logic [ ENTRY_CNT_W-1:0]       start_room;
+  logic [ RANGE_CNT_W-1:0]       range_limit;
+  logic [ RANGE_CNT_W-1:0]       room_q;  // range entries still allowed
   logic [             4:0]       take;
-  logic [   RANGE_CNT_W:0]       room;
   logic [2*BEAT_WORDS-1:0][31:0] win;
   logic                          win_full;
   logic [             4:0]       fill_end;
 
-  assign room = (RANGE_CNT_W + 1)'(HARQ_HELD) - (RANGE_CNT_W + 1)'(ranges_q);
-  assign take = ((RANGE_CNT_W + 1)'(scan_count) > room) ? 5'(room) : scan_count;
+  assign start_blocks = req_head.has_bank ? ENTRY_CNT_W'(bank_blocks[req_head.bank]) : '0;
+  assign start_room = ENTRY_CNT_W'(ENTRIES_MAX) - start_blocks;
+  assign range_limit = (32'(start_room) < HARQ_HELD) ? RANGE_CNT_W'(start_room) :
+      RANGE_CNT_W'(HARQ_HELD);
+  assign take = ((RANGE_CNT_W + 1)'(scan_count) > (RANGE_CNT_W + 1)'(room_q)) ? 5'(room_q) :
+      scan_count;
   assign fill_end = 5'(pos_q[3:0]) + take;
   assign win_full = (phase_q == PH_SCAN) && scan_valid && (fill_end >= 5'(BEAT_WORDS));
 
@@ -453,6 +462,7 @@ module bnh_harq_rx_req
       pos_q            <= WORD_W'(HEAD_WORDS);
       acc_q            <= '0;
       ranges_q         <= '0;
+      room_q           <= '0;
       blocks_q         <= '0;
       burst_num_q      <= '0;
       final_q          <= 1'b0;
@@ -464,6 +474,7 @@ module bnh_harq_rx_req
       pos_q            <= WORD_W'(HEAD_WORDS);
       acc_q            <= '0;
       ranges_q         <= '0;
+      room_q           <= '0;
       blocks_q         <= '0;
       final_q          <= 1'b0;
       build_has_bank_q <= 1'b0;
@@ -476,6 +487,7 @@ module bnh_harq_rx_req
         build_bank_q     <= build_bank;
         burst_num_q      <= req_head.burst_num;
         ranges_q         <= '0;
+        room_q           <= range_limit;
         final_q          <= 1'b0;
         if (req_head.has_bank) begin
           pos_q    <= bank_word_pos[req_head.bank];
@@ -492,6 +504,7 @@ module bnh_harq_rx_req
             if (scan_valid) begin
               pos_q    <= pos_q + WORD_W'(take);
               ranges_q <= ranges_q + RANGE_CNT_W'(take);
+              room_q   <= room_q - RANGE_CNT_W'(take);
               acc_q    <= win_full ? win[2*BEAT_WORDS-1:BEAT_WORDS] : win[BEAT_WORDS-1:0];
               if (scan_last) begin
                 phase_q <= PH_FLUSH;

@@ -27,8 +27,12 @@ module bnh_harq_rx_req_chk
     input logic             scan_taking,
     input logic      [ 4:0] scan_count,
     input logic      [ 4:0] take,
+    input logic      [15:0] blocks,                // block entries of the build
+    input logic      [15:0] ranges,                // range entries written so far
     input logic             cq_overflow
 );
+
+  localparam int unsigned ENTRIES_MAX = (REQ_LEN_MAX - REQ_HEAD_BYTES - CRC32_BYTES) / REQ_ENTRY_BYTES;
 
   logic             in_reset;
   logic             owed_q;  // an ack_done not yet answered by a section
@@ -106,10 +110,16 @@ module bnh_harq_rx_req_chk
       bst_all_linkdown |=> hqr_bst_req_valid && (hqr_bst_req_len == '0))
   else $error("bnh_harq_rx_req: a section other than the empty one offered after link-down");
 
-  a_no_range_cut :
+  a_len_max :
   assert property (@(posedge clk) disable iff (in_reset)
-      scan_valid && scan_taking |-> take == scan_count)
-  else $error("bnh_harq_rx_req: held ranges beyond HARQ_HELD cut from the section");
+      hqr_bst_req_valid |-> 32'(hqr_bst_req_len) <= REQ_LEN_MAX)
+  else $error("bnh_harq_rx_req: req_len over REQ_LEN_MAX");
+
+  a_range_cut_at_limit :
+  assert property (@(posedge clk) disable iff (in_reset)
+      scan_valid && scan_taking && (take != scan_count) |->
+          32'(blocks) + 32'(ranges) + 32'(take) == ENTRIES_MAX)
+  else $error("bnh_harq_rx_req: held ranges cut before the section's length limit");
 
   // PLANNER READS
   a_read_valid :
@@ -174,6 +184,8 @@ bind bnh_harq_rx_req bnh_harq_rx_req_chk #(
     .scan_taking         (phase_q == PH_SCAN),
     .scan_count          (scan_count),
     .take                (take),
+    .blocks              (16'(blocks_q)),
+    .ranges              (16'(ranges_q)),
     .cq_overflow         (u_scan.cq_overflow)
 );
 `endif
