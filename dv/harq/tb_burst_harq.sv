@@ -9,6 +9,16 @@ module tb_burst_harq;
   localparam int unsigned TURNAROUND = 40;
   localparam logic [7:0] FILL_BYTE = 8'hEE;  // section bytes past their length
 
+  // Largest ACK section (a full window's bitmap) and request section of the build, and the
+  // smallest BURST_MAX that the burst planning rule allows with them
+  localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
+  localparam int unsigned HARQ_KEEP = BUF_BYTES / HARQ_KEEP_BYTES;
+  localparam int unsigned ACK_LONGEST = 44 + WINDOW / 8;
+  localparam int unsigned REQ_UNCUT = REQ_HEAD_BYTES + CRC32_BYTES + REQ_ENTRY_BYTES * 3 * HARQ_KEEP;
+  localparam int unsigned REQ_LONGEST = (REQ_UNCUT < REQ_LEN_MAX) ? REQ_UNCUT : REQ_LEN_MAX;
+  localparam int unsigned BURST_MAX_MIN = ACK_LONGEST + CODE_BLOCK_BYTES + FRAG_BYTES_MAX +
+      CRC32_BYTES + CODE_BLOCK_BYTES;
+
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [7:0] byte_q_t[$];
 
@@ -568,6 +578,7 @@ module tb_burst_harq;
 
   // BURST CHECK
   int unsigned frag_len_now;  // fragment expected in the burst, 0 for none
+  int unsigned got_end_bytes;  // region bytes up to the end of END
   int unsigned exp_seq;
 
   // Header fields and region layout against what the sections hold
@@ -661,6 +672,7 @@ module tb_burst_harq;
     check(end_ok && (end_fields == HDR_FIELD_W'(FRAG_END)), $sformatf(
           "%s: END header at byte %0d", what, end_pos));
     pos = end_pos + CODE_BLOCK_BYTES;
+    got_end_bytes = pos;
     check(got_region.size() == ((pos + BEAT_BYTES - 1) / BEAT_BYTES) * BEAT_BYTES, $sformatf(
           "%s: region of %0d bytes for %0d", what, got_region.size(), pos));
     check(got_last_bytes == pos - BEAT_BYTES * ((pos - 1) / BEAT_BYTES), $sformatf(
@@ -760,6 +772,8 @@ module tb_burst_harq;
     fit = room / IR_ENTRY_BYTES;
     expect_n = !bst_all_harq || !count_valid ? 0 : (offered < fit ? offered : fit);
     check_burst(what, BURST_DATA, 1'b0, ack_len, bst_all_harq ? req_len : 0, expect_n);
+    check(got_end_bytes <= burst_max, $sformatf(
+          "%s: region of %0d bytes over BURST_MAX %0d", what, got_end_bytes, burst_max));
     check(takes == ((bst_all_harq && count_valid) ? 1 : 0), $sformatf("%s: %0d takes", what, takes
           ));
     check(take_count == expect_n, $sformatf(
@@ -817,6 +831,8 @@ module tb_burst_harq;
     exchange({what, " limit exact"}, 44, 28, 7, 1'b1, 296);
     exchange({what, " limit short"}, 44, 28, 7, 1'b1, 295);
     exchange({what, " limit none"}, 44, 28, 7, 1'b1, 120);
+    // The longest sections of the build at the smallest BURST_MAX: at 2 MiB they fill it
+    exchange({what, " longest sections"}, ACK_LONGEST, REQ_LONGEST, 8, 1'b1, BURST_MAX_MIN);
     for (int i = 0; i < 6; i++) begin
       int unsigned a;
       int unsigned r;
