@@ -42,6 +42,7 @@ module bnh_burst_chk
 
     // HARQ request section and entries
     input logic hqr_bst_req_valid,
+    input logic [15:0] hqr_bst_req_len,
     input logic bst_hqr_req_rd_en,
     input logic bst_hqr_req_taken,
     input logic bst_ack_sec_taken,
@@ -238,6 +239,11 @@ module bnh_burst_chk
   ap_req_taken_valid :
   assert property (@(posedge clk) disable iff (!rst_n) bst_hqr_req_taken |-> hqr_bst_req_valid);
 
+  // With the request at most the largest slot, the sections and END fit in any allowed BURST_MAX
+  ap_req_len_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hqr_bst_req_valid |-> 32'(hqr_bst_req_len) <= REQ_LEN_MAX);
+
   // The request is taken once both sections are copied, so never before the ACK section
   logic ack_copied_q;
 
@@ -407,6 +413,7 @@ bind bnh_burst bnh_burst_chk #(
     .bst_all_linked        (bst_all_linked),
     .bst_all_harq          (bst_all_harq),
     .hqr_bst_req_valid     (hqr_bst_req_valid),
+    .hqr_bst_req_len       (hqr_bst_req_len),
     .bst_hqr_req_rd_en     (bst_hqr_req_rd_en),
     .bst_hqr_req_taken     (bst_hqr_req_taken),
     .bst_ack_sec_taken     (bst_ack_sec_taken),

@@ -195,8 +195,8 @@ module bnh_burst_plan
       ((can_take && buf_rtx_valid && !rtx_fits) || (idle_q >= idle_limit));
 
   // The END header is reserved with the ACK and request sections. A request
-  // is never cut, so one that leaves no room takes the room of the IR entries
-  // and fragments, and the burst can then pass BURST_MAX by its overshoot.
+  // is at most the largest slot, so with any allowed BURST_MAX the three fit
+  // and the IR entries and fragments share what is left.
   assign room_used = BYTE_CNT_W'(ack_len) + BYTE_CNT_W'(req_len) + BYTE_CNT_W'(CODE_BLOCK_BYTES);
   assign room_start = (room_used >= cfg.burst_max) ? '0 : (cfg.burst_max - room_used);
   assign window_span = next_seq_q - buf_oldest_seq;
