@@ -547,11 +547,12 @@ the room that is left. The take is given only while ``hqt_bst_ir_count_valid`` i
 decided while our own request is being judged carries no entry, and the sender's request is spent
 by ``bst_hqt_burst_sent`` as usual.
 
-The request section is never cut. When the ACK and request sections with END do not fit in
-``BURST_MAX``, the burst carries no entry and no fragment, and it exceeds ``BURST_MAX`` by the
-difference. A request section can reach 6,156 bytes (512 block entries and 1,024 ranges at 2 MiB)
-and an ACK section 1,152, against a smallest ``BURST_MAX`` of 5,232 bytes, so this can happen only
-with a setting near that minimum and a long request.
+The request builder keeps its section within 4,132 bytes (``REQ_LEN_MAX``, the largest slot), so
+the ACK and request sections with END always fit in an allowed ``BURST_MAX``. At the smallest
+``BURST_MAX`` of the 2 MiB build (5,232 bytes) a full-window ACK section and a request section at
+its limit leave no room, and the burst carries no entry and no fragment. The room is still taken
+as zero when the sections and END reach ``BURST_MAX``, and the bound checker asserts that
+``hqr_bst_req_len`` never passes ``REQ_LEN_MAX``.
 
 The assembler treats the three sections as one run of words from word 0 of the region, and the first
 slot header starts where it ends. In each beat the ACK words come from the ACK section's read port,
@@ -1179,9 +1180,15 @@ scans ``[base, end)`` of the held bitmap:
    * - Pack
      - Up to 16 entries a cycle at the word position, a beat written when full
 
-Range entries are held to ``HARQ_HELD``, which is also the most seqs the held queue can hold, so
-the section always fits its RAM of ``ceil((12 + 4 * (HARQ_KEEP + HARQ_HELD)) / 64)`` beats (97 at
-2 MiB, 4 at 64 KiB).
+Range entries stop where the section would pass ``REQ_LEN_MAX`` (4,132 bytes), at
+``B + R = 1030``. The build loads the number of ranges still allowed, ``min(HARQ_HELD, 1030 - B)``,
+into a register when it starts and counts it down by the entries packed, so the pack compares the
+chunk's count with one register only. The runs of a chunk beyond the limit, and every later chunk,
+are dropped while the scan goes on to the end of the window, so a cut section takes no longer than
+an uncut one. Only the 2 MiB build can reach the limit, because elsewhere ``HARQ_KEEP`` block
+entries and ``HARQ_HELD`` ranges take at most 3,084 bytes. ``HARQ_HELD`` is also the most seqs the
+held queue can hold, so the section always fits its RAM of
+``ceil((12 + 4 * (HARQ_KEEP + HARQ_HELD)) / 64)`` beats (97 at 2 MiB, 4 at 64 KiB).
 
 The CRC is run as the beats are written, each beat read back once a later one has been started, so
 that the last beat is known when it is read. Beat 0 goes in with its head, but with R as zero,
@@ -1191,19 +1198,23 @@ conditional constant matrices of ``4 * 2^j`` zero bytes, one a cycle for eleven 
 last beats go through the CRC. The head and the CRC are put into the beats as they are read, so
 the RAM never holds them.
 
-The build of the largest section at 2 MiB and depth 16 (512 block entries, 1,024 ranges over a full
-window from an unaligned base) takes 195 to 201 cycles from the done pulse to valid with the bitmap
-port free, and 224 to 241 with the port granted on 70 % of cycles, over seeds 1 to 8 of the
-unit's testbench in the simulator (``make harq-rx-req SEED=n``). The done pulse comes up to 143
-cycles after ``bb_rx_last``, which leaves 241 cycles of the 384-cycle ACK budget, and the
-testbench fails a build of the largest section with the port free that takes longer. Of the cycles,
-up to 18 are the seal's wait, 129 the bitmap words and 32 the second passes of the 32 chunks that
-hold 32 runs each.
+The build of the largest section at 2 MiB and depth 16 (512 block entries and 1,024 runs over a
+full window from an unaligned base, of which 518 ranges are listed) takes 195 to 201 cycles from
+the done pulse to valid with the bitmap port free, and 217 to 258 with the port granted on 70 % of
+cycles, over seeds 1 to 8 of the unit's testbench in the simulator (``make harq-rx-req SEED=n``).
+The testbench draws its grants from the random stream of its read delays, so a shorter section
+changes the grants of later builds. With the older testbench's stream, seed 1 takes 195 and 233
+cycles with the cut and without it. The done pulse comes up to 143 cycles after ``bb_rx_last``,
+which leaves 241 cycles of the 384-cycle ACK budget, and the testbench fails a build of the largest
+section with the port free that takes longer. With the port shared, each refused read adds a
+cycle, as in the ACK builder. Of the cycles, up to 18 are the seal's wait, 129 the bitmap words and
+32 the second passes of the 32 chunks that hold 32 runs each.
 
 The bound checker asserts that valid rises only after a done pulse or a link-down, that a done
 pulse withdraws the section on offer, that the section on offer does not change, that a section
 with entries is ``12 + 4 * (B + R)`` bytes with B and R within ``HARQ_KEEP`` and ``HARQ_HELD``,
-that no range is cut, that the planner reads and takes only while valid and inside the length,
+that the section is at most ``REQ_LEN_MAX`` bytes, that ranges are cut only where ``B + R`` reaches
+1030, that the planner reads and takes only while valid and inside the length,
 that the empty section is offered after link-down, that a refused bitmap read is asked again for
 the same word, and that the order, build and chunk queues never overflow.
 
