@@ -375,8 +375,8 @@ module tb_harq_rx_req;
   // Runs past the section's length limit are left out.
   function automatic void expected(burst_c b, bit harq, bit has_burst, ref byte unsigned sec[$],
                                    input bit has_bank = 1);
-    int unsigned blocks[$];
-    int unsigned lanes [$];
+    int unsigned blocks [$];
+    int unsigned lanes  [$];
     int unsigned listed;
     sec.delete();
     if (has_burst && has_bank && (b.mode != 0)) begin
