@@ -369,23 +369,27 @@ module bnh_txbuf_chk
   // not resent, unless a scan had queued it before the list named it. It may
   // still go as a SKIP. That it is not freed follows from the release and
   // expiry rules above, which hold for every seq.
-  logic [WINDOW-1:0] slot_listed;
-  logic [WINDOW-1:0] slot_resend;  // queued for a resend by a scan, not yet taken
-  logic [WINDOW-1:0] slot_scanned;  // live when the scan started
-  logic              held_listed_take;
+  // Unpacked: as packed 8,192-bit vectors read at a variable index, these made a 2 MiB run
+  // in the simulator about four times slower
+  logic slot_listed      [WINDOW];
+  logic slot_resend      [WINDOW];  // queued for a resend by a scan, not yet taken
+  logic slot_scanned     [WINDOW];  // live when the scan started
+  logic held_listed_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_listed  <= '0;
-      slot_resend  <= '0;
-      slot_scanned <= '0;
+      slot_listed  <= '{default: 1'b0};
+      slot_resend  <= '{default: 1'b0};
+      slot_scanned <= '{default: 1'b0};
     end else if (bst_buf_linkdown) begin
-      slot_listed  <= '0;
-      slot_resend  <= '0;
-      slot_scanned <= '0;
+      slot_listed  <= '{default: 1'b0};
+      slot_resend  <= '{default: 1'b0};
+      slot_scanned <= '{default: 1'b0};
     end else begin
       if (scan_start) begin
-        slot_scanned <= slot_live;
+        for (int s = 0; s < WINDOW; s++) begin
+          slot_scanned[s] <= slot_live[s];
+        end
       end
       if (pbm_ret) begin
         for (int b = 0; b < 64; b++) begin
