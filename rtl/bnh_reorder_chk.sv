@@ -150,8 +150,8 @@ module bnh_reorder_chk
   hold_t hold_rec;
   // verilator lint_on UNUSEDSIGNAL
   logic held_slot[NC*BLOCKS];  // by class and class_seq mod WINDOW
-  logic [BLOCKS-1:0] blk_held;  // blocks of held slots
-  logic [BLOCKS-1:0] blk_ended;  // first blocks of ended held slots, not yet freed
+  logic blk_held[BLOCKS];  // blocks of held slots
+  logic blk_ended[BLOCKS];  // first blocks of ended held slots, not yet freed
   logic [5:0] pend_patches;  // accepted, not yet written or dropped
   logic hold_take;
   logic late_take;
@@ -171,13 +171,13 @@ module bnh_reorder_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_slot    <= '{default: 1'b0};
-      blk_held     <= '0;
-      blk_ended    <= '0;
+      blk_held     <= '{default: 1'b0};
+      blk_ended    <= '{default: 1'b0};
       pend_patches <= '0;
     end else if (flush) begin
       held_slot    <= '{default: 1'b0};
-      blk_held     <= '0;
-      blk_ended    <= '0;
+      blk_held     <= '{default: 1'b0};
+      blk_ended    <= '{default: 1'b0};
       pend_patches <= '0;
     end else begin
       if (hq_chk_end_valid) begin

@@ -243,13 +243,13 @@ module bnh_txbuf_chk
   // SHADOW FRAGMENT STATE
   // A chain goes back only when the peer's ACK covered its seq, it expired,
   // ingress dropped it unsent, or the link went down.
-  logic [   BLOCKS-1:0] unsent;
-  logic [TIME_US_W-1:0] created      [BLOCKS];
-  logic [   WINDOW-1:0] slot_live;
-  logic [   WINDOW-1:0] slot_covered;
-  logic [   WINDOW-1:0] slot_dropped;
-  logic [    SEQ_W-1:0] slot_seq     [WINDOW];
-  logic [   BLK_AW-1:0] slot_handle  [WINDOW];
+  logic                 unsent      [BLOCKS];
+  logic [TIME_US_W-1:0] created     [BLOCKS];
+  logic                 slot_live   [WINDOW];
+  logic                 slot_covered[WINDOW];
+  logic                 slot_dropped[WINDOW];
+  logic [    SEQ_W-1:0] slot_seq    [WINDOW];
+  logic [   BLK_AW-1:0] slot_handle [WINDOW];
   logic [    SEQ_W-1:0] ack_base;
   logic [    SEQ_W-1:0] ack_end;
   logic                 pbm_ret;
@@ -258,10 +258,10 @@ module bnh_txbuf_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unsent       <= '0;
-      slot_live    <= '0;
-      slot_covered <= '0;
-      slot_dropped <= '0;
+      unsent       <= '{default: 1'b0};
+      slot_live    <= '{default: 1'b0};
+      slot_covered <= '{default: 1'b0};
+      slot_dropped <= '{default: 1'b0};
       ack_base     <= '0;
       ack_end      <= '0;
       pbm_ret      <= 1'b0;
@@ -302,7 +302,9 @@ module bnh_txbuf_chk
         end
       end
       if (bst_buf_linkdown) begin
-        slot_dropped <= slot_live;
+        for (int s = 0; s < WINDOW; s++) begin
+          slot_dropped[s] <= slot_live[s];
+        end
       end
       if (walk_pick) begin
         slot_live[walk_pick_slot] <= 1'b0;
@@ -340,17 +342,17 @@ module bnh_txbuf_chk
 
   // ONE TAKE PER BURST
   // Every seq goes at most once into a burst, new or resent
-  logic [WINDOW-1:0] burst_taken;
-  logic              take_again;
+  logic burst_taken[WINDOW];
+  logic take_again;
 
   assign take_again = (bst_buf_rtx_take && (burst_taken[SLOT_W'(buf_bst_rtx.seq)] !== 1'b0)) ||
       (bst_buf_bind_valid && (burst_taken[SLOT_W'(bst_buf_bind.seq)] !== 1'b0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      burst_taken <= '0;
+      burst_taken <= '{default: 1'b0};
     end else if (bst_buf_burst_start || bst_buf_linkdown) begin
-      burst_taken <= '0;
+      burst_taken <= '{default: 1'b0};
     end else begin
       if (bst_buf_rtx_take) begin
         burst_taken[SLOT_W'(buf_bst_rtx.seq)] <= 1'b1;
