@@ -211,8 +211,8 @@ module tb_rxchk_harq;
     return held.exists(seq) && held[seq];
   endfunction
 
-  // Expected verdicts of accepted fragments in region order, and counter totals. A fragment that
-  // the rule holds is not held in the cycle after a hold, so the monitor decides that.
+  // Expected verdicts of accepted fragments in region order, and counter totals. Whether a
+  // fragment that the rule holds finds room is decided by the monitor, in the cycle of its hold.
   typedef struct {
     bit        good;
     bit        eligible;
@@ -221,7 +221,6 @@ module tb_rxchk_harq;
   } exp_verdict_t;
 
   exp_verdict_t exp_verdicts[$];
-  int spacing_refused;
   logic [IR_ENTRY_BYTES*8-1:0] exp_ir[$];
   harq_verdict_t exp_late[$];
   longint exp_cnt[NUM_CNT];
@@ -249,6 +248,27 @@ module tb_rxchk_harq;
   int kept_fail_refused;  // over a failed byte, not held for lack of room or an unkept beat
   int suspect_delivered;
 
+  // HELD QUEUE
+  // Room is the scenario's level while fewer records than the capacity were taken, and falls in
+  // the cycle after the hold that takes the last one, as in the HARQ receiver.
+  localparam int unsigned NO_CAP = 32'h7fff_ffff;
+  localparam int unsigned HOLD_AHEAD = 0;  // cycles from a hold to its verdict to the reorder store
+
+  bit          room_level;
+  int unsigned held_used;
+  int unsigned held_cap;
+  int          room_lost;  // refused while the held queue had room
+  int          full_refused;  // refused because the held queue was full
+  int          holds_paired;  // holds in consecutive cycles
+
+  assign hold_room = room_level && (held_used < held_cap);
+
+  always @(posedge clk) begin
+    if (rst_n && hold_valid && hold_room) begin
+      held_used <= held_used + 1;
+    end
+  end
+
   // MONITORS
   logic [IR_ENTRY_BYTES*8-1:0] got_ir[$];
   harq_verdict_t got_late[$];
@@ -259,21 +279,45 @@ module tb_rxchk_harq;
   int got_done;
   bit last_hold;
 
+  typedef struct {
+    bit        valid;
+    bit        room;
+    bit        full;
+    hold_rec_t rec;
+  } hold_seen_t;
+
+  hold_seen_t hold_hist[HOLD_AHEAD+1];  // this cycle's hold port first
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int lane = 0; lane < NUM_CNT; lane++) begin
         got_cnt[lane] += longint'(cnt[lane]);
       end
-      if (hold_valid && !(verdict_valid && verdict_hold && !verdict_ok)) begin
+      for (int i = HOLD_AHEAD; i > 0; i--) begin
+        hold_hist[i] = hold_hist[i-1];
+      end
+      hold_hist[0] = '{
+          valid: hold_valid,
+          room: hold_room,
+          full: room_level && !hold_room,
+          rec: hold
+      };
+      if (hold_valid && !hold_room) begin
+        fail("hold while the held queue has no room");
+      end
+      if (hold_valid && last_hold) begin
+        holds_paired++;
+      end
+      last_hold = hold_valid;
+      if (hold_hist[HOLD_AHEAD].valid && !(verdict_valid && verdict_hold && !verdict_ok)) begin
         fail("hold record without a held verdict to the reorder store");
       end
-      if (verdict_hold && !hold_valid) begin
+      if (verdict_hold && !hold_hist[HOLD_AHEAD].valid) begin
         fail("held verdict without a hold record");
       end
       if (verdict_valid) begin
-        check_verdict();
+        check_verdict(hold_hist[HOLD_AHEAD]);
       end
-      last_hold = hold_valid;
       if (ir_valid) begin
         got_ir.push_back(ir_entry);
         got_ir_total++;
@@ -316,7 +360,8 @@ module tb_rxchk_harq;
     end
   endfunction
 
-  function automatic void check_verdict();
+  // The hold port seen in the cycle of the fragment's hold decides its verdict
+  function automatic void check_verdict(hold_seen_t h);
     exp_verdict_t e;
     bit expect_hold;
     if (exp_verdicts.size() == 0) begin
@@ -324,15 +369,18 @@ module tb_rxchk_harq;
       return;
     end
     e = exp_verdicts.pop_front();
-    expect_hold = e.eligible && !last_hold;
-    if (e.eligible && last_hold) begin
-      spacing_refused++;
+    expect_hold = e.eligible && h.room;
+    if (e.eligible && h.full) begin
+      full_refused++;
     end
     if (verdict_ok != e.good) begin
       fail($sformatf("verdict on seq %0d ok %0b, expected %0b", e.rec.seq, verdict_ok, e.good));
     end
-    if (hold_valid != expect_hold) begin
-      fail($sformatf("seq %0d held %0b, expected %0b", e.rec.seq, hold_valid, expect_hold));
+    if (expect_hold && !h.valid) begin
+      room_lost++;
+      fail($sformatf("seq %0d not held although the held queue had room", e.rec.seq));
+    end else if (h.valid != expect_hold) begin
+      fail($sformatf("seq %0d held %0b, expected %0b", e.rec.seq, h.valid, expect_hold));
     end else if (expect_hold) begin
       exp_cnt[CNT_FRAG_HELD]++;
       held[e.rec.seq] = 1'b1;
@@ -341,16 +389,16 @@ module tb_rxchk_harq;
       end else begin
         rule_b_holds++;
       end
-      if (hold != e.rec) begin
+      if (h.rec != e.rec) begin
         fail($sformatf(
              "hold record cls %0d seq %0d cseq %0d off %0d len_m1 %0d trailer %h crc %h, expected cls %0d seq %0d cseq %0d off %0d len_m1 %0d trailer %h crc %h",
-             hold.cls,
-             hold.seq,
-             hold.class_seq,
-             hold.offset,
-             hold.len_m1,
-             hold.trailer,
-             hold.crc,
+             h.rec.cls,
+             h.rec.seq,
+             h.rec.class_seq,
+             h.rec.offset,
+             h.rec.len_m1,
+             h.rec.trailer,
+             h.rec.crc,
              e.rec.cls,
              e.rec.seq,
              e.rec.class_seq,
@@ -957,10 +1005,29 @@ module tb_rxchk_harq;
     if (ends_first) begin
       ack_len = 512 + 4 * rnd(128);
     end
-    hold_room <= room;
-    hold_ok   <= store_ready;
+    room_level <= room;
+    hold_ok    <= store_ready;
     build_region(ack_len, req_len, ir_count, specs, harq, room);
     send_region(ack_len, req_len, ir_count, gaps, ends_first);
+  endtask
+
+  // Long and short fragments in turn, each with a failed byte in a kept beat, so that holds
+  // can come in consecutive cycles
+  task automatic paired_burst(int unsigned frags, bit gaps);
+    frag_spec_t specs[$];
+    frag_spec_t fs;
+    int unsigned ack_len;
+    for (int unsigned k = 0; k < frags; k++) begin
+      fs = data_frag(next_seq, 1);
+      fs.len = (k % 2 == 0) ? 129 + rnd(500) : 1 + rnd(60);
+      specs.push_back(fs);
+      next_seq++;
+    end
+    ack_len = 4 * rnd(60);
+    room_level <= 1'b1;
+    hold_ok    <= store_ready;
+    build_region(ack_len, 12, 0, specs, harq, 1'b1);
+    send_region(ack_len, 12, 0, gaps);
   endtask
 
   // The seqs the model holds now
@@ -1004,7 +1071,9 @@ module tb_rxchk_harq;
     late_ready        = 1'b1;
     hold_ok           = 1'b1;
     store_ready       = 1'b1;
-    hold_room         = 1'b1;
+    room_level        = 1'b1;
+    held_used         = 0;
+    held_cap          = NO_CAP;
     held_rd_en        = 1'b0;
     held_rd_addr      = '0;
     hqr_verdict_valid = 1'b0;
@@ -1040,6 +1109,15 @@ module tb_rxchk_harq;
     end
     check_events("holds");
     check_bitmaps(next_seq, "holds");
+
+    // A held queue that fills within a burst, the last record taken by either hold of a pair
+    for (int b = 0; b < 8; b++) begin
+      held_cap = held_used + 1 + rnd(5);
+      paired_burst(10 + rnd(8), b % 2 == 1);
+      held_cap = NO_CAP;
+    end
+    check_events("held queue fills");
+    check_bitmaps(next_seq, "held queue fills");
 
     // A held queue without room holds nothing
     random_burst(8, 1'b0, 1'b0);
@@ -1132,14 +1210,17 @@ module tb_rxchk_harq;
 
     // The run must have met every case it is meant to check
     if (rule_a_holds == 0 || rule_b_holds == 0 || kept_fail_refused == 0 || store_refused == 0 ||
+        full_refused == 0 || holds_paired == 0 ||
         suspect_delivered == 0 || got_cnt[CNT_DUP_DROP] == 0 || got_cnt[CNT_HELD_RECOVERED] == 0 ||
         got_cnt[CNT_HELD_RELEASED] == 0 || held_reads == 0) begin
       fail($sformatf(
-           "cases not met: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held, %0d not held for the reorder store, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released",
+           "cases not met: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held, %0d not held for the reorder store, %0d not held for a full queue, %0d holds in consecutive cycles, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released",
            rule_a_holds,
            rule_b_holds,
            kept_fail_refused,
            store_refused,
+           full_refused,
+           holds_paired,
            suspect_delivered,
            got_cnt[CNT_DUP_DROP],
            got_cnt[CNT_HELD_RECOVERED],
@@ -1147,9 +1228,9 @@ module tb_rxchk_harq;
            ));
     end
     $display(
-        "tb_rxchk_harq: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held (%0d in the cycle after a hold, %0d for the reorder store), %0d suspect delivered, %0d duplicates, %0d recovered, %0d released, %0d IR ends",
-        rule_a_holds, rule_b_holds, kept_fail_refused, spacing_refused, store_refused,
-        suspect_delivered, got_cnt[CNT_DUP_DROP], got_cnt[CNT_HELD_RECOVERED],
+        "tb_rxchk_harq: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held (%0d for a full held queue, %0d for the reorder store), %0d lost with room, %0d holds in consecutive cycles, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released, %0d IR ends",
+        rule_a_holds, rule_b_holds, kept_fail_refused, full_refused, store_refused, room_lost,
+        holds_paired, suspect_delivered, got_cnt[CNT_DUP_DROP], got_cnt[CNT_HELD_RECOVERED],
         got_cnt[CNT_HELD_RELEASED], got_ir_end);
     if (errors == 0) begin
       $display("PASS tb_rxchk_harq in %0d cycles", cyc);
