@@ -5,7 +5,8 @@ module tb_txbuf_harq;
 
   localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
   localparam int unsigned WORDS = WINDOW / 64;
-  localparam int unsigned FRAGS = 200;
+  localparam int unsigned FIRST = 200;  // seqs of burst 0
+  localparam int unsigned FRAGS = 240;
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned SCAN_BUDGET = 160;
   localparam int unsigned LIFETIME = 500;
@@ -468,7 +469,7 @@ module tb_txbuf_harq;
 
     // Burst 0: every seq new; seqs 61, 129 and 151 have outlived their lifetime
     pulse_burst_start();
-    for (int unsigned s = 0; s < FRAGS; s++) begin
+    for (int unsigned s = 0; s < FIRST; s++) begin
       send_frag(s, (s == 61) || (s == 129) || (s == 151));
     end
     repeat (8) step();
@@ -476,15 +477,15 @@ module tb_txbuf_harq;
     // The even seqs from 10 up are acknowledged. The list crosses the word
     // edges at 64 and 128, and holds acknowledged seqs (60, 64, 66, 128, 130,
     // 190) and expired ones (61, 129).
-    for (int unsigned s = 10; s < FRAGS; s += 2) begin
+    for (int unsigned s = 10; s < FIRST; s += 2) begin
       evens.push_back(s);
       evens.push_back(s + 1);
     end
-    ack_round("list late, held across word edges", 10, FRAGS, evens, {60, 69, 126, 131, 190, 191},
+    ack_round("list late, held across word edges", 10, FIRST, evens, {60, 69, 126, 131, 190, 191},
               300 + (seed % 7), 1'b1);
 
     // The list empties: the held seqs go again, the expired ones as SKIP
-    ack_round("list emptied", 10, FRAGS, evens, none, 0, 1'b1);
+    ack_round("list emptied", 10, FIRST, evens, none, 0, 1'b1);
 
     // Seqs 11 to 39 listed, 13 and 15 acknowledged; nothing taken, so the
     // unlisted missing seqs stay queued
@@ -492,14 +493,34 @@ module tb_txbuf_harq;
     evens.push_back(14);
     evens.push_back(15);
     evens.push_back(16);
-    ack_round("listed, not taken", 10, FRAGS, evens, {11, 40, 61, 62}, 0, 1'b0);
+    ack_round("listed, not taken", 10, FIRST, evens, {11, 40, 61, 62}, 0, 1'b0);
 
     // Every seq listed: those queued before stay queued and go, the newly
     // listed do not, and the SKIP pending go as SKIP
-    ack_round("queued before listed", 10, FRAGS, evens, {11, 200}, 17, 1'b1);
+    ack_round("queued before listed", 10, FIRST, evens, {11, 200}, 17, 1'b1);
 
     // Base past 100 frees every seq below it, listed or not
-    ack_round("base moved, list empty", 100, FRAGS, evens, none, 0, 1'b1);
+    ack_round("base moved, list empty", 100, FIRST, evens, none, 0, 1'b1);
+
+    // Burst 1: seqs 200 to 239, seq 233 past its lifetime. The peer received up to 214, so
+    // its end is 215, and holds 217 and the tail from 222 on, above that end. Only the tail's
+    // listed seqs stay back; the expired one goes as SKIP.
+    pulse_burst_start();
+    for (int unsigned s = FIRST; s < FRAGS; s++) begin
+      send_frag(s, s == 233);
+    end
+    repeat (8) step();
+    evens.push_back(FIRST);
+    evens.push_back(215);
+    ack_round("burst tail held above the end", 100, 215, evens, {217, 218, 222, FRAGS}, 0, 1'b1);
+
+    // The same list with the end moved past the tail by an acknowledgment of 225
+    evens.push_back(225);
+    evens.push_back(226);
+    ack_round("held tail below a later end", 100, 226, evens, {217, 218, 222, FRAGS}, 23, 1'b1);
+
+    // The list empties: the tail not acknowledged goes again
+    ack_round("tail list emptied", 100, 226, evens, none, 0, 1'b1);
 
     if (errors == 0) begin
       $display("PASS tb_txbuf_harq BUF_BYTES=%0d seed %0d", BUF_BYTES, seed);
