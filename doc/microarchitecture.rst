@@ -325,13 +325,13 @@ is. The table fixes the connections that the units on either side rely on.
      - Codewords kept and failed codewords not kept, per block. bnh_harq_rx puts them in counters 36
        and 37.
    * - ``rxc_hqr_hold_valid``, ``rxc_hqr_hold`` (``hold_rec_t``)
-     - Event: a fragment is held. It comes in the cycle of the fragment's verdict to bnh_reorder
+     - Event: a fragment is held. It comes one cycle before the fragment's verdict to bnh_reorder
        (``rxc_ror_verdict_hold``), in region order, and only while ``hqr_rxc_hold_room`` and
-       ``ror_rxc_hold_ok`` are high.
+       ``ror_rxc_hold_ok`` are high in the same cycle.
    * - ``hqr_rxc_hold_room``
      - The held queue takes a record now. It falls in the cycle after the hold that fills the
-       queue, and the receive check holds at most one fragment in two cycles. It is low while the
-       burst being received has no kept-store bank.
+       queue, so holds can come in consecutive cycles. It is low while the burst being received has
+       no kept-store bank.
    * - ``ror_rxc_hold_ok``
      - The reorder store can take a held fragment now. It is low from reset until the store's
        held-slot index table is clear, and high from then until the next reset.
@@ -679,7 +679,7 @@ cycle. The lag is bounded by the rate of the stream instead:
 - With FEC off, beats arrive on at most 82 % of cycles, and a fragment's slot then lasts at least
   ``(m + 0.625) / 0.814`` cycles, more than its m + 1 steps for every m, so the walk never lags.
 
-A fragment stays pending from its header check to its verdict, about 12 cycles plus its steps plus
+A fragment stays pending from its header check to its verdict, about 13 cycles plus its steps plus
 the lag. At one fragment per 4.5 cycles that is at most 5 pending at zero lag. We hold 16 pending
 verdicts, 16 queued fragments and 16 queued verdicts (a fragment is queued only while it is pending,
 so the two queues can never hold more than the table), and a 128-beat window, which is the depth of
@@ -741,18 +741,23 @@ The window cells also carry the decoder's kept flag of the beat and its suspect 
 both forced to zero while HARQ is inactive, which widens a cell to 657 bits. The payload walk spreads
 the kept flag to the bytes of each beat, shifts it with the failure flags, and gathers three more
 flags over the payload and the CRC field: a failed byte in a beat that was not kept, a suspect byte,
-and a suspect byte in a beat that was not kept. The hold rule is then decided at the verdict stage,
-with the CRC compare. A held fragment's verdict goes out with ``rxc_ror_verdict_hold`` and its
-record in the same cycle. The record's offset is the header offset plus 32 and its CRC is the
-CRC-32 computed for the verdict, so both are taken from the fragment as received.
+and a suspect byte in a beat that was not kept. The hold rule is then decided with the CRC compare,
+and the record is registered. The hold goes out in the next cycle, and only if
+``hqr_rxc_hold_room`` and ``ror_rxc_hold_ok`` are high in that cycle. The verdicts to bnh_reorder
+and to the bitmap follow a cycle later, with ``rxc_ror_verdict_hold`` set exactly when the hold went
+out. The record's offset is the header offset plus 32 and its CRC is the CRC-32 computed for the
+verdict, so both are taken from the fragment as received.
 
-``hqr_rxc_hold_room`` and ``ror_rxc_hold_ok`` are sampled together in the cycle before the hold.
-The room falls only in the cycle after a hold that fills the held queue. A fragment is therefore
-never held in the cycle after a hold, and it is dropped as if there were no room. Verdicts do come
-in consecutive cycles when a fragment of one walk step follows a longer one whose last beat the
-walk had to wait for. With seeds 1 to 5
-the unit testbench lost 0, 1, 2, 1 and 3 holds this way beside 30, 30, 29, 28 and 25 fragments
-held (``make test TEST=rxchk_harq PARAMS=min SEED=n``).
+Verdicts come in consecutive cycles when a fragment of one walk step follows a longer one. The room
+falls in the cycle after a hold that fills the held queue, so sampling it in the hold's own cycle
+lets the second of two such fragments be held when a record is left, and refuses it when the first
+took the last one. The room reaches the hold event and the held queue's take through a few gates in
+this unit, and the hold verdict to bnh_reorder stays registered. The unit testbench models the held
+queue's room as a record count against a capacity, fills the queue within bursts of long and short
+damaged fragments, and fails on any fragment refused while the queue had room (``make test
+TEST=rxchk_harq PARAMS=min SEED=n``). With seeds 1 to 5 it saw 6, 5, 3, 2 and 4 holds in the cycle
+after a hold, and 2, 4, 2, 4 and 2 fragments refused in the cycle after the hold that filled the
+queue.
 
 The held bitmap is a second 1R1W RAM beside the receive bitmap with the same word layout, read in
 the same cycle as the receive word and with its own write forwarding. A held bit is cleared by the

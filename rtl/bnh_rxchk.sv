@@ -336,6 +336,7 @@ module bnh_rxchk
       .verdict_ok   (rxc_ror_verdict_ok),
       .verdict_hold (rxc_ror_verdict_hold),
       .hold_room    (hold_room),
+      .hold_valid   (rxc_hqr_hold_valid),
       .hold         (rxc_hqr_hold),
       .vop_valid    (vop_valid),
       .vop_ok       (vop_ok),
@@ -343,8 +344,6 @@ module bnh_rxchk
       .vop_seq      (vop_seq),
       .busy         (data_busy)
   );
-
-  assign rxc_hqr_hold_valid = rxc_ror_verdict_hold;
 
   // LATE VERDICTS
   // A verdict is taken when the bitmap's port is free for it and the one before it has left for

@@ -230,20 +230,19 @@ module bnh_rxchk_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       bitmap_op |-> ((received_word & held_word) == '0));
 
-  // The room is sampled a cycle before the hold, and it falls only after the hold that fills
-  // the queue, so holds are two cycles apart
+  // Room and readiness are those of the hold's own cycle
   hold_only_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> $past(hold_room && harq));
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> (hold_room && harq));
 
   hold_only_when_store_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> $past(hold_ok));
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> hold_ok);
 
-  holds_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |=> !hold_valid);
-
-  hold_with_verdict :
+  hold_then_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_hold |-> (verdict_valid && !verdict_ok && hold_valid));
+      hold_valid |=> (verdict_valid && !verdict_ok && verdict_hold));
+
+  verdict_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_hold |-> $past(hold_valid));
 
   // Every late verdict taken is shown once to the reorder store and held there until taken,
   // unless a link event drops it with everything else

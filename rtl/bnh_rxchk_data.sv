@@ -43,6 +43,7 @@ module bnh_rxchk_data
 
     // Held fragments
     input  logic      hold_room,
+    output logic      hold_valid,
     output hold_rec_t hold,
 
     // Verdict for the bitmap
@@ -471,16 +472,43 @@ module bnh_rxchk_data
     end
   end
 
-  // HOLD DECISION
-  // The held queue's room falls only in the cycle after the hold that fills it, so no fragment is
-  // held in the cycle after a hold
+  // HOLD RULE
   logic crc_good;
-  logic hold_now;
+  logic hold_want;
 
   assign crc_good = crc_valid && (crc_value == s3_trailer);
-  assign hold_now = s3_last_step && harq && hold_room && !verdict_hold && !s3_void && !clear &&
-                    !s3_marks.unkept &&
-                    (s3_fail || (!crc_good && s3_marks.suspect && !s3_marks.suspect_unkept));
+  assign hold_want = s3_last_step && harq && !s3_void && !clear && !s3_marks.unkept &&
+                     (s3_fail || (!crc_good && s3_marks.suspect && !s3_marks.suspect_unkept));
+
+  // HOLD
+  // The hold takes the held queue's room of its own cycle, which already counts a hold of the
+  // cycle before, so holds can come in consecutive cycles. The verdicts follow a cycle later.
+  logic             h_valid;
+  logic             h_want;
+  logic             h_ok;
+  logic             h_void;
+  logic [SEQ_W-1:0] h_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_valid <= 1'b0;
+      h_want  <= 1'b0;
+      h_void  <= 1'b0;
+    end else begin
+      h_valid <= s3_last_step;
+      h_want  <= hold_want;
+      h_void  <= s3_void || clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_last_step) begin
+      h_ok  <= crc_good && !s3_fail;
+      h_seq <= s3_seq;
+    end
+  end
+
+  assign hold_valid = h_want && hold_room && harq && !clear;
 
   // VERDICT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -493,14 +521,14 @@ module bnh_rxchk_data
       vop_hold      <= 1'b0;
       vop_seq       <= '0;
     end else begin
-      verdict_valid <= s3_last_step;
-      verdict_ok    <= crc_good && !s3_fail && !s3_void && !clear;
-      verdict_hold  <= hold_now;
-      vop_valid     <= s3_last_step && !s3_void && !clear;
-      if (s3_last_step) begin
-        vop_ok   <= crc_good && !s3_fail;
-        vop_hold <= hold_now;
-        vop_seq  <= s3_seq;
+      verdict_valid <= h_valid;
+      verdict_ok    <= h_ok && !h_void && !clear;
+      verdict_hold  <= hold_valid;
+      vop_valid     <= h_valid && !h_void && !clear;
+      if (h_valid) begin
+        vop_ok   <= h_ok;
+        vop_hold <= hold_valid;
+        vop_seq  <= h_seq;
       end
     end
   end
@@ -508,7 +536,7 @@ module bnh_rxchk_data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold <= '0;
-    end else if (hold_now) begin
+    end else if (hold_want) begin
       hold <= '{
           cls: s3_cls,
           seq: s3_seq,
@@ -521,7 +549,7 @@ module bnh_rxchk_data
     end
   end
 
-  assign busy = act_valid || (dq_count != '0) || s1_valid || s2_valid || s3_last_step ||
+  assign busy = act_valid || (dq_count != '0) || s1_valid || s2_valid || s3_last_step || h_valid ||
                 verdict_valid;
 
 endmodule

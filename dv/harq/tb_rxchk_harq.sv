@@ -252,7 +252,7 @@ module tb_rxchk_harq;
   // Room is the scenario's level while fewer records than the capacity were taken, and falls in
   // the cycle after the hold that takes the last one, as in the HARQ receiver.
   localparam int unsigned NO_CAP = 32'h7fff_ffff;
-  localparam int unsigned HOLD_AHEAD = 0;  // cycles from a hold to its verdict to the reorder store
+  localparam int unsigned HOLD_AHEAD = 1;  // cycles from a hold to its verdict to the reorder store
 
   bit          room_level;
   int unsigned held_used;
@@ -260,6 +260,7 @@ module tb_rxchk_harq;
   int          room_lost;  // refused while the held queue had room
   int          full_refused;  // refused because the held queue was full
   int          holds_paired;  // holds in consecutive cycles
+  int          filled_refused;  // refused in the cycle after the hold that filled the queue
 
   assign hold_room = room_level && (held_used < held_cap);
 
@@ -283,6 +284,7 @@ module tb_rxchk_harq;
     bit        valid;
     bit        room;
     bit        full;
+    bit        after_hold;
     hold_rec_t rec;
   } hold_seen_t;
 
@@ -300,6 +302,7 @@ module tb_rxchk_harq;
           valid: hold_valid,
           room: hold_room,
           full: room_level && !hold_room,
+          after_hold: last_hold,
           rec: hold
       };
       if (hold_valid && !hold_room) begin
@@ -372,6 +375,9 @@ module tb_rxchk_harq;
     expect_hold = e.eligible && h.room;
     if (e.eligible && h.full) begin
       full_refused++;
+      if (h.after_hold) begin
+        filled_refused++;
+      end
     end
     if (verdict_ok != e.good) begin
       fail($sformatf("verdict on seq %0d ok %0b, expected %0b", e.rec.seq, verdict_ok, e.good));
@@ -1210,16 +1216,17 @@ module tb_rxchk_harq;
 
     // The run must have met every case it is meant to check
     if (rule_a_holds == 0 || rule_b_holds == 0 || kept_fail_refused == 0 || store_refused == 0 ||
-        full_refused == 0 || holds_paired == 0 ||
+        full_refused == 0 || filled_refused == 0 || holds_paired == 0 ||
         suspect_delivered == 0 || got_cnt[CNT_DUP_DROP] == 0 || got_cnt[CNT_HELD_RECOVERED] == 0 ||
         got_cnt[CNT_HELD_RELEASED] == 0 || held_reads == 0) begin
       fail($sformatf(
-           "cases not met: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held, %0d not held for the reorder store, %0d not held for a full queue, %0d holds in consecutive cycles, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released",
+           "cases not met: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held, %0d not held for the reorder store, %0d not held for a full queue, %0d of them after the filling hold, %0d holds in consecutive cycles, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released",
            rule_a_holds,
            rule_b_holds,
            kept_fail_refused,
            store_refused,
            full_refused,
+           filled_refused,
            holds_paired,
            suspect_delivered,
            got_cnt[CNT_DUP_DROP],
@@ -1228,10 +1235,10 @@ module tb_rxchk_harq;
            ));
     end
     $display(
-        "tb_rxchk_harq: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held (%0d for a full held queue, %0d for the reorder store), %0d lost with room, %0d holds in consecutive cycles, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released, %0d IR ends",
-        rule_a_holds, rule_b_holds, kept_fail_refused, full_refused, store_refused, room_lost,
-        holds_paired, suspect_delivered, got_cnt[CNT_DUP_DROP], got_cnt[CNT_HELD_RECOVERED],
-        got_cnt[CNT_HELD_RELEASED], got_ir_end);
+        "tb_rxchk_harq: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held (%0d for a full held queue, %0d of them in the cycle after the filling hold, %0d for the reorder store), %0d lost with room, %0d holds in consecutive cycles, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released, %0d IR ends",
+        rule_a_holds, rule_b_holds, kept_fail_refused, full_refused, filled_refused, store_refused,
+        room_lost, holds_paired, suspect_delivered, got_cnt[CNT_DUP_DROP],
+        got_cnt[CNT_HELD_RECOVERED], got_cnt[CNT_HELD_RELEASED], got_ir_end);
     if (errors == 0) begin
       $display("PASS tb_rxchk_harq in %0d cycles", cyc);
     end else begin
