@@ -450,6 +450,11 @@ The state word carries a fifth field, held, which is set only together with queu
 - a missing seq that is listed is queued with its held bit set, unless it is SKIP pending or was
   queued without the held bit by an earlier scan. Such a seq keeps its queued bit and is sent.
 
+A seq at or above the section's end counts as missing, and the scan reads the list over every word
+up to the limit. The last seqs of a burst, when the peer holds them above its end, are therefore
+kept back like any other listed seq. The unit testbench checks this with an ACK that ends below a
+held tail (``make test TEST=txbuf_harq``).
+
 The candidate walk reads a held seq's lifetime as for any candidate. The claim then drops it,
 clearing queued and held, unless it has expired or is SKIP pending, in which case it goes out as a
 SKIP. A take, an acknowledgment and a link-down clear the held bit. A held seq is never resolved
