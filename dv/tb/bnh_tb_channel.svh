@@ -69,6 +69,10 @@ class bnh_burst_rec;
   bit cut_by_hdr;
   int cut_gap = -1;
   int cut_ack_len;  // ack_len named by the cutting header
+
+  // Directed: after the truncated beats, a clean copy of the whole burst reached the peer
+  int copy_gap = -1;
+  bit copied;
 endclass
 
 typedef struct {
@@ -146,6 +150,11 @@ class bnh_channel;
   bit trunc_with_last[2];
   bnh_rx_beat_t trunc_held[2];
   bit trunc_held_valid[2];
+
+  // Directed: the next truncated burst of a side is followed by a clean copy of the whole burst,
+  // as sent, trunc_copy_gap idle cycles after its last delivered beat
+  int trunc_copy_gap[2] = '{-1, -1};
+  longint trunc_copies[2];
 
   // Directed: the first prefix_beats beats of prefix_rec reach the peer just before the next
   // targeted burst, which then cuts them off with its header beat after prefix_gap idle cycles
@@ -396,7 +405,9 @@ class bnh_channel;
     if (targeted && trunc_beats[s] > 0) begin
       r.rx_beats = trunc_beats[s];
       r.rx_last_early = trunc_with_last[s];
+      r.copy_gap = trunc_copy_gap[s];
       trunc_beats[s] = 0;
+      trunc_copy_gap[s] = -1;
     end
     if (targeted && prefix_rec[s] != null) begin
       r.prefix = prefix_rec[s];
@@ -445,6 +456,8 @@ class bnh_channel;
       pipe[s].push_back(trunc_held[s]);
       trunc_held_valid[s] = 0;
     end
+    if (r.copy_gap >= 0 && !r.cut && !r.dropped && pipe[s].size() != 0)
+      push_copy(s, r, pipe[s][pipe[s].size()-1].due);
     if (r.bad_after_gap >= 0 && !r.cut && !r.dropped) push_bad_after(s, r);
     rxq_end(s, r);
     last_done[s] = r;
@@ -782,6 +795,27 @@ class bnh_channel;
     replays_sent[s]++;
   endfunction
 
+  // The whole burst as sent, after a truncated delivery that ended at last_due
+  function void push_copy(int s, bnh_burst_rec r, longint last_due);
+    longint t;
+    longint acc;
+    bnh_rx_beat_t b;
+    t = last_due + r.copy_gap + 1;
+    r.replay_first = t;
+    acc = 0;
+    for (int i = 0; i < r.beats.size(); i++) begin
+      b.data = r.beats[i];
+      b.first = (i == 0);
+      b.last = (i == r.beats.size() - 1);
+      b.due = t;
+      pipe[s].push_back(b);
+      if (i + 1 < r.beats.size()) t = paced(t, acc);
+    end
+    r.replay_last = t;
+    r.copied = 1;
+    trunc_copies[s]++;
+  endfunction
+
   function void rxq_cut_after(int s, bnh_burst_rec r, longint last_due);
     bit [103:0] f;
     burst_hdr_t h;
@@ -901,10 +935,11 @@ class bnh_channel;
               b.due = bnh_log::cycle + latency + shift[s];
               if (cur[s].rx_beats < 0) pipe[s].push_back(b);
               else begin
-                // The unfinished block of a truncated burst fails at the peer
+                // The unfinished block of a truncated burst fails at the peer. A clean copy of the
+                // whole burst that follows brings every byte, so then nothing is marked lost.
                 int lost_from;
                 lost_from = 1 + ((cur[s].rx_beats - 1) / block_beats()) * block_beats();
-                if (n >= lost_from && n > 0)
+                if (n >= lost_from && n > 0 && cur[s].copy_gap < 0)
                   for (int i = 0; i < 64; i++) cur[s].err_pos.push_back(64 * n + i);
                 if (n == cur[s].rx_beats - 1 && cur[s].rx_last_early && !b.last) begin
                   b.last = 1;
