@@ -13,8 +13,8 @@
 #   --list NAME                  reads DIR/NAME instead of DIR/cover_runs.txt
 #
 # A run prints "cover point NAME: COUNT" for every point it counts: the testbench at the end of each
-# top-level test, and a bound checker for a point of the design (dv/coverage/notes.rst, "Cover
-# points").
+# top-level test (the HARQ points only where the test runs the HARQ model), and a bound checker for
+# a point of the design (dv/coverage/notes.rst, "Cover points").
 
 import os
 import re
@@ -49,6 +49,14 @@ MODEL_POINTS = [
     ("resends carried over for lack of room", "sum"),
 ]
 
+# HARQ model points, printed only by the tests that run the HARQ model (those print "HARQ
+# fragments held"); such a run must print each of them, and the merge needs each hit
+HARQ_POINTS = [
+    ("HARQ copy of a held seq dropped as a duplicate", "sum"),
+    ("HARQ SKIP meeting a held record before its verdict", "sum"),
+]
+HARQ_RUN = "HARQ fragments held"
+
 # Design points, printed by bound checkers, summed over instances and runs
 DESIGN_POINTS = [
     "ACK builder's bitmap read meets a receive-side access",
@@ -63,7 +71,8 @@ FORMAL_POINTS = [
 ]
 FORMAL_STARTED = "started"
 
-POINTS = MODEL_POINTS + [(name, "sum") for name in DESIGN_POINTS]
+POINTS = MODEL_POINTS + HARQ_POINTS + [(name, "sum") for name in DESIGN_POINTS]
+HARQ_NAMES = {name for name, _how in HARQ_POINTS}
 HOW = dict(POINTS)
 LINE = re.compile(r"^(?:\[\d+\] )?cover point (.+): (\d+)\s*$")
 RUNS = "cover_runs.txt"
@@ -88,13 +97,14 @@ def read_log(path):
 def write_report(log, out):
     """Report of one run; returns the points of the list that the log does not print"""
     counts = read_log(log)
-    missing = [name for name, _how in POINTS if name not in counts]
+    harq_run = HARQ_RUN in counts
+    missing = [name for name, _how in POINTS if name not in counts and (harq_run or name not in HARQ_NAMES)]
     if missing:
         if os.path.exists(out):
             os.remove(out)
         return missing
     with open(out, "w") as handle:
-        order = [name for name, _how in POINTS] + sorted(n for n in counts if n not in HOW)
+        order = [name for name, _how in POINTS if name in counts] + sorted(n for n in counts if n not in HOW)
         for name in order:
             handle.write(f"{counts[name]}\t{name}\n")
     return []

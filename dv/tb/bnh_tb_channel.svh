@@ -53,6 +53,7 @@ class bnh_burst_rec;
   int ir_spoiled_half[$];  // code block of each, 0 or 1
   int ir_spoiled_word[$];  // Golay word of that block given four flips
   int cw_killed_block = -1;  // IRS block whose codewords all got cw_killed_syms errors
+  bit [511:0] as_sent[int];  // beats changed as sent, by beat
   int cw_killed_syms;
 
   function bit is_spoiled(int seq);
@@ -279,6 +280,7 @@ class bnh_channel;
     if (sent_xor[s].size() != 0)
       for (int i = 0; i < 64; i++)
         if (sent_xor[s].exists(64 * beat_no + i)) sent[8*i+:8] ^= sent_xor[s][64*beat_no+i];
+    if (sent != d) r.as_sent[beat_no] = sent;
     e = sent;
     quiet = quiet_bursts[s] > 0 || r.quiet;
     if (hook[s] != null) hook[s].on_beat(r, beat_no, d, e);

@@ -218,6 +218,10 @@ class bnh_env;
       cover_point("HARQ kept codewords failed again", harq.dir[0].cov_failed_again + harq.dir[1].cov_failed_again);
       cover_point("HARQ request sections checked", harq.dir[0].cov_requests_checked + harq.dir[1].cov_requests_checked);
       cover_point("HARQ IR sections checked", harq.dir[0].cov_ir_checked + harq.dir[1].cov_ir_checked);
+      cover_point("HARQ copy of a held seq dropped as a duplicate",
+                  harq.dir[0].cov_copies_held_back + harq.dir[1].cov_copies_held_back);
+      cover_point("HARQ SKIP meeting a held record before its verdict",
+                  harq.dir[0].cov_skips_held_back + harq.dir[1].cov_skips_held_back);
     end
   endfunction
 

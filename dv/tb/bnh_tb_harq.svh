@@ -295,6 +295,7 @@ class bnh_harq_view;
   longint t_first;
   longint t_last;
   bit exact = 1;  // the model knows how the receiver decoded it
+  bit clean_copy;  // a copy of the burst without the changes made as sent
   bit hdr_ok;
   int nblocks;
   int t;
@@ -314,6 +315,11 @@ class bnh_harq_view;
   endfunction
 
   // Region byte as the decoder passed it on
+  // Beat as sent: a region byte spoilt as sent, with its parity, is what the decoder passes on
+  function bit [511:0] sent_beat(int b);
+    return (!clean_copy && p.rec.as_sent.exists(b)) ? p.rec.as_sent[b] : p.rec.beats[b];
+  endfunction
+
   function byte unsigned post(int off);
     int key;
     int beat;
@@ -323,6 +329,7 @@ class bnh_harq_view;
     if (p.mode == 0) return rx[1+off/64][8*(off%64)+:8];
     bnh_harq_geom::locate(p.mode, off, key, beat, pos, slot);
     b = p.region[off];
+    if (!clean_copy && p.rec.as_sent.exists(beat)) b = p.rec.as_sent[beat][8*pos+:8];
     if (!bad_block.exists(key / 16)) return b;
     if (cw_state(key) == 2) return rx[beat][8*pos+:8];
     if (cw_state(key) == 1) begin
@@ -377,10 +384,12 @@ class bnh_harq_view;
     bpb = 4 * bnh_harq_geom::depth;
     nblocks = (rx.size() - 1) / bpb;
     if (nblocks > (r.beats.size() - 1) / bpb) nblocks = (r.beats.size() - 1) / bpb;
-    for (int b = 1; b < 1 + nblocks * bpb; b++)
-      if (rx[b] != r.beats[b])
+    for (int b = 1; b < 1 + nblocks * bpb; b++) begin
+      bit [511:0] sent;
+      sent = sent_beat(b);
+      if (rx[b] != sent)
         for (int i = 0; i < 64; i++)
-          if (rx[b][8*i+:8] != r.beats[b][8*i+:8]) begin
+          if (rx[b][8*i+:8] != sent[8*i+:8]) begin
             int p_sym;
             int slot;
             int key;
@@ -389,8 +398,9 @@ class bnh_harq_view;
             key = ((b - 1) / bpb) * 16 + i / p_sym;
             if (slot == 0) continue;
             touched[key] = 1;
-            err[key][255-slot] = rx[b][8*i+:8] ^ r.beats[b][8*i+:8];
+            err[key][255-slot] = rx[b][8*i+:8] ^ sent[8*i+:8];
           end
+    end
     foreach (touched[key]) begin
       int w;
       w = err[key].size();
@@ -469,6 +479,7 @@ class bnh_harq_dir;
   int req_num;  // burst_num of the request due
   bit may_list[int];  // seqs whose verdict may land before the request is built
   int deferred[int];  // verdicts held back until our answer's sections: 1 recovered, 2 released
+  bnh_harq_held deferred_rec[int];  // their records, while the wait that ended is the last one
   int undecided[int];  // verdicts that may land before or after the end of the burst heard
   int settled[int];  // verdicts in effect at our next answer
   longint verdict_due[int];  // cycle by which the verdicts of the last wait surely landed
@@ -499,6 +510,8 @@ class bnh_harq_dir;
   longint cov_ir_checked;
   longint cov_not_kept;
   longint cov_copies;  // copies of a held seq heard while it waits
+  longint cov_copies_held_back;  // of those, copies met while the verdict was held back
+  longint cov_skips_held_back;  // SKIPs of a held seq met while its verdict was held back
   longint cov_recovered_unlisted;  // recovered seqs neither acknowledged nor listed
   longint cov_mode_changes;  // IR bursts in another mode than the burst they serve
   longint cov_held_back;  // verdicts listed once more in the answer to the burst that ended the wait
@@ -540,6 +553,7 @@ class bnh_harq_dir;
     req_pred = null;
     may_list.delete();
     deferred.delete();
+    deferred_rec.delete();
     undecided.delete();
     settled.delete();
     sent_by_num.delete();
@@ -615,14 +629,31 @@ class bnh_harq_dir;
           cov_not_kept += failed;
         end
       end
+      // A block left unfinished by a region that ended early fails whole and is not kept
+      if (v.rx.size() < p.rec.beats.size() && v.rx.size() - 1 > v.nblocks * 4 * bnh_harq_geom::depth) begin
+        count(CNT_CW_NOT_KEPT, bnh_harq_geom::depth);
+        cov_not_kept += bnh_harq_geom::depth;
+      end
     end
 
-    // IR entries of this burst, for the burst waiting
+    // IR entries of this burst, for the burst waiting. Of a region that ended early, an entry
+    // that did not arrive whole is not counted, and one whole in its unfinished block is not
+    // followed.
     foreach (p.ir[i]) begin
       bnh_harq_entry e;
       int key;
       e = p.ir[i];
       key = e.block * 16 + e.lane;
+      if (v.rx.size() < p.rec.beats.size() && p.mode != 0 && 64 * (i + 1) + int'(p.hdr.ack_len) +
+          int'(p.hdr.req_len) > v.nblocks * bnh_harq_geom::block_bytes(p.mode)) begin
+        int beat;
+        int pos;
+        int slot;
+        bnh_harq_geom::locate(p.mode, e.off + 63, key, beat, pos, slot);
+        if (beat < v.rx.size())
+          inexact($sformatf("IR entry %0d of burst %0d in a block left unfinished", i, p.rec.index));
+        continue;
+      end
       if (e.ok && wait_for != null && e.burst_num == wait_for.burst_num && wait_for.kept.exists(key) &&
           !wait_for.entry.exists(key) && v.block_good(e.off) && v.block_good(e.off + 32) &&
           (p.mode == 0 || 64 * (i + 1) + int'(p.hdr.ack_len) + int'(p.hdr.req_len) <=
@@ -636,7 +667,7 @@ class bnh_harq_dir;
     end
 
     // End of the wait: replay and verdicts
-    if (wait_for != null && p.mode != wait_for.mode && p.ir.size() != 0) cov_mode_changes++;
+    if (wait_for != null && p.mode != wait_for.mode && p.ir.size() != 0 && v.rx.size() > 1) cov_mode_changes++;
     may_list.delete();
     verdict_due.delete();
     verdict_cnt.delete();
@@ -670,6 +701,18 @@ class bnh_harq_dir;
             resolved[seq] = 1;
           end else if (arq != null) arq.sure.delete(seq);
           verdict_due.delete(seq);
+          continue;
+        end
+        // A verdict held back until our answer's sections has not taken effect, so the record
+        // still holds the seq: a copy is dropped as a duplicate, and a SKIP ends the record
+        // instead of its verdict
+        if (deferred.exists(seq)) begin
+          if (fr.h.ftype == FRAG_SKIP) skip_held_back(seq);
+          else begin
+            cov_copies++;
+            cov_copies_held_back++;
+            if (arq != null) arq.sure.delete(seq);
+          end
           continue;
         end
         if (fr.h.ftype == FRAG_SKIP) begin
@@ -795,6 +838,24 @@ class bnh_harq_dir;
     end
   endfunction
 
+  // The record retires as skipped, and counts neither as recovered nor as released
+  function void skip_held_back(int seq);
+    int i;
+    i = deferred[seq] == 1 ? CNT_HELD_RECOVERED : CNT_HELD_RELEASED;
+    lo[i]--;
+    hi[i]--;
+    if (deferred[seq] == 1) begin
+      cov_recovered--;
+      recovered_seqs--;
+    end else cov_released--;
+    if (deferred_rec.exists(seq)) deferred_rec[seq].state = 3;
+    deferred.delete(seq);
+    deferred_rec.delete(seq);
+    resolved[seq] = 1;
+    cov_skipped++;
+    cov_skips_held_back++;
+  endfunction
+
   // Cycles from the last beat of the IR section to its verdicts: the block's decode, the replay's
   // 64 cycles per codeword with an entry, a few per kept codeword and the patch writes. Only a wait
   // without an entry, whose releases need no decode or patch write, is taken as surely done within
@@ -872,7 +933,10 @@ class bnh_harq_dir;
       verdict_due[h.seq] = t_done;
       verdict_cnt[h.seq] = good ? CNT_HELD_RECOVERED : CNT_HELD_RELEASED;
       // A verdict that lands after the end of the burst heard waits for our answer's sections
-      if (t_ir >= v.t_last) deferred[h.seq] = good ? 1 : 2;
+      if (t_ir >= v.t_last) begin
+        deferred[h.seq] = good ? 1 : 2;
+        deferred_rec[h.seq] = h;
+      end
       else if (with_entry == 0 && t_done < v.t_last) settled[h.seq] = good ? 1 : 2;
       else begin
         undecided[h.seq] = good ? 1 : 2;
@@ -944,6 +1008,7 @@ class bnh_harq_dir;
     settled.delete();
     foreach (deferred[s]) settled[s] = deferred[s];
     deferred.delete();
+    deferred_rec.delete();
 
     if (!req_due) return;
     req_due = 0;
@@ -1105,9 +1170,10 @@ class bnh_harq_dir;
 
   function string cover_line();
     return $sformatf(
-        "HARQ %s: held %0d recovered %0d released %0d skipped %0d, suspects kept %0d, not kept %0d, entries rejected %0d, failed again %0d, requests checked %0d, IR sections checked %0d, verdicts checked in effect %0d, held back a turn %0d%s",
+        "HARQ %s: held %0d recovered %0d released %0d skipped %0d, suspects kept %0d, not kept %0d, entries rejected %0d, failed again %0d, requests checked %0d, IR sections checked %0d, verdicts checked in effect %0d, held back a turn %0d, copies %0d and SKIPs %0d met while held back%s",
         name, cov_held, cov_recovered, cov_released, cov_skipped, cov_suspect_kept, cov_not_kept,
         cov_entries_rejected, cov_failed_again, cov_requests_checked, cov_ir_checked, cov_in_time, cov_held_back,
+        cov_copies_held_back, cov_skips_held_back,
         exact ? "" : {", bounds only: ", why_inexact});
   endfunction
 endclass
@@ -1227,11 +1293,22 @@ class bnh_harq_model;
       while (sent_q[s].size() != 0 && ready_q[1-s].size() != 0) begin
         bnh_parsed p;
         bnh_harq_view v;
-        p = sent_q[s].pop_front();
-        v = ready_q[1-s].pop_front();
-        v.p = p;
-        if (v.rx.size() == 0 || v.rx[0] != p.rec.hdr_seen || p.rec.cut || p.rec.rx_reset || p.rec.prefix != null ||
-            p.rec.rx_beats >= 0 || p.rec.replayed || p.rec.cut_by_hdr) begin
+        bnh_harq_view views[$];
+        bit whole;
+        p = sent_q[s][0];
+        // The first beats alone, then a clean copy of the whole burst: two bursts heard
+        if (p.rec.copied && ready_q[1-s].size() < 2) break;
+        void'(sent_q[s].pop_front());
+        views.push_back(ready_q[1-s].pop_front());
+        if (p.rec.copied) views.push_back(ready_q[1-s].pop_front());
+        v = views[0];
+        whole = v.rx.size() != 0 && v.rx[0] == p.rec.hdr_seen && !p.rec.cut && !p.rec.rx_reset &&
+            p.rec.prefix == null && !p.rec.replayed && !p.rec.cut_by_hdr;
+        if (p.rec.copied)
+          whole = whole && p.rec.rx_beats >= 1 && p.rec.rx_last_early && v.rx.size() == p.rec.rx_beats &&
+              views[1].rx.size() == p.rec.beats.size() && views[1].rx[0] == p.rec.beats[0];
+        else whole = whole && p.rec.rx_beats < 0;
+        if (!whole) begin
           if (active) begin
             dir[s].inexact($sformatf("burst %0d of side %0d not heard whole", p.rec.index, s));
             dir[1-s].inexact($sformatf("burst %0d of side %0d not heard whole", p.rec.index, s));
@@ -1240,10 +1317,15 @@ class bnh_harq_model;
           ready_q[1-s].delete();
           break;
         end
-        v.decode();
-        if (suspended || !active || int'(p.hdr.epoch) != epoch) continue;
-        dir[s].on_data_view(v, 1);
-        dir[1-s].on_request_view(v, 1);
+        foreach (views[i]) begin
+          v = views[i];
+          v.p = p;
+          v.clean_copy = i == 1;
+          v.decode();
+          if (suspended || !active || int'(p.hdr.epoch) != epoch) continue;
+          dir[s].on_data_view(v, 1);
+          dir[1-s].on_request_view(v, 1);
+        end
       end
   endfunction
 
