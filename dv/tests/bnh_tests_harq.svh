@@ -271,11 +271,46 @@
     harq_expect("held fragments", env.harq.dir[0].cov_held, 2 * keep);
   endtask
 
-  // A SKIP for a held seq arrives while its replay's patch writes are pending
+  // The next DATA burst of a side reaches the peer as its first beats alone, the last with
+  // bb_rx_last, and then whole, copy_gap idle cycles later and inside the peer's turnaround. Cut
+  // before its IR section, it ends the peer's wait for IR at its end without an entry, and the
+  // verdicts of that wait are held back until the peer's answer has taken its sections, so
+  // everything in the copy meets them still pending.
+  task harq_cut_then_copy(int side, int beats, int copy_gap, output bnh_burst_rec rec);
+    longint n0;
+    longint t0;
+    n0 = env.ch.trunc_copies[side];
+    t0 = bnh_log::cycle;
+    rec = null;
+    env.ch.target_btype[side] = int'(BURST_DATA);
+    env.ch.trunc_with_last[side] = 1;
+    env.ch.trunc_copy_gap[side] = copy_gap;
+    env.ch.trunc_beats[side] = beats;
+    while (env.ch.trunc_copies[side] == n0 && bnh_log::cycle - t0 < 400000 && !env.stop_requested) cycles(10);
+    env.ch.target_btype[side] = -1;
+    env.ch.trunc_with_last[side] = 0;
+    env.ch.trunc_beats[side] = 0;
+    env.ch.trunc_copy_gap[side] = -1;
+    if (env.ch.trunc_copies[side] == n0) begin
+      bnh_log::error($sformatf("side %0d cut then copy", side), "a DATA burst cut short, then whole",
+                     "none");
+      return;
+    end
+    rec = env.ch.last_done[side];
+  endtask
+
+  // Held records of A to B that ended neither recovered nor released, as B's counters show them
+  function longint harq_ended_otherwise();
+    return env.apb[SIDE_B].cnt[CNT_FRAG_HELD] - env.apb[SIDE_B].cnt[CNT_HELD_RECOVERED] -
+        env.apb[SIDE_B].cnt[CNT_HELD_RELEASED];
+  endfunction
+
+  // Held seqs expire at A before its next burst, which carries their SKIPs beside the IR. That
+  // burst reaches B cut short before its IR and then whole, so each SKIP meets a held record whose
+  // release is held back: the record ends skipped, counted neither recovered nor released.
   task t_harq_skip_held();
     bnh_burst_rec rec;
     burst_max = 64 * 1024;
-    lifetime_us = 8;
     harq_bring_up(2);
     // Frames old enough to have expired may be lost, and no others. Unsent fragments that expire
     // leave gaps in the class stream, which is therefore not compared.
@@ -285,19 +320,29 @@
       expiry_guard();
     join_none
     traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
-    for (int attempt = 0; attempt < 6 && env.harq.dir[0].cov_skipped == 0 && !env.stop_requested; attempt++) begin
-      lifetime_us = 8 + 4 * attempt;
-      set_lifetime_both(lifetime_us);
-      for (int round = 0; round < 6 && env.harq.dir[0].cov_skipped == 0 && !env.stop_requested; round++) begin
-        harq_arm_slots(SIDE_A, t_of(2) + 2, block_bytes(2), 2, 3);
-        harq_hit(SIDE_A, 400000, rec);
-        harq_bursts(SIDE_A, 2);
-      end
-      if (env.harq.dir[0].cov_skipped == 0)
-        bnh_log::info($sformatf("no held seq skipped at a lifetime of %0d us", lifetime_us));
+    wait_data_bursts(SIDE_A, 2, 1000000);
+    for (int round = 0; round < 3 && !env.stop_requested; round++) begin
+      harq_arm_slots(SIDE_A, t_of(2) + 2, block_bytes(2), 2, 3);
+      harq_hit(SIDE_A, 400000, rec);
+      // A 2 us lifetime at A from before B's answer until A's next burst has gone, so that every
+      // seq held in the burst just sent has expired when A plans the next one
+      life_note(2);
+      env.apb[SIDE_A].write(REG_LIFETIME_US, 32'd2);
+      harq_cut_then_copy(SIDE_A, 2, 40, rec);
+      env.apb[SIDE_A].write(REG_LIFETIME_US, 32'(lifetime_us));
+      life_note(lifetime_us);
+      if (rec != null)
+        bnh_log::info($sformatf("round %0d: burst %0d of A heard cut short, then whole from cycle %0d to %0d",
+                                round, rec.index, rec.replay_first, rec.replay_last));
+      harq_bursts(SIDE_A, 2);
     end
-    harq_finish("SKIP of a held seq", 0);
-    harq_expect("held seqs skipped", env.harq.dir[0].cov_skipped, 1);
+    harq_finish("SKIP of a held seq");
+    harq_expect("SKIPs of a held seq met before its verdict", env.harq.dir[0].cov_skips_held_back, 1);
+    harq_expect("held records ended skipped at B (held less recovered and released)",
+                harq_ended_otherwise(), 1);
+    if (counters_valid[SIDE_B] && harq_ended_otherwise() != env.harq.dir[0].cov_skipped)
+      bnh_log::error("HARQ held records ended skipped at B", $sformatf("%0d", env.harq.dir[0].cov_skipped),
+                     $sformatf("%0d", harq_ended_otherwise()));
   endtask
 
   // Link-down with fragments held, then a new link: every held record is flushed
@@ -418,29 +463,73 @@
     harq_expect("recovered fragments", env.harq.dir[0].cov_recovered, 1);
   endtask
 
-  // A copy of a held seq, sent because the request section that listed it failed while the ACK
-  // section beside it passed, is dropped as a duplicate
+  // A's burst with the IR reaches B as its header beat alone, with bb_rx_last, and then whole. The
+  // header alone ends the wait without IR, so the held fragments are released and the copy's
+  // entries are rejected.
+  task t_harq_no_region_wait();
+    bnh_burst_rec rec;
+    burst_max = 64 * 1024;
+    harq_bring_up(2);
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    wait_data_bursts(SIDE_A, 2, 1000000);
+    for (int round = 0; round < 2 && !env.stop_requested; round++) begin
+      harq_arm_slots(SIDE_A, t_of(2) + 2, block_bytes(2), 2, 2);
+      harq_hit(SIDE_A, 400000, rec);
+      harq_cut_then_copy(SIDE_A, 1, 40, rec);
+      if (rec != null)
+        bnh_log::info($sformatf("round %0d: burst %0d of A heard as its header, then whole from cycle %0d to %0d",
+                                round, rec.index, rec.replay_first, rec.replay_last));
+      harq_bursts(SIDE_A, 3);
+    end
+    harq_finish("wait ended by a burst without a region");
+    harq_expect("IR entries rejected", env.harq.dir[0].cov_entries_rejected, 1);
+    harq_expect("released fragments", env.harq.dir[0].cov_released, 1);
+  endtask
+
+  // A copy of a held seq, sent because the request section that listed it failed its CRC while the
+  // ACK section beside it passed. The burst that carries it reaches B cut short, which releases the
+  // held records without IR, and then whole: the release is held back until B's answer, so the
+  // copy is dropped as a duplicate and the seq is sent again one exchange later.
   task t_harq_dup_copy();
     bnh_burst_rec rec;
     longint dup0;
+    longint t0;
     burst_max = 64 * 1024;
     harq_bring_up(2);
     traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
     wait_data_bursts(SIDE_A, 2, 1000000);
     env.apb[SIDE_B].read_counter(CNT_DUP_DROP, dup0);
-    for (int round = 0; round < 4 && env.harq.dir[0].cov_copies == 0 && !env.stop_requested; round++) begin
+    for (int round = 0; round < 3 && !env.stop_requested; round++) begin
+      bnh_burst_act a;
       harq_arm_slots(SIDE_A, t_of(2) + 2, 0, 2);
       harq_hit(SIDE_A, 400000, rec);
-      harq_hooks[SIDE_B].clear();
-      harq_hooks[SIDE_B].need_req = 1;
-      harq_hooks[SIDE_B].add(5, 0, 40, 8'hFF);
-      harq_hooks[SIDE_B].armed = 1;
-      harq_hit(SIDE_B, 400000, rec);
-      harq_bursts(SIDE_A, 2);
+      // B's answer: its request section's CRC spoilt as sent, its ACK section intact
+      a = new();
+      a.need_data = 1;
+      a.need_req = 1;
+      a.req_crc = 1;
+      env.ch.arm(SIDE_B, a);
+      t0 = bnh_log::cycle;
+      while (env.ch.armed[SIDE_B].size() != 0 && bnh_log::cycle - t0 < 400000 && !env.stop_requested) cycles(10);
+      if (env.ch.armed[SIDE_B].size() != 0) begin
+        bnh_log::error("HARQ request CRC spoilt", "a burst of B with a request section", "none");
+        env.ch.armed[SIDE_B].delete();
+        break;
+      end
+      harq_cut_then_copy(SIDE_A, 2, 40, rec);
+      if (rec != null)
+        bnh_log::info($sformatf("round %0d: burst %0d of A heard cut short, then whole from cycle %0d to %0d",
+                                round, rec.index, rec.replay_first, rec.replay_last));
+      harq_bursts(SIDE_A, 3);
     end
     harq_finish("copy of a held seq");
-    harq_expect("copies of a held seq heard", env.harq.dir[0].cov_copies, 1);
-    harq_expect("duplicates counted at B", env.apb[SIDE_B].cnt[CNT_DUP_DROP] - dup0, env.harq.dir[0].cov_copies);
+    harq_expect("copies of a held seq met while its release was held back",
+                env.harq.dir[0].cov_copies_held_back, 1);
+    harq_expect("duplicates counted at B", env.apb[SIDE_B].cnt[CNT_DUP_DROP] - dup0, 1);
+    if (counters_valid[SIDE_B] && env.apb[SIDE_B].cnt[CNT_DUP_DROP] - dup0 != env.harq.dir[0].cov_copies)
+      bnh_log::error("HARQ duplicates counted at B",
+                     $sformatf("%0d copies of held seqs", env.harq.dir[0].cov_copies),
+                     $sformatf("%0d", env.apb[SIDE_B].cnt[CNT_DUP_DROP] - dup0));
   endtask
 
   // The CRC field of a full 1 KiB fragment lies in a failed codeword, and the class waits behind
@@ -676,6 +765,7 @@
       "harq_mode_change": t_harq_mode_change();
       "harq_fail_again": t_harq_fail_again();
       "harq_dup_copy": t_harq_dup_copy();
+      "harq_no_region_wait": t_harq_no_region_wait();
       "harq_trailer_hole": t_harq_trailer_hole();
       "harq_release_scan": t_harq_release_scan();
       "harq_one_off": t_harq_one_off();
