@@ -314,12 +314,12 @@ class bnh_harq_view;
     return p.mode == 1 && corrections.exists(key) && corrections[key] == 3;
   endfunction
 
-  // Region byte as the decoder passed it on
   // Beat as sent: a region byte spoilt as sent, with its parity, is what the decoder passes on
   function bit [511:0] sent_beat(int b);
     return (!clean_copy && p.rec.as_sent.exists(b)) ? p.rec.as_sent[b] : p.rec.beats[b];
   endfunction
 
+  // Region byte as the decoder passed it on
   function byte unsigned post(int off);
     int key;
     int beat;
@@ -479,7 +479,7 @@ class bnh_harq_dir;
   int req_num;  // burst_num of the request due
   bit may_list[int];  // seqs whose verdict may land before the request is built
   int deferred[int];  // verdicts held back until our answer's sections: 1 recovered, 2 released
-  bnh_harq_held deferred_rec[int];  // their records, while the wait that ended is the last one
+  bnh_harq_held deferred_rec[int];  // their held records
   int undecided[int];  // verdicts that may land before or after the end of the burst heard
   int settled[int];  // verdicts in effect at our next answer
   longint verdict_due[int];  // cycle by which the verdicts of the last wait surely landed
@@ -630,7 +630,8 @@ class bnh_harq_dir;
         end
       end
       // A block left unfinished by a region that ended early fails whole and is not kept
-      if (v.rx.size() < p.rec.beats.size() && v.rx.size() - 1 > v.nblocks * 4 * bnh_harq_geom::depth) begin
+      if (v.rx.size() < p.rec.beats.size() &&
+          v.rx.size() - 1 > v.nblocks * 4 * bnh_harq_geom::depth) begin
         count(CNT_CW_NOT_KEPT, bnh_harq_geom::depth);
         cov_not_kept += bnh_harq_geom::depth;
       end
@@ -667,7 +668,8 @@ class bnh_harq_dir;
     end
 
     // End of the wait: replay and verdicts
-    if (wait_for != null && p.mode != wait_for.mode && p.ir.size() != 0 && v.rx.size() > 1) cov_mode_changes++;
+    if (wait_for != null && p.mode != wait_for.mode && p.ir.size() != 0 && v.rx.size() > 1)
+      cov_mode_changes++;
     may_list.delete();
     verdict_due.delete();
     verdict_cnt.delete();
@@ -936,8 +938,7 @@ class bnh_harq_dir;
       if (t_ir >= v.t_last) begin
         deferred[h.seq] = good ? 1 : 2;
         deferred_rec[h.seq] = h;
-      end
-      else if (with_entry == 0 && t_done < v.t_last) settled[h.seq] = good ? 1 : 2;
+      end else if (with_entry == 0 && t_done < v.t_last) settled[h.seq] = good ? 1 : 2;
       else begin
         undecided[h.seq] = good ? 1 : 2;
         may_list[h.seq] = 1;
