@@ -329,7 +329,8 @@ The results of the tests named here are in the regression (``make test``) and th
        slots meeting unwritten patches in every run, checked), the bound assertions that a held
        slot's blocks are freed only by its late verdict or the flush, and the HARQ protocol model
        (``make model``) with its rule-removal copy of a SKIP that frees at once. The top-level test
-       ``harq_skip_held`` does not yet reach a SKIP while a record waits (known issues)
+       ``harq_skip_held`` reaches SKIPs that meet held records before their verdict (a pending
+       patch write itself cannot be seen at the ports)
    * - H-4
      - The transmit store's scan of a peer ACK ends before the same burst's request replaces the
        held list, so a seq released by the replay is masked as held by the stale list and goes

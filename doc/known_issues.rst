@@ -26,16 +26,6 @@ cause. Not analysed; their coverage data still counts.
 - ``harq_goodput_5e4``: goodput with HARQ at BER 5e-4 and RS(255,249) below the target of
   105 Gbps (see the first entry of the next section).
 
-These HARQ tests fail on their own scenario, not on the design. Since the wait for IR ends at the
-IR section, a resent copy or a SKIP of a held seq arrives in the next burst only after the wait has
-ended, and meets the held record only while its verdict is still pending. The model cannot time
-that, so it turns to bounds, and the tests miss their scenario counts. They need a new scenario.
-
-- ``harq_dup_copy``: no copy heard while its record surely waits, and the model not exact (``min``
-  seed 2, ``default`` seed 1).
-- ``harq_skip_held``: no SKIP heard while its record surely waits (``min`` seed 2, ``default``
-  seed 1).
-
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
@@ -112,14 +102,18 @@ Weaknesses found in the design
 - A burst whose header decoded but that carries no region does not end a kept bank's wait for IR in
   the kept store, which waits for the next burst with a region; the specification ends the wait at
   the first burst heard with a decoded header. No test reaches it.
-- A request section is never cut: if the ACK section, the request section and END do not fit in
-  ``BURST_MAX``, the burst carries no IR and no fragment and goes over ``BURST_MAX``. By reasoning,
-  not a test, a request can reach 6,156 bytes against the smallest ``BURST_MAX`` of 5,232.
-- A held seq above the ACK section's end (the last seqs of a burst, held) is outside the range the
-  ACK section speaks of, and the sender's scan treats it as the tail of its burst. Whether the
-  peer-held list then keeps it from being sent again was not checked; a copy sent again is dropped
-  as a duplicate.
 
+- At 2 MiB a request section with more than ``1030 - B`` held runs leaves the highest runs out,
+  so that it stays within ``REQ_LEN_MAX`` (4,132 bytes). Their seqs are sent again and dropped as
+  duplicates while held, which costs bandwidth only. The request builder's testbench reaches the cut
+  (16 to 28 sections per seed at 2 MiB, ``make harq-rx-req SEED=n``), but no top-level test does,
+  and the top-level model still expects every held seq in the ranges.
+- The receive check's hold depends on ``hqr_rxc_hold_room`` in the same cycle, so the held queue's
+  record count and bank state in the HARQ receiver reach its take through one gate in the receive
+  check within a cycle. Synthesis has not been run on this path. No top-level test is known to hold
+  in consecutive cycles (``harq_recover`` and ``harq_held_full`` at ``min`` seed 2 gave the same
+  counts and cycles as before the change), so only the unit testbench covers it (``make test
+  TEST=rxchk_harq``).
 - Elaboration at ``mid_three`` (256 KiB, depth 8, three classes) warns that reads of two flop
   tables of 48 and 10 entries behind ``bnh_ram_1r1w`` can address past their end, where simulation
   gives unknown values and a netlist any value. The elaboration target passed every build at the
@@ -142,11 +136,6 @@ Weaknesses found in the design
   again without a decode, so its releases take a few cycles per kept codeword rather than one per
   record.
 
-- The receive check holds no fragment in the cycle after a hold, because the held queue's room
-  falls a cycle late. Such a fragment is dropped as if the queue were full and is sent again. This
-  happens when a fragment of one walk step follows a longer one. With seeds 1 to 5 the unit
-  testbench lost 0, 1, 0, 1 and 2 holds this way beside 29, 24, 21, 30 and 24 fragments held
-  (``make test TEST=rxchk_harq PARAMS=min SEED=n``).
 
 - The peer-held list of the largest requests is in place later than the transmit store's scan is
   meant to wait. The sweep writes one list word a cycle, so a list of 1,024 ranges (the 2 MiB
