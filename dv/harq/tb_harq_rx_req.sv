@@ -98,15 +98,47 @@ module tb_harq_rx_req;
   endfunction
 
   // HELD BITMAP
-  // The receive side takes the port on a share of cycles; a refused read must come again for the
-  // same word in the next cycle
-  logic        [63:0] bitmap         [RING_WORDS];
-  int unsigned        gnt_pct;
-  logic               refused_q;
-  logic        [ 7:0] refused_addr_q;
+  logic [63:0] bitmap[RING_WORDS];
+
+  // The receive check is idle at its done pulse and holds late verdicts from then until the
+  // request section is taken, and no burst arrives before our answer has gone out. Its reads
+  // therefore leave the port free from the done pulse until the section is taken, which is how
+  // SHARE_LEGAL grants. SHARE_STRESS refuses reads at random in every cycle, as a burst that
+  // cuts the last one off or comes after a timeout could, so that the retry is exercised.
+  typedef enum int unsigned {
+    SHARE_FREE,
+    SHARE_LEGAL,
+    SHARE_STRESS
+  } share_e;
+
+  share_e            share;
+  int unsigned       gnt_pct;  // SHARE_STRESS, and SHARE_LEGAL outside the hold
+  logic              late_hold;  // from the done pulse until the section is taken
+  int unsigned       refused;  // reads refused since the done pulse
+  logic              refused_q;
+  logic        [7:0] refused_addr_q;
 
   always @(negedge clk) begin
-    rxc_hqr_held_rd_gnt <= rnd(100) < gnt_pct;
+    logic draw;
+    draw = rnd(100) < gnt_pct;
+    case (share)
+      SHARE_FREE:  rxc_hqr_held_rd_gnt <= 1'b1;
+      SHARE_LEGAL: rxc_hqr_held_rd_gnt <= late_hold || draw;
+      default:     rxc_hqr_held_rd_gnt <= draw;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || bst_all_linkdown || bst_hqr_req_taken) begin
+      late_hold <= 1'b0;
+    end else if (rxc_hqr_ack_done) begin
+      late_hold <= 1'b1;
+    end
+    if (rxc_hqr_ack_done) begin
+      refused <= 0;
+    end else if (hqr_rxc_held_rd_en && !rxc_hqr_held_rd_gnt) begin
+      refused <= refused + 1;
+    end
   end
 
   always @(posedge clk) begin
@@ -422,8 +454,9 @@ module tb_harq_rx_req;
     end
   endfunction
 
-  // Runs in [base, base + span), shape 0 random, 1 the most runs over the whole window, 2 none;
-  // bits outside the span are set at random and must be left out
+  // Runs in [base, base + span), shape 0 random, 1 the most runs over the whole window, 2 none,
+  // 3 the most runs in chunks of 17, each of which takes a second pass of the scan; bits outside
+  // the span are set at random and must be left out
   function automatic void make_bitmap(int unsigned base, int unsigned span, int unsigned shape);
     int unsigned off;
     int unsigned gap_max;
@@ -438,6 +471,16 @@ module tb_harq_rx_req;
     if (shape == 1) begin
       for (int unsigned r = 0; r < HARQ_HELD; r++) begin
         off = (r == HARQ_HELD - 1) ? span - 1 : 2 * r + 1;
+        run_first.push_back((base + off) % 65536);
+        run_count.push_back(1);
+        bitmap_set(base + off);
+      end
+      return;
+    end
+    if (shape == 3) begin
+      for (int unsigned r = 0; r < HARQ_HELD; r++) begin
+        off = 64 * (r / 17) + 2 * (r % 17) + 1;
+        if (off >= span) break;
         run_first.push_back((base + off) % 65536);
         run_count.push_back(1);
         bitmap_set(base + off);
@@ -534,8 +577,9 @@ module tb_harq_rx_req;
     rxc_hqr_ack_end = SEQ_W'(rnd(65536));
   endtask
 
-  // One burst heard and answered
-  task automatic one_burst(int unsigned num, int unsigned shape, bit harq, string what);
+  // One burst heard and answered; the largest burst takes bitmap shape 1 unless told otherwise
+  task automatic one_burst(int unsigned num, int unsigned shape, bit harq, string what,
+                           int unsigned bitmap_shape = 1);
     burst_c       b;
     byte unsigned exp    [$];
     int unsigned  base;
@@ -552,12 +596,17 @@ module tb_harq_rx_req;
     repeat (rnd(20)) @(negedge clk);
     base = (rnd(4) == 0) ? 65536 - rnd(2 * WINDOW) : rnd(65536);
     span = (shape == 1) ? WINDOW : (rnd(6) == 0) ? 0 : rnd(WINDOW + 1);
-    make_bitmap(base, span, (shape == 2) ? 2 : (shape == 1) ? 1 : (rnd(10) == 0) ? 2 : 0);
+    if (shape != 1) bitmap_shape = (shape == 2) ? 2 : (rnd(10) == 0) ? 2 : 0;
+    make_bitmap(base, span, bitmap_shape);
     expected(b, harq, 1, exp);
     ack_done(base, span);
     check_section(exp, what, cycles);
-    if ((shape == 1) && (gnt_pct == 100) && (cycles > build_largest)) build_largest = cycles;
-    if ((shape == 1) && (gnt_pct != 100) && (cycles > build_shared)) build_shared = cycles;
+    if (shape == 1) begin
+      $display("tb_harq_rx_req: %s: built in %0d cycles, %0d bitmap reads refused", what, cycles,
+               refused);
+      if ((share != SHARE_STRESS) && (cycles > build_largest)) build_largest = cycles;
+      if ((share == SHARE_STRESS) && (cycles > build_shared)) build_shared = cycles;
+    end
   endtask
 
   // The most runs the held queue allows beside a random set of kept blocks, so that at 2 MiB the
@@ -753,7 +802,8 @@ module tb_harq_rx_req;
     bst_hqr_req_rd_en   = 1'b0;
     bst_hqr_req_rd_addr = '0;
     bst_hqr_req_taken   = 1'b0;
-    gnt_pct             = 70;
+    share               = SHARE_FREE;
+    gnt_pct             = 100;
     errors              = 0;
     build_max           = 0;
     build_largest       = 0;
@@ -768,11 +818,20 @@ module tb_harq_rx_req;
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
 
-    // LARGEST SECTION, WITH AND WITHOUT RECEIVE-SIDE READS ON THE BITMAP PORT
-    gnt_pct = 100;
+    // LARGEST SECTIONS
+    // Port free, then shared as the receive check shares it, taken on every cycle outside the
+    // late-verdict hold, then with reads refused at random during the build
+    share = SHARE_FREE;
     one_burst(num++, 1, 1, "largest, port free");
-    gnt_pct = 70;
+    one_burst(num++, 1, 1, "largest, most second passes, port free", 3);
+    share   = SHARE_LEGAL;
+    gnt_pct = 0;
     one_burst(num++, 1, 1, "largest, port shared");
+    one_burst(num++, 1, 1, "largest, most second passes, port shared", 3);
+    share   = SHARE_STRESS;
+    gnt_pct = 70;
+    one_burst(num++, 1, 1, "largest, 30 % of reads refused");
+    one_burst(num++, 1, 1, "largest, most second passes, 30 % of reads refused", 3);
 
     // RANDOM BURSTS
     for (int unsigned i = 0; i < bursts; i++) begin
@@ -831,8 +890,8 @@ module tb_harq_rx_req;
       errors++;
     end
     $display(
-        "tb_harq_rx_req: largest section built in %0d cycles (budget %0d), %0d with the bitmap port granted on %0d %% of cycles",
-        build_largest, BUILD_BUDGET, build_shared, 70);
+        "tb_harq_rx_req: largest section built in %0d cycles with the port free or shared (budget %0d), %0d with 30 %% of reads refused",
+        build_largest, BUILD_BUDGET, build_shared);
     if (build_largest > BUILD_BUDGET) begin
       $error("tb_harq_rx_req: the largest section took %0d cycles, over the budget of %0d",
              build_largest, BUILD_BUDGET);
