@@ -199,26 +199,43 @@ module bnh_harq_rx_req_scan
     end
   end
 
-  // STAGE 2: RANKS AND PASSES OF 16
-  logic                          s2_valid_q;
-  logic                          s2_last_q;
-  logic [ SEQ_W-1:0]             s2_seq_q;
-  logic                          s2_open_q;
-  logic [      63:0]             s2_starts_q;
-  logic [      64:0]             s2_ends_q;
-  logic [      63:0][RANK_W-1:0] s2_start_rank_q;
-  logic [      64:0][RANK_W-1:0] s2_end_rank_q;
-  logic [RANK_W-1:0]             s2_count_q;
-  logic                          s2_has_start_q;
-  logic [       5:0]             s2_top_start_q;
-  logic [       1:0]             pass_q;
-  logic                          s2_done;
-  logic                          s2_free;
-  logic [      63:0][RANK_W-1:0] start_rank;
-  logic [      64:0][RANK_W-1:0] end_rank;
-  logic [RANK_W-1:0]             end_count;
-  logic [       5:0]             top_start;
-  logic [ SEQ_W-1:0]             open_first_q;
+  // STAGE 2: RANKS, TWO CHUNKS IN A WINDOW
+  // Entries are taken 16 a cycle across the boundary of the current chunk and the next, so a chunk
+  // of 17 to 32 runs costs no extra cycle unless the entries themselves pass 16 a cycle
+  typedef struct packed {
+    logic                    last;
+    logic [SEQ_W-1:0]        seq;
+    logic                    open;
+    logic [63:0]             starts;
+    logic [64:0]             ends;
+    logic [63:0][RANK_W-1:0] start_rank;
+    logic [64:0][RANK_W-1:0] end_rank;
+    logic [RANK_W-1:0]       count;
+    logic                    has_start;
+    logic [SEQ_W-1:0]        top_first;   // first seq of the run still open at its end
+  } ranked_t;
+
+  ranked_t                          ranked;
+  ranked_t                          nxt_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ranked_t                          cur_q;  // its count goes on in rem_q
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                             cur_valid_q;
+  logic                             nxt_valid_q;
+  logic    [RANK_W-1:0]             used_q;  // entries of the current chunk already sent
+  logic    [RANK_W-1:0]             rem_q;  // and those left
+  logic                             cur_done;
+  logic                             s2_take;
+  logic    [RANK_W-1:0]             from_next;  // entries of the next chunk sent now
+  logic    [RANK_W-1:0]             nxt_avail;
+  logic    [       4:0]             sent;
+  logic    [RANK_W-1:0]             end_count;
+  logic    [      63:0][RANK_W-1:0] start_rank;
+  logic    [      64:0][RANK_W-1:0] end_rank;
+  logic    [       5:0]             top_start;
+  logic    [ SEQ_W-1:0]             open_first_q;
+  logic    [ SEQ_W-1:0]             nxt_open_first;
 
   always_comb begin
     logic [RANK_W-1:0] start_count;
@@ -238,78 +255,127 @@ module bnh_harq_rx_req_scan
     end
   end
 
-  assign s2_done = s2_valid_q && ((32'(s2_count_q) <= 16 * (32'(pass_q) + 1)));
-  assign s2_free = !s2_valid_q || s2_done;
-  assign s1_free = !s1_valid_q || s2_free;
+  assign ranked.last = s1_last_q;
+  assign ranked.seq = s1_seq_q;
+  assign ranked.open = s1_open_q;
+  assign ranked.starts = s1_starts_q;
+  assign ranked.ends = s1_ends_q;
+  assign ranked.start_rank = start_rank;
+  assign ranked.end_rank = end_rank;
+  assign ranked.count = end_count;
+  assign ranked.has_start = |s1_starts_q;
+  assign ranked.top_first = s1_seq_q + SEQ_W'(top_start);
+
+  assign cur_done = cur_valid_q && (rem_q <= RANK_W'(SLOTS));
+  assign nxt_avail = nxt_valid_q ? nxt_q.count : '0;
+  assign from_next = !cur_done ? '0 :
+      ((nxt_avail < (RANK_W'(SLOTS) - rem_q)) ? nxt_avail : (RANK_W'(SLOTS) - rem_q));
+  assign sent = !cur_valid_q ? '0 : !cur_done ? 5'(SLOTS) : 5'(rem_q + from_next);
+  assign s2_take = !cur_valid_q || cur_done || !nxt_valid_q;
+  assign s1_free = !s1_valid_q || s2_take;
+  assign nxt_open_first = cur_q.has_start ? cur_q.top_first : open_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q   <= 1'b0;
-      pass_q       <= '0;
+      cur_valid_q  <= 1'b0;
+      nxt_valid_q  <= 1'b0;
+      used_q       <= '0;
+      rem_q        <= '0;
       open_first_q <= '0;
     end else if (start || abort) begin
-      s2_valid_q   <= 1'b0;
-      pass_q       <= '0;
+      cur_valid_q  <= 1'b0;
+      nxt_valid_q  <= 1'b0;
+      used_q       <= '0;
+      rem_q        <= '0;
       open_first_q <= '0;
     end else begin
-      if (s2_free) begin
-        s2_valid_q <= s1_valid_q;
-        pass_q     <= '0;
-      end else if (s2_valid_q) begin
-        pass_q <= pass_q + 2'd1;
+      if (cur_done) begin
+        open_first_q <= nxt_open_first;
       end
-      if (s2_done && s2_has_start_q) begin
-        open_first_q <= s2_seq_q + SEQ_W'(s2_top_start_q);
+      if (cur_valid_q && !cur_done) begin
+        used_q <= used_q + RANK_W'(SLOTS);
+        rem_q  <= rem_q - RANK_W'(SLOTS);
+        if (!nxt_valid_q) begin
+          nxt_valid_q <= s1_valid_q;
+        end
+      end else if (cur_done && nxt_valid_q) begin
+        used_q      <= from_next;
+        rem_q       <= nxt_q.count - from_next;
+        nxt_valid_q <= s1_valid_q;
+      end else begin
+        cur_valid_q <= s1_valid_q;
+        used_q      <= '0;
+        rem_q       <= end_count;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_free && s1_valid_q) begin
-      s2_last_q       <= s1_last_q;
-      s2_seq_q        <= s1_seq_q;
-      s2_open_q       <= s1_open_q;
-      s2_starts_q     <= s1_starts_q;
-      s2_ends_q       <= s1_ends_q;
-      s2_start_rank_q <= start_rank;
-      s2_end_rank_q   <= end_rank;
-      s2_count_q      <= end_count;
-      s2_has_start_q  <= |s1_starts_q;
-      s2_top_start_q  <= top_start;
+    if (cur_valid_q && !cur_done) begin
+      if (!nxt_valid_q) begin
+        nxt_q <= ranked;
+      end
+    end else if (cur_done && nxt_valid_q) begin
+      cur_q <= nxt_q;
+      nxt_q <= ranked;
+    end else begin
+      cur_q <= ranked;
     end
   end
 
-  // STAGE 3: EDGE PICK FOR THIS PASS
-  logic                   s3_valid_q;
-  logic                   s3_last_q;
-  logic [ SEQ_W-1:0]      s3_seq_q;
-  logic [ SEQ_W-1:0]      s3_open_first_q;
-  logic                   s3_use_open_q;  // slot 0 closes the run open from before
-  logic [       4:0]      s3_count_q;
-  logic [ SLOTS-1:0][6:0] s3_first_pos_q;
-  logic [ SLOTS-1:0][6:0] s3_end_pos_q;
-  logic [ SLOTS-1:0][6:0] first_pos;
-  logic [ SLOTS-1:0][6:0] end_pos;
-  logic [RANK_W-1:0]      pass_base;
-  logic [RANK_W-1:0]      pass_left;
-
-  assign pass_base = RANK_W'({pass_q, 4'b0000});
-  assign pass_left = s2_count_q - pass_base;
+  // STAGE 3: EDGE PICK
+  // Slot r takes entry used + r of the current chunk, or entry r - rem of the next one
+  logic                  s3_valid_q;
+  logic                  s3_last_q;
+  logic [SEQ_W-1:0]      s3_cur_seq_q;
+  logic [SEQ_W-1:0]      s3_nxt_seq_q;
+  logic [SEQ_W-1:0]      s3_cur_open_q;
+  logic [SEQ_W-1:0]      s3_nxt_open_q;
+  logic [SLOTS-1:0]      s3_next_q;  // the slot's entry is of the next chunk
+  logic [SLOTS-1:0]      s3_use_open_q;  // its run opened in an earlier chunk
+  logic [      4:0]      s3_count_q;
+  logic [SLOTS-1:0][6:0] s3_first_pos_q;
+  logic [SLOTS-1:0][6:0] s3_end_pos_q;
+  logic [SLOTS-1:0][6:0] first_pos;
+  logic [SLOTS-1:0][6:0] end_pos;
+  logic [SLOTS-1:0]      in_next;
+  logic [SLOTS-1:0]      use_open;
 
   always_comb begin
     for (int r = 0; r < SLOTS; r++) begin
-      first_pos[r] = '0;
-      end_pos[r]   = '0;
+      logic [RANK_W-1:0] cur_rank;
+      logic [RANK_W-1:0] nxt_rank;
+      logic [       6:0] cur_first;
+      logic [       6:0] cur_end;
+      logic [       6:0] nxt_first;
+      logic [       6:0] nxt_end;
+      cur_rank  = used_q + RANK_W'(r);
+      nxt_rank  = RANK_W'(r) - rem_q;
+      cur_first = '0;
+      cur_end   = '0;
+      nxt_first = '0;
+      nxt_end   = '0;
       for (int i = 0; i < 64; i++) begin
-        if (s2_starts_q[i] && (s2_start_rank_q[i] == (pass_base + RANK_W'(r)))) begin
-          first_pos[r] = first_pos[r] | 7'(i);
+        if (cur_q.starts[i] && (cur_q.start_rank[i] == cur_rank)) begin
+          cur_first = cur_first | 7'(i);
+        end
+        if (nxt_q.starts[i] && (nxt_q.start_rank[i] == nxt_rank)) begin
+          nxt_first = nxt_first | 7'(i);
         end
       end
       for (int i = 0; i < 65; i++) begin
-        if (s2_ends_q[i] && (s2_end_rank_q[i] == (pass_base + RANK_W'(r)))) begin
-          end_pos[r] = end_pos[r] | 7'(i);
+        if (cur_q.ends[i] && (cur_q.end_rank[i] == cur_rank)) begin
+          cur_end = cur_end | 7'(i);
+        end
+        if (nxt_q.ends[i] && (nxt_q.end_rank[i] == nxt_rank)) begin
+          nxt_end = nxt_end | 7'(i);
         end
       end
+      in_next[r] = RANK_W'(r) >= rem_q;
+      first_pos[r] = in_next[r] ? nxt_first : cur_first;
+      end_pos[r] = in_next[r] ? nxt_end : cur_end;
+      use_open[r]  = in_next[r] ? (nxt_q.open && (nxt_rank == '0)) :
+          (cur_q.open && (cur_rank == '0));
     end
   end
 
@@ -318,19 +384,22 @@ module bnh_harq_rx_req_scan
       s3_valid_q <= 1'b0;
       s3_last_q  <= 1'b0;
     end else begin
-      s3_valid_q <= s2_valid_q && !start && !abort;
-      s3_last_q  <= s2_done && s2_last_q && !start && !abort;
+      s3_valid_q <= cur_valid_q && !start && !abort;
+      s3_last_q  <= cur_done && cur_q.last && !start && !abort;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      s3_seq_q        <= s2_seq_q;
-      s3_open_first_q <= open_first_q;
-      s3_use_open_q   <= s2_open_q && (pass_q == '0);
-      s3_count_q      <= (pass_left > RANK_W'(SLOTS)) ? 5'(SLOTS) : 5'(pass_left);
-      s3_first_pos_q  <= first_pos;
-      s3_end_pos_q    <= end_pos;
+    if (cur_valid_q) begin
+      s3_cur_seq_q   <= cur_q.seq;
+      s3_nxt_seq_q   <= nxt_q.seq;
+      s3_cur_open_q  <= open_first_q;
+      s3_nxt_open_q  <= nxt_open_first;
+      s3_next_q      <= in_next;
+      s3_use_open_q  <= use_open;
+      s3_count_q     <= sent;
+      s3_first_pos_q <= first_pos;
+      s3_end_pos_q   <= end_pos;
     end
   end
 
@@ -339,10 +408,14 @@ module bnh_harq_rx_req_scan
 
   always_comb begin
     for (int r = 0; r < SLOTS; r++) begin
+      logic [SEQ_W-1:0] chunk_seq;
+      logic [SEQ_W-1:0] open_first;
       logic [SEQ_W-1:0] first;
       logic [SEQ_W-1:0] last_end;
-      first = ((r == 0) && s3_use_open_q) ? s3_open_first_q : s3_seq_q + SEQ_W'(s3_first_pos_q[r]);
-      last_end = s3_seq_q + SEQ_W'(s3_end_pos_q[r]);
+      chunk_seq = s3_next_q[r] ? s3_nxt_seq_q : s3_cur_seq_q;
+      open_first = s3_next_q[r] ? s3_nxt_open_q : s3_cur_open_q;
+      first = s3_use_open_q[r] ? open_first : chunk_seq + SEQ_W'(s3_first_pos_q[r]);
+      last_end = chunk_seq + SEQ_W'(s3_end_pos_q[r]);
       words[r].first = first;
       words[r].count = (32'(r) < 32'(s3_count_q)) ? (last_end - first) : '0;
       if (32'(r) >= 32'(s3_count_q)) begin
