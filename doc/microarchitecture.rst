@@ -1172,11 +1172,13 @@ scans ``[base, end)`` of the held bitmap:
    * - 1
      - Run starts and ends, with the run still open from the chunk before
    * - 2
-     - Ranks of starts and ends, and the passes of 16 entries that the chunk needs (one to three)
+     - Ranks of starts and ends, in a window of the current chunk and the next
    * - 3
-     - The start and end of entries ``16 p`` to ``16 p + 15`` by rank
+     - The start and end of 16 entries by rank, the rest of the current chunk first and then the
+       first of the next
    * - 4
-     - Entries of first seq and count, the start of the run open from before in entry 0
+     - Entries of first seq and count, the start of a run open from an earlier chunk in the
+       entry that closes it
    * - Pack
      - Up to 16 entries a cycle at the word position, a beat written when full
 
@@ -1198,17 +1200,47 @@ conditional constant matrices of ``4 * 2^j`` zero bytes, one a cycle for eleven 
 last beats go through the CRC. The head and the CRC are put into the beats as they are read, so
 the RAM never holds them.
 
-The build of the largest section at 2 MiB and depth 16 (512 block entries and 1,024 runs over a
-full window from an unaligned base, of which 518 ranges are listed) takes 195 to 201 cycles from
-the done pulse to valid with the bitmap port free, and 217 to 258 with the port granted on 70 % of
-cycles, over seeds 1 to 8 of the unit's testbench in the simulator (``make harq-rx-req SEED=n``).
-The testbench draws its grants from the random stream of its read delays, so a shorter section
-changes the grants of later builds. With the older testbench's stream, seed 1 takes 195 and 233
-cycles with the cut and without it. The done pulse comes up to 143 cycles after ``bb_rx_last``,
-which leaves 241 cycles of the 384-cycle ACK budget, and the testbench fails a build of the largest
-section with the port free that takes longer. With the port shared, each refused read adds a
-cycle, as in the ACK builder. Of the cycles, up to 18 are the seal's wait, 129 the bitmap words and
-32 the second passes of the 32 chunks that hold 32 runs each.
+The window moves on by at most one chunk a cycle and sends at most 16 entries a cycle. A chunk of
+17 to 32 runs therefore costs no extra cycle when the chunks around it leave room, and extra
+cycles come only where the runs average more than 16 a chunk. The worst case is 32 chunks of 32
+runs, which take 64 cycles and so add 32 cycles to the 128 chunks of a full window.
+
+The receive check leaves the held bitmap port free for the whole build. It is idle at its done
+pulse, it holds late verdicts from that pulse until our request section is taken, and no burst can
+arrive before our answer has gone out, because the peer transmits only after hearing it or on its
+own timeout, which covers two turnarounds and its longest burst. Header checks, queued verdicts and
+base steps of the burst heard all end before the done pulse, so in legal operation no read of the
+build is refused. A read can be refused only when a new burst arrives during the build, after a
+burst was cut off or on the peer's timeout, and then each refused read adds a cycle, as in the ACK
+builder. No section is then due within the budget, because the answer waits for the new burst.
+
+We measure from the done pulse to valid, over seeds 1 to 8 of the unit's testbench in the
+simulator (``make harq-rx-req SEED=n``), at 2 MiB and depth 16:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Largest section
+     - Port free
+     - Port shared as the receive check shares it
+     - 30 % of reads refused at random
+   * - 512 block entries, 1,024 runs in 32 chunks of 32 over a full window, 518 ranges listed
+     - 195 to 201
+     - 195 to 201
+     - 225 to 248
+   * - 512 block entries, 1,024 runs in 60 chunks of 17 and one of 4, 518 ranges listed
+     - 167 to 175
+     - 167 to 176
+     - 207 to 224
+
+The done pulse comes up to 143 cycles after ``bb_rx_last``, which leaves 241 cycles of the
+384-cycle ACK budget. The testbench fails a build of either largest section that takes longer, with
+the port free and with the port shared as the receive check shares it (granted from the done pulse
+until the section is taken, refused on every other cycle). The random refusals are no legal stream
+and are reported without a budget. Of the cycles, up to 18 are the seal's wait, 129 the bitmap
+words and 32 the extra cycles of the 32 chunks of 32 runs. Before the window, a chunk of 17 to 32
+runs took a second pass of its own, and the chunks of 17 took 223 to 231 cycles with the port
+free.
 
 The bound checker asserts that valid rises only after a done pulse or a link-down, that a done
 pulse withdraws the section on offer, that the section on offer does not change, that a section
@@ -1355,6 +1387,10 @@ Budgets
      - 384 cycles
      - header 4, decode up to 128, verdict and done about 11, build up to 163, plus one cycle for
        each bitmap read that meets a receive-side read
+   * - Request section ready after ``bb_rx_last``, largest section at 2 MiB
+     - 384 cycles
+     - done up to 143, build up to 201 (``make harq-rx-req``), no held bitmap read refused from the
+       done pulse until the section is taken
    * - Peer ACK expansion after the section's CRC check, RANGES body
      - 160 cycles
      - at most 149 (129 words, 17 beats, 3 to start)
