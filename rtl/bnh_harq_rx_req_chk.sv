@@ -29,7 +29,10 @@ module bnh_harq_rx_req_chk
     input logic      [ 4:0] take,
     input logic      [15:0] blocks,                // block entries of the build
     input logic      [15:0] ranges,                // range entries written so far
-    input logic             cq_overflow
+    input logic             cq_overflow,
+    input logic             window_current,        // the scan holds a current chunk
+    input logic             window_next,           // and the one after it
+    input logic             window_count           // its sent and left entries add up
 );
 
   localparam int unsigned ENTRIES_MAX = (REQ_LEN_MAX - REQ_HEAD_BYTES - CRC32_BYTES) / REQ_ENTRY_BYTES;
@@ -148,6 +151,14 @@ module bnh_harq_rx_req_chk
   assert property (@(posedge clk) disable iff (in_reset) !cq_overflow)
   else $error("bnh_harq_rx_req: chunk queue overflow");
 
+  a_window_order :
+  assert property (@(posedge clk) disable iff (in_reset) window_next |-> window_current)
+  else $error("bnh_harq_rx_req: scan window holds a next chunk without a current one");
+
+  a_window_count :
+  assert property (@(posedge clk) disable iff (in_reset) window_current |-> window_count)
+  else $error("bnh_harq_rx_req: scan window lost count of the current chunk's entries");
+
   // QUEUES
   a_order_room :
   assert property (@(posedge clk) disable iff (in_reset) hrx_hqr_start |-> order_ready)
@@ -186,6 +197,9 @@ bind bnh_harq_rx_req bnh_harq_rx_req_chk #(
     .take                (take),
     .blocks              (16'(blocks_q)),
     .ranges              (16'(ranges_q)),
-    .cq_overflow         (u_scan.cq_overflow)
+    .cq_overflow         (u_scan.cq_overflow),
+    .window_current      (u_scan.cur_valid_q),
+    .window_next         (u_scan.nxt_valid_q),
+    .window_count        (u_scan.used_q + u_scan.rem_q == u_scan.cur_q.count)
 );
 `endif
