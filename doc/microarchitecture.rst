@@ -1248,7 +1248,8 @@ with entries is ``12 + 4 * (B + R)`` bytes with B and R within ``HARQ_KEEP`` and
 that the section is at most ``REQ_LEN_MAX`` bytes, that ranges are cut only where ``B + R`` reaches
 1030, that the planner reads and takes only while valid and inside the length,
 that the empty section is offered after link-down, that a refused bitmap read is asked again for
-the same word, and that the order, build and chunk queues never overflow.
+the same word, that the order, build and chunk queues never overflow, and that the scan's window
+holds a next chunk only behind a current one whose sent and remaining entries add up to its count.
 
 These limits are known and not handled:
 
