@@ -129,7 +129,7 @@ module tb_harq_rx_req;
   end
 
   always @(posedge clk) begin
-    if (!rst_n || bst_all_linkdown || bst_hqr_req_taken) begin
+    if (bst_all_linkdown || bst_hqr_req_taken) begin
       late_hold <= 1'b0;
     end else if (rxc_hqr_ack_done) begin
       late_hold <= 1'b1;
@@ -803,6 +803,8 @@ module tb_harq_rx_req;
     bst_hqr_req_rd_addr = '0;
     bst_hqr_req_taken   = 1'b0;
     share               = SHARE_FREE;
+    late_hold           = 1'b0;
+    refused             = 0;
     gnt_pct             = 100;
     errors              = 0;
     build_max           = 0;
