@@ -1233,14 +1233,13 @@ simulator (``make harq-rx-req SEED=n``), at 2 MiB and depth 16:
      - 167 to 176
      - 207 to 224
 
-The done pulse comes up to 143 cycles after ``bb_rx_last``, which leaves 241 cycles of the
-384-cycle ACK budget. The testbench fails a build of either largest section that takes longer, with
-the port free and with the port shared as the receive check shares it (granted from the done pulse
-until the section is taken, refused on every other cycle). The random refusals are no legal stream
-and are reported without a budget. Of the cycles, up to 18 are the seal's wait, 129 the bitmap
-words and 32 the extra cycles of the 32 chunks of 32 runs. Before the window, a chunk of 17 to 32
-runs took a second pass of its own, and the chunks of 17 took 223 to 231 cycles with the port
-free.
+The done pulse comes up to 143 cycles after ``bb_rx_last``, which leaves 241 cycles of the 384-cycle
+ACK budget. The testbench fails a build of either largest section that takes longer, with the port
+free and with the port shared as the receive check shares it (granted from the done pulse until the
+section is taken, refused on every other cycle). The random refusals are not a legal stream and are
+reported without a budget. Of the cycles, up to 18 are the seal's wait, 129 the bitmap words and 32
+the extra cycles of the 32 chunks of 32 runs. Before the window, a chunk of 17 to 32 runs took a
+second pass of its own, and the chunks of 17 took 223 to 231 cycles with the port free.
 
 The bound checker asserts that valid rises only after a done pulse or a link-down, that a done
 pulse withdraws the section on offer, that the section on offer does not change, that a section
