@@ -49,6 +49,17 @@ MODEL_POINTS = [
     ("resends carried over for lack of room", "sum"),
 ]
 
+# HARQ points of the test plan, printed by every top-level test from the air and the receiver's
+# counters, summed
+HARQ_POINTS = [
+    ("HARQ suspect codewords recovered", "sum"),
+    ("HARQ held fragments released after a failed combine", "sum"),
+    ("HARQ kept store full, failed codewords not kept", "sum"),
+    ("HARQ held queue full for a burst", "sum"),
+    ("HARQ request sections failed", "sum"),
+    ("HARQ IR entries rejected by the receiver", "sum"),
+]
+
 # Design points, printed by bound checkers, summed over instances and runs
 DESIGN_POINTS = [
     "ACK builder's bitmap read meets a receive-side access",
@@ -63,7 +74,7 @@ FORMAL_POINTS = [
 ]
 FORMAL_STARTED = "started"
 
-POINTS = MODEL_POINTS + [(name, "sum") for name in DESIGN_POINTS]
+POINTS = MODEL_POINTS + HARQ_POINTS + [(name, "sum") for name in DESIGN_POINTS]
 HOW = dict(POINTS)
 LINE = re.compile(r"^(?:\[\d+\] )?cover point (.+): (\d+)\s*$")
 RUNS = "cover_runs.txt"

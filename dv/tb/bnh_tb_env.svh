@@ -40,6 +40,14 @@ class bnh_env;
   // HARQ reference model, for the tests that create it
   bnh_harq_model harq;
 
+  // HARQ closure points, counted by the tests at their end
+  longint cov_harq_suspect_recovered;
+  longint cov_harq_released_combined;
+  longint cov_harq_not_kept;
+  longint cov_harq_held_full;
+  longint cov_harq_req_failed;
+  longint cov_harq_ir_rejected;
+
   function new(int buf_bytes, int irs_depth, int num_classes, virtual bnh_bb_if bb_a,
                virtual bnh_bb_if bb_b, virtual bnh_apb_if apb_a, virtual bnh_apb_if apb_b,
                virtual bnh_axis_if ing[2][4], virtual bnh_axis_if egr[2][4]);
@@ -207,6 +215,12 @@ class bnh_env;
     cover_point("new fragments of its class after that SKIP", arq[0].cov_credit_resumed + arq[1].cov_credit_resumed);
     cover_point("SKIPs resent", arq[0].cov_skip_resent + arq[1].cov_skip_resent);
     cover_point("resends carried over for lack of room", arq[0].cov_carried + arq[1].cov_carried);
+    cover_point("HARQ suspect codewords recovered", cov_harq_suspect_recovered);
+    cover_point("HARQ held fragments released after a failed combine", cov_harq_released_combined);
+    cover_point("HARQ kept store full, failed codewords not kept", cov_harq_not_kept);
+    cover_point("HARQ held queue full for a burst", cov_harq_held_full);
+    cover_point("HARQ request sections failed", cov_harq_req_failed);
+    cover_point("HARQ IR entries rejected by the receiver", cov_harq_ir_rejected);
     if (harq != null) begin
       cover_point("HARQ fragments held", harq.dir[0].cov_held + harq.dir[1].cov_held);
       cover_point("HARQ held fragments recovered", harq.dir[0].cov_recovered + harq.dir[1].cov_recovered);

@@ -1125,10 +1125,18 @@ class bnh_tests;
 `include "bnh_tests_rxend.svh"
 `include "bnh_tests_harq_perf.svh"
 `include "bnh_tests_harq.svh"
+`include "bnh_tests_harq_cover.svh"
 
   task run();
     bit found;
+    string rand_state;
     bnh_log::info({"test ", name});
+    // The watcher's fork must leave this process's random sequence as it was
+    rand_state = process::self().get_randstate();
+    fork
+      harq_cover_watch();
+    join_none
+    process::self().set_randstate(rand_state);
     run_corner(found);
     if (!found) run_perf(found);
     if (!found) run_rx(found);
@@ -1146,6 +1154,7 @@ class bnh_tests;
     if (!found) run_rxend(found);
     if (!found) run_harq_perf(found);
     if (!found) run_harq(found);
+    if (!found) run_harq_cover(found);
     if (!found)
     case (name)
       "regs": t_regs();
@@ -1174,6 +1183,7 @@ class bnh_tests;
       "skip": t_skip();
       default: bnh_log::error("test", "a known test name", name);
     endcase
+    harq_cover_close();
     model_summary();
   endtask
 endclass
