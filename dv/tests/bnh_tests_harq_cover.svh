@@ -15,6 +15,7 @@
   bnh_parsed hc_req[2];
 
   // Every burst's sections and END within BURST_MAX (set by the tests of this group)
+  int hc_req_max = 4132;  // longest request section, the largest slot
   bit hc_budget;
   longint hc_budget_checked;
   int hc_most_ranges;
@@ -90,8 +91,21 @@
                        $sformatf("%0d bytes (ACK %0d, request %0d), region %0d", sections, p.hdr.ack_len,
                                  p.hdr.req_len, used));
       if (p.req != null && p.req.ok) begin
+        int keep;
+        int longest;
         hc_requests_seen++;
         if (p.req.first.size() > hc_most_ranges) hc_most_ranges = p.req.first.size();
+
+        // Length limit of the request section: at most the largest slot, and at most 1,030
+        // entries, of which the block entries of one burst's HARQ_KEEP kept codewords
+        keep = env.buf_bytes / 4096;
+        longest = 12 + 4 * (keep + 2 * keep);
+        if (longest > hc_req_max) longest = hc_req_max;
+        if (int'(p.hdr.req_len) > longest || p.req.blk.size() + p.req.first.size() > 1030 || p.req.blk.size() > keep)
+          bnh_log::error($sformatf("burst %0d of side %0d request section length", p.rec.index, s),
+                         $sformatf("at most %0d bytes, 1030 entries and %0d block entries", longest, keep),
+                         $sformatf("%0d bytes, %0d block and %0d range entries", p.hdr.req_len, p.req.blk.size(),
+                                   p.req.first.size()));
       end
     end
 
