@@ -375,7 +375,8 @@
     frag = 256;
     harq_bring_up(2);
     hc_budget = 1;
-    traffic(SIDE_A, 1000000, 64, 2000, 0, 0);
+    // About what 160 bursts carry, so that no backlog is left to drain at 5,232 bytes a burst
+    traffic(SIDE_A, 720 / num_classes, 64, 2000, 0, 0);
     wait_data_bursts(SIDE_A, 2, 1000000);
     rate = ber_given ? ber : 3e-3;
     env.ch.set_ber_side(SIDE_A, rate);
