@@ -51,11 +51,22 @@ MODEL_POINTS = [
 
 # HARQ model points, printed only by the tests that run the HARQ model (those print "HARQ
 # fragments held"); such a run must print each of them, and the merge needs each hit
-HARQ_POINTS = [
+HARQ_MODEL_POINTS = [
     ("HARQ copy of a held seq dropped as a duplicate", "sum"),
     ("HARQ SKIP meeting a held record before its verdict", "sum"),
 ]
 HARQ_RUN = "HARQ fragments held"
+
+# HARQ points of the test plan, printed by every top-level test from the air and the receiver's
+# counters, summed
+HARQ_POINTS = [
+    ("HARQ suspect codewords recovered", "sum"),
+    ("HARQ held fragments released after a failed combine", "sum"),
+    ("HARQ kept store full, failed codewords not kept", "sum"),
+    ("HARQ held queue full for a burst", "sum"),
+    ("HARQ request sections failed", "sum"),
+    ("HARQ IR entries rejected by the receiver", "sum"),
+]
 
 # Design points, printed by bound checkers, summed over instances and runs
 DESIGN_POINTS = [
@@ -71,8 +82,8 @@ FORMAL_POINTS = [
 ]
 FORMAL_STARTED = "started"
 
-POINTS = MODEL_POINTS + HARQ_POINTS + [(name, "sum") for name in DESIGN_POINTS]
-HARQ_NAMES = {name for name, _how in HARQ_POINTS}
+POINTS = MODEL_POINTS + HARQ_MODEL_POINTS + HARQ_POINTS + [(name, "sum") for name in DESIGN_POINTS]
+HARQ_NAMES = {name for name, _how in HARQ_MODEL_POINTS}
 HOW = dict(POINTS)
 LINE = re.compile(r"^(?:\[\d+\] )?cover point (.+): (\d+)\s*$")
 RUNS = "cover_runs.txt"
