@@ -23,6 +23,23 @@ cause. Not analysed; their coverage data still counts.
 - ``reset_clk`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
 - ``ack_loss`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
 - ``expiry`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
+- ``harq_no_region``: when B hears A's DATA burst as its header beat alone (``bb_rx_last`` on the
+  header beat, no region), B has not released the held fragments of the burst before it by the end
+  of its answer, which the specification ("End of holding") requires. Counter 40 has risen by 0 of 2
+  at ``min`` seed 2 (cycles 59,201 and 78,010) and by 0 of 4 at ``default`` seed 1 (cycles 95,652
+  and 120,499), and shows them released only by the end of B's next answer. The seqs are still
+  listed in that answer and sent again one exchange later, and every frame is delivered once and in
+  order. With an ACK_REQ as the first burst heard, the release is on time.
+- ``harq_no_region_wait``: the same rule, reached by an IR burst heard as its header beat alone and
+  then whole. B's counters 39, 40, 42, 43 and 44 read 8, 0, 4, 0, 0 against 0, 8, 0, 4, 4 at
+  ``min`` seed 2, and 16, 0, 4, 0, 0 against 0, 16, 0, 4, 4 at ``default`` seed 1.
+- ``harq_req_cut`` (``PARAMS=default``, ``PARAMS=small_deep``): at depth 16 the request section
+  leaves out the block entry of kept codewords in block 1, the region's last and partial block at
+  the smallest ``BURST_MAX``, although it lists the fragments held over them (11 of 161 sections at
+  ``default`` seed 1, the first at cycle 50,849 in burst 19 of B for burst 18: blocks ``0:0288
+  1:2000`` expected, ``0:0288`` seen). Those codewords fail again for want of an entry, and their
+  fragments are released and sent again, so delivery stays exactly once and in order. It passes at
+  ``min`` (depth 8).
 - ``harq_goodput_5e4``: goodput with HARQ at BER 5e-4 and RS(255,249) below the target of
   105 Gbps (see the first entry of the next section).
 
