@@ -33,7 +33,7 @@ module bnh_harq_replay
   localparam int unsigned COUNT_PAR = 16;  // root count slots per cycle
   localparam int unsigned COUNT_CYCLES = SLOTS / COUNT_PAR;
   localparam int unsigned COUNT_CW = $clog2(COUNT_CYCLES);
-  localparam int unsigned CHIEN_P = 4;  // Chien slots per cycle
+  localparam int unsigned CHIEN_P = 8;  // Chien slots per cycle
   localparam int unsigned CHIEN_BEATS = SLOTS / CHIEN_P;
   localparam int unsigned CHIEN_BW = $clog2(CHIEN_BEATS);
   localparam int unsigned CHIEN_PW = $clog2(CHIEN_P);
