@@ -10,7 +10,10 @@ module tb_harq_rx;
   localparam int unsigned SLOT_GAP = 8;  // fragment header before each payload
   localparam int unsigned WATCHDOG = 4000000;
   localparam int unsigned DRAIN_LIMIT = 200000;
-  localparam int unsigned RATE_LIMIT = 64;  // cycles per kept codeword
+  localparam int unsigned RATE_SHORT = 36;  // cycles per kept codeword, t = 3 and 8
+  localparam int unsigned RATE_LONG = 52;  // the same at t = 16
+  localparam int unsigned RATE_RUNS = 2;  // rate runs of each mode
+  localparam int unsigned RATE_PATCH_PCT = 50;  // patch port ready while the receive stream runs
   localparam logic [31:0] CRC_POLY = 32'hEDB88320;
 
   // CLOCK, RESET, COUNTERS
@@ -345,9 +348,10 @@ module tb_harq_rx;
   burst_t last_burst;
   bit last_valid;
   bit dense;  // keep every lane of every block, up to the limit
-  real rate_worst;
+  real rate_worst[4];  // by mode
   int unsigned tail_worst;  // last done record to last verdict
-  int unsigned rate_runs;
+  int unsigned rate_runs[4];
+  int rate_mode;  // mode of every burst, or 0 for a random one
 
   // CRC of a payload
   function automatic logic [31:0] crc_of(logic [7:0] bytes[]);
@@ -805,6 +809,7 @@ module tb_harq_rx;
     bit     waiting;
     b.num  = num;
     b.mode = 1 + rnd(3);
+    if (rate_mode != 0) b.mode = rate_mode;
     start_burst(num, b.mode, data, limit);
     b.banked = limit != 0;
     if (data && limit != 0) begin
@@ -876,20 +881,35 @@ module tb_harq_rx;
     last_valid = 1'b0;
   endtask
 
-  // A burst of whole kept banks with every port ready
-  task automatic rate_run(int num);
+  function automatic int unsigned rate_limit(int mode);
+    return (mode == 3) ? RATE_LONG : RATE_SHORT;
+  endfunction
+
+  function automatic string mode_name(int mode);
+    return (mode == 1) ? "RS(255,249)" : (mode == 2) ? "RS(255,239)" : "RS(255,223)";
+  endfunction
+
+  // A burst of whole kept banks in one mode, then the burst that carries its IR section
+  task automatic rate_run(int num, int mode);
     int unsigned kept;
     real         per_cw;
+    rate_mode = mode;
     run_burst(num, 1'b1, 100);
     kept = last_burst.kept.size();
     run_burst(num + 1, 1'b0, 100);
+    rate_mode = 0;
     wait_drained("rate run");
     if (kept >= 4 && first_done_cyc != 0 && last_done_cyc > first_done_cyc) begin
       per_cw = real'(last_done_cyc - first_done_cyc) / real'(kept - 1);
-      rate_runs++;
-      if (per_cw > rate_worst) rate_worst = per_cw;
+      $display("tb_harq_rx: rate run %s, %0d kept codewords, %0.2f cycles per kept codeword",
+               mode_name(mode), kept, per_cw);
+      rate_runs[mode]++;
+      if (per_cw > rate_worst[mode]) rate_worst[mode] = per_cw;
       if (last_verdict_cyc - last_done_cyc > tail_worst)
         tail_worst = last_verdict_cyc - last_done_cyc;
+    end else begin
+      $error("tb_harq_rx: rate run %s not measured (%0d kept codewords)", mode_name(mode), kept);
+      errors++;
     end
   endtask
 
@@ -931,9 +951,10 @@ module tb_harq_rx;
     corrupt_sent = 0;
     limit_zero_seen = 0;
     last_verdict_cyc = 0;
-    rate_worst = 0.0;
+    rate_worst = '{0.0, 0.0, 0.0, 0.0};
     tail_worst = 0;
-    rate_runs = 0;
+    rate_runs = '{0, 0, 0, 0};
+    rate_mode = 0;
     patch_pct = 100;
     verdict_pct = 100;
     last_valid = 1'b0;
@@ -1027,13 +1048,17 @@ module tb_harq_rx;
     run_burst(num++, 1'b0, 100);
     wait_drained("after link-down");
 
-    // PHASE 4: RATE, EVERY PORT READY
+    // PHASE 4: RATE OF EACH MODE, THE PATCH PORT SHARED WITH THE RECEIVE STREAM
     dense = 1'b1;
     trace = $test$plusargs("TRACE");
-    for (int i = 0; i < 6; i++) begin
-      rate_run(num);
-      num += 2;
+    patch_pct = RATE_PATCH_PCT;
+    for (int i = 0; i < RATE_RUNS; i++) begin
+      for (int mode = 1; mode <= 3; mode++) begin
+        rate_run(num, mode);
+        num += 2;
+      end
     end
+    patch_pct = 100;
 
     // PHASE 5: HARQ INACTIVE, THEN ACTIVE AGAIN
     dense = 1'b0;
@@ -1061,9 +1086,12 @@ module tb_harq_rx;
     $display("tb_harq_rx: failed again %0d (expected %0d), kept %0d of %0d, not kept %0d of %0d",
              failed_again_seen, failed_again_exp, kept_cnt_seen, kept_inc_sum, notkept_cnt_seen,
              notkept_inc_sum);
-    $display(
-        "tb_harq_rx: worst replay %0.2f cycles per kept codeword over %0d rate runs (limit %0d), verdict tail up to %0d cycles",
-        rate_worst, rate_runs, RATE_LIMIT, tail_worst);
+    for (int mode = 1; mode <= 3; mode++) begin
+      $display(
+          "tb_harq_rx: worst replay %s %0.2f cycles per kept codeword over %0d rate runs (limit %0d, patch port ready %0d %%)",
+          mode_name(mode), rate_worst[mode], rate_runs[mode], rate_limit(mode), RATE_PATCH_PCT);
+    end
+    $display("tb_harq_rx: verdict tail up to %0d cycles", tail_worst);
     if (failed_again_seen != failed_again_exp) begin
       $error("tb_harq_rx: failed-again counter differs from the model");
       errors++;
@@ -1076,9 +1104,11 @@ module tb_harq_rx;
       $error("tb_harq_rx: kept counters differ from the decoder's increments");
       errors++;
     end
-    if (rate_runs == 0 || rate_worst > real'(RATE_LIMIT)) begin
-      $error("tb_harq_rx: replay rate not met or not measured");
-      errors++;
+    for (int mode = 1; mode <= 3; mode++) begin
+      if (rate_runs[mode] != RATE_RUNS || rate_worst[mode] > real'(rate_limit(mode))) begin
+        $error("tb_harq_rx: replay rate of %s not met or not measured", mode_name(mode));
+        errors++;
+      end
     end
     if (inactive_cycles == 0) begin
       $error("tb_harq_rx: HARQ inactive never run");

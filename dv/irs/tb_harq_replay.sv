@@ -1,7 +1,10 @@
 module tb_harq_replay;
   import bnh_pkg::*;
 
-  localparam int unsigned RATE_CYCLES = 64;  // cycles per kept codeword, sustained
+  localparam int unsigned RATE_SHORT = 36;  // cycles per kept codeword, sustained, t = 3 and 8
+  localparam int unsigned RATE_LONG = 52;  // the same at t = 16
+  localparam int unsigned RATE_MIN_CW = 16;  // decodable codewords a mode needs for its rate
+  localparam int unsigned RATE_READY_PCT = 50;  // patch side ready while the receive stream runs
   localparam int unsigned DRAIN_LIMIT = 40000;
   localparam int unsigned WATCHDOG = 2000000;
   localparam int unsigned COUNT_W = 6;
@@ -161,6 +164,7 @@ module tb_harq_replay;
   int unsigned failed_seen;
   int unsigned suspects_checked;
   int unsigned ready_stall_cycles;
+  int unsigned rate_worst         [4];  // worst rate phase of each mode, in hundredths
 
   task automatic expect_vector(int idx);
     vec_t v;
@@ -269,6 +273,15 @@ module tb_harq_replay;
     kept_rpl_cw = '0;
   endtask
 
+  // Sends the decodable codewords of one mode back to back
+  task automatic run_mode(int mode);
+    foreach (vecs[i]) begin
+      if (vecs[i].mode != mode || vecs[i].failed != 0) continue;
+      expect_vector(i);
+      send(i);
+    end
+  endtask
+
   // Sends the codewords whose kind matches (all for an empty kind), gaps in percent of codewords
   task automatic run_vectors(string kind, int unsigned gap_pct);
     foreach (vecs[i]) begin
@@ -314,6 +327,32 @@ module tb_harq_replay;
     ready_stall_cycles = 0;
   endtask
 
+  function automatic int unsigned rate_limit(int mode);
+    return (mode == 3) ? RATE_LONG : RATE_SHORT;
+  endfunction
+
+  function automatic string mode_name(int mode);
+    return (mode == 1) ? "RS(255,249)" : (mode == 2) ? "RS(255,239)" : "RS(255,223)";
+  endfunction
+
+  // Rate of one mode's decodable codewords back to back, with the patch side ready ready_in %
+  task automatic rate_phase(int mode, int unsigned ready_in, int count);
+    string       phase;
+    int unsigned x100;
+    phase = $sformatf("rate %s, ready %0d %%", mode_name(mode), ready_in);
+    start_phase();
+    ready_pct = ready_in;
+    run_mode(mode);
+    wait_drained(phase);
+    report_phase(phase, x100);
+    if (done_cyc.size() != count || x100 == 0 || x100 > rate_limit(mode) * 100) begin
+      $error("tb_harq_replay: %s: %s cycles per codeword over %0d codewords, limit %0d", phase,
+             fixed2(x100), done_cyc.size(), rate_limit(mode));
+      errors++;
+    end
+    if (x100 > rate_worst[mode]) rate_worst[mode] = x100;
+  endtask
+
   task automatic report_phase(string phase, output int unsigned x100);
     int unsigned in_x100;
     x100 = rate_x100();
@@ -329,9 +368,7 @@ module tb_harq_replay;
     string       path;
     int unsigned seed;
     int unsigned x100;
-    int unsigned rate_ready;
-    int unsigned rate_stall;
-    int          nrate;
+    int          nmode[4];
 
     if (!$value$plusargs("VEC=%s", path)) begin
       path = "dv/tests/cases/harq/replay_s1.vec";
@@ -355,15 +392,18 @@ module tb_harq_replay;
     kept_rpl_cw = '0;
 
     load_vectors(path);
-    nrate = 0;
+    nmode = '{0, 0, 0, 0};
     foreach (vecs[i]) begin
-      if (vecs[i].kind == "rate") nrate++;
+      if (vecs[i].failed == 0 && vecs[i].mode >= 1 && vecs[i].mode <= 3) nmode[vecs[i].mode]++;
     end
-    $display("tb_harq_replay: %0d codewords (%0d of the rate run) from %s, seed %0d", vecs.size(),
-             nrate, path, seed);
-    if (nrate < 16) begin
-      $fatal(1, "tb_harq_replay: too few rate codewords to measure");
+    $display("tb_harq_replay: %0d codewords (%0d, %0d and %0d decodable by mode) from %s, seed %0d",
+             vecs.size(), nmode[1], nmode[2], nmode[3], path, seed);
+    for (int mode = 1; mode <= 3; mode++) begin
+      if (nmode[mode] < RATE_MIN_CW) begin
+        $fatal(1, "tb_harq_replay: too few %s codewords to measure the rate", mode_name(mode));
+      end
     end
+    rate_worst = '{0, 0, 0, 0};
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -382,24 +422,15 @@ module tb_harq_replay;
     wait_drained("back to back");
     report_phase("back to back, mixed", x100);
 
-    // PHASE 3: RATE, DECODABLE RS(255,223) WORDS BACK TO BACK, ALWAYS READY
-    start_phase();
-    ready_pct = 100;
-    run_vectors("rate", 0);
-    wait_drained("rate");
-    report_phase("rate, always ready", rate_ready);
-    if (done_cyc.size() != nrate || rate_ready == 0 || rate_ready > RATE_CYCLES * 100) begin
-      $error("tb_harq_replay: rate of %s cycles per codeword over %0d codewords, limit %0d",
-             fixed2(rate_ready), done_cyc.size(), RATE_CYCLES);
-      errors++;
+    // PHASE 3: RATE OF EACH MODE, DECODABLE WORDS BACK TO BACK, ALWAYS READY
+    for (int mode = 1; mode <= 3; mode++) begin
+      rate_phase(mode, 100, nmode[mode]);
     end
 
-    // PHASE 4: RATE WITH RANDOM PATCH STALLS, MEASURED ONLY
-    start_phase();
-    ready_pct = 50;
-    run_vectors("rate", 0);
-    wait_drained("rate with stalls");
-    report_phase("rate, ready 50 %", rate_stall);
+    // PHASE 4: RATE OF EACH MODE WITH RANDOM PATCH STALLS
+    for (int mode = 1; mode <= 3; mode++) begin
+      rate_phase(mode, RATE_READY_PCT, nmode[mode]);
+    end
 
     // PHASE 5: SLOW PATCH SIDE, QUEUE FULL
     start_phase();
@@ -448,8 +479,9 @@ module tb_harq_replay;
       $fatal(1, "tb_harq_replay: FAILED with %0d errors", errors);
     end
     $display(
-        "tb_harq_replay: PASSED (seed %0d, rate %s cycles per codeword always ready, %s at ready 50 %%)",
-        seed, fixed2(rate_ready), fixed2(rate_stall));
+        "tb_harq_replay: PASSED (seed %0d, worst cycles per codeword %s, %s and %s by mode, limits %0d, %0d and %0d)",
+        seed, fixed2(rate_worst[1]), fixed2(rate_worst[2]), fixed2(rate_worst[3]), rate_limit(1),
+        rate_limit(2), rate_limit(3));
     $finish;
   end
 
