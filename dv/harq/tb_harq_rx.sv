@@ -352,6 +352,7 @@ module tb_harq_rx;
   int unsigned tail_worst;  // last done record to last verdict
   int unsigned rate_runs[4];
   int rate_mode;  // mode of every burst, or 0 for a random one
+  bit every_entry;  // accept an IR entry for every kept codeword
 
   // CRC of a payload
   function automatic logic [31:0] crc_of(logic [7:0] bytes[]);
@@ -522,7 +523,7 @@ module tb_harq_rx;
     bit section;
     section = rnd(100) < ir_pct;
     foreach (b.kept[c]) begin
-      b.kept[c].accepted = section && (rnd(100) < 85);
+      b.kept[c].accepted = section && ((rnd(100) < 85) || every_entry);
     end
   endtask
 
@@ -622,6 +623,9 @@ module tb_harq_rx;
       rxc_hqr_ir_valid = 1'b0;
       if (rnd(5) == 0) repeat (1 + rnd(3)) @(negedge clk);
     end
+    // A burst heard carries at least one IRS block, so its done pulse comes at least a block after
+    // the last one
+    while (cyc - ir_end_cyc < BLOCK_BEATS) @(negedge clk);
     rxc_hqr_ir_end     = 1'b1;
     rxc_hqr_ack_done   = 1'b1;
     rxc_hqr_ack_hdr_ok = 1'b1;
@@ -775,19 +779,32 @@ module tb_harq_rx;
   end
 
   // RATE AND TRACE
-  // The rate is the interval between the first and the last done record that the held queue
-  // takes, each taken only after its patches reached the reorder model. The first codeword's
-  // decode latency and the verdict tail after the last done record are latency, reported apart.
+  // The rate is the interval between the first and the last done record of a decoded codeword
+  // that the held queue takes, each taken only after its patches reached the reorder model, over
+  // the done records taken after the first. A failed decode skips the Chien search, so its done
+  // record comes early and is counted only between the two. The first codeword's decode latency
+  // and the verdict tail after the last done record are latency, reported apart.
   bit          trace;
   int unsigned first_done_cyc;
   int unsigned last_done_cyc;
+  int unsigned dones_taken;
+  int unsigned first_done_num;
+  int unsigned last_done_num;
 
   always @(posedge clk) begin
     if (rxc_hqr_ir_end) begin
       first_done_cyc = 0;
+      dones_taken = 0;
     end else if (u_dut.u_held.done_take) begin
-      if (first_done_cyc == 0) first_done_cyc = cyc;
-      last_done_cyc = cyc;
+      dones_taken++;
+      if (!u_dut.patch_done_failed) begin
+        if (first_done_cyc == 0) begin
+          first_done_cyc = cyc;
+          first_done_num = dones_taken;
+        end
+        last_done_cyc = cyc;
+        last_done_num = dones_taken;
+      end
     end
     if (trace) begin
       if (u_dut.kept_held_feed_start)
@@ -889,20 +906,24 @@ module tb_harq_rx;
     return (mode == 1) ? "RS(255,249)" : (mode == 2) ? "RS(255,239)" : "RS(255,223)";
   endfunction
 
-  // A burst of whole kept banks in one mode, then the burst that carries its IR section
+  // A burst of whole kept banks in one mode, each codeword with an IR entry so that every one is
+  // decoded, then the burst that carries its IR section
   task automatic rate_run(int num, int mode);
     int unsigned kept;
     real         per_cw;
-    rate_mode = mode;
+    rate_mode   = mode;
+    every_entry = 1'b1;
     run_burst(num, 1'b1, 100);
     kept = last_burst.kept.size();
     run_burst(num + 1, 1'b0, 100);
-    rate_mode = 0;
+    rate_mode   = 0;
+    every_entry = 1'b0;
     wait_drained("rate run");
-    if (kept >= 4 && first_done_cyc != 0 && last_done_cyc > first_done_cyc) begin
-      per_cw = real'(last_done_cyc - first_done_cyc) / real'(kept - 1);
-      $display("tb_harq_rx: rate run %s, %0d kept codewords, %0.2f cycles per kept codeword",
-               mode_name(mode), kept, per_cw);
+    if (first_done_cyc != 0 && last_done_num >= first_done_num + 3) begin
+      per_cw = real'(last_done_cyc - first_done_cyc) / real'(last_done_num - first_done_num);
+      $display(
+          "tb_harq_rx: rate run %s, %0d kept codewords, %0.2f cycles per kept codeword over %0d",
+          mode_name(mode), kept, per_cw, last_done_num - first_done_num);
       rate_runs[mode]++;
       if (per_cw > rate_worst[mode]) rate_worst[mode] = per_cw;
       if (last_verdict_cyc - last_done_cyc > tail_worst)
@@ -955,6 +976,7 @@ module tb_harq_rx;
     tail_worst = 0;
     rate_runs = '{0, 0, 0, 0};
     rate_mode = 0;
+    every_entry = 1'b0;
     patch_pct = 100;
     verdict_pct = 100;
     last_valid = 1'b0;
