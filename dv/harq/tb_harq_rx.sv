@@ -352,6 +352,7 @@ module tb_harq_rx;
   int unsigned tail_worst;  // last done record to last verdict
   int unsigned rate_runs[4];
   int rate_mode;  // mode of every burst, or 0 for a random one
+  int unsigned rate_patch_pct;  // RATE_PATCH_PCT, or +RATE_PATCH_PCT=n for a probe
   bit every_entry;  // accept an IR entry for every kept codeword
 
   // CRC of a payload
@@ -945,6 +946,9 @@ module tb_harq_rx;
     if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
     end
+    if (!$value$plusargs("RATE_PATCH_PCT=%d", rate_patch_pct)) begin
+      rate_patch_pct = RATE_PATCH_PCT;
+    end
     rng_q = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
     void'(rnd(2));
 
@@ -1073,7 +1077,7 @@ module tb_harq_rx;
     // PHASE 4: RATE OF EACH MODE, THE PATCH PORT SHARED WITH THE RECEIVE STREAM
     dense = 1'b1;
     trace = $test$plusargs("TRACE");
-    patch_pct = RATE_PATCH_PCT;
+    patch_pct = rate_patch_pct;
     for (int i = 0; i < RATE_RUNS; i++) begin
       for (int mode = 1; mode <= 3; mode++) begin
         rate_run(num, mode);
@@ -1111,7 +1115,7 @@ module tb_harq_rx;
     for (int mode = 1; mode <= 3; mode++) begin
       $display(
           "tb_harq_rx: worst replay %s %0.2f cycles per kept codeword over %0d rate runs (limit %0d, patch port ready %0d %%)",
-          mode_name(mode), rate_worst[mode], rate_runs[mode], rate_limit(mode), RATE_PATCH_PCT);
+          mode_name(mode), rate_worst[mode], rate_runs[mode], rate_limit(mode), rate_patch_pct);
     end
     $display("tb_harq_rx: verdict tail up to %0d cycles", tail_worst);
     if (failed_again_seen != failed_again_exp) begin
