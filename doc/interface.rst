@@ -847,7 +847,9 @@ has been written, its verdict follows. It is recovered when
 none of those codewords failed again and the updated CRC equals the updated CRC field: its bitmap
 bit is set as for a good fragment and the reorder store delivers it in order. Otherwise it is
 released: its slot stays a hole, its blocks are freed, and it is sent again after the next ACK.
-The replay takes at most 64 cycles per kept codeword.
+The replay sustains one kept codeword per 36 cycles at RS(255,249) and RS(255,239) and per 52 at
+RS(255,223), its patch writes and CRC updates included, while the receive stream writes the
+reorder store.
 
 End of holding
 ~~~~~~~~~~~~~~

@@ -1023,6 +1023,82 @@ starts only while the held queue does not hold it back (see below). A link-down 
 stream in flight. The unit asserts, rather than handles, that no burst starts within about seven
 cycles of an IR end pulse while a bank still waits for its IR.
 
+bnh_harq_rx: replay decoder
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bnh_harq_replay`` decodes the kept codewords one after another from their ``2t + 16`` combined
+syndromes. It has four stages that hold four codewords at once, each handing its result to the
+next through a register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+     - Cycles per codeword
+   * - Berlekamp-Massey
+     - The decoder lane's inversionless solver, one iteration a cycle, ``2t + 16`` iterations
+     - 23, 33 and 49 at t = 3, 8 and 16
+   * - Root count
+     - 16 slots a cycle over slots 1 to 255; the codeword fails unless both the roots found and
+       the locator's degree equal its length
+     - 18
+   * - Chien search and Forney
+     - 8 slots a cycle, each error value three cycles after its beat; the Forney division reads
+       the inverse of the locator's odd part from a constant 256-entry table, one per slot
+     - 32, or one for a failed codeword
+   * - Output
+     - The corrections of each beat from a 16-entry queue, lowest slot first, one a cycle, then the
+       done record
+     - one per correction and one for the done record
+
+The slowest stage sets the rate: the Chien search at t = 3 (32 cycles) and the solver at t = 8 and
+16 (33 and 49). The solver starts its next codeword one cycle after the root count has taken its
+result, which keeps the count stage's state off the select path into the solver's array, so a
+codeword costs it ``2t + 17`` cycles. A suspect's first correction is XORed into the error values
+of its slots as they leave the Chien search. The Chien search waits only while the queue has fewer
+than four free entries, for the three beats in flight and the next.
+
+The patch mapper takes one correction a cycle through five stages. Each payload correction goes to
+the CRC table, which also takes one a cycle, and into a beat patch, and corrections in one record
+beat in a row share a patch. A codeword that is not a suspect therefore needs at most t + 8
+read-modify-write beats, and a suspect up to three more for its undone first correction. A done
+record leaves only after the codeword's last patch has been taken. With the reorder store taking a
+patch every second cycle, t + 8 beats take 22, 32 and 48 cycles, so at t = 8 and 16 a run of
+codewords that all carry t + 8 corrections in held payloads leaves only a few cycles of the 36 and
+52.
+
+The rate is taken between the done records of decoded codewords, in the replay decoder's own
+testbench at the output port and in the HARQ receiver's at the held queue, after the patches of each
+codeword have reached the bench's reorder store. The receiver's runs give every kept codeword an
+entry, keep every lane of each block, and let the reorder store take a patch in a random half of
+the cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Target, cycles per codeword
+     - Replay decoder alone, patch side ready always and half the time
+     - HARQ receiver, seeds 1 to 3 at both builds
+   * - RS(255,249)
+     - 36
+     - 32.00 and 32.00
+     - 29.00 to 31.58
+   * - RS(255,239)
+     - 36
+     - 33.00 and 34.53 to 35.00
+     - 33.00 to 33.67
+   * - RS(255,223)
+     - 52
+     - 49.00 and 49.08 to 49.10
+     - 48.73 to 49.29
+
+The decoder's figures are from ``make test TEST=harq_replay`` and ``make test TEST=harq_replay
+SEED=2 PARAMS=min``, and the receiver's from ``make harq-rx SEED=n``. The decoder alone sends
+each correction on its own, and the RS(255,239) words of its vector file end with seven words of
+16 corrections, which take 34 cycles at the output when the patch side is ready half the time.
+
 bnh_harq_rx
 ~~~~~~~~~~~
 
