@@ -38,7 +38,7 @@ module bnh_harq_replay
   localparam int unsigned CHIEN_BW = $clog2(CHIEN_BEATS);
   localparam int unsigned CHIEN_PW = $clog2(CHIEN_P);
   localparam int unsigned CHIEN_LAT = 3;  // beat to error values
-  localparam int unsigned FIFO_DEPTH = 16;  // beats with corrections or a done record
+  localparam int unsigned FIFO_DEPTH = 20;  // beats with corrections or a done record
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
 
   typedef logic [LAM-1:0][SYM_W-1:0] lam_t;
@@ -263,6 +263,7 @@ module bnh_harq_replay
   logic                        chien_busy_q;
   logic       [  CHIEN_BW-1:0] chien_beat_q;
   cw_tag_t                     chien_tag_q;
+  logic                        issue_room_q;
   logic                        issue_room;
   logic                        chien_load;
   logic                        chien_run;
@@ -274,8 +275,18 @@ module bnh_harq_replay
   chien_sym_t                  chien_err;
   logic       [FIFO_CNT_W-1:0] fifo_count;
 
-  // The queue takes at most one entry a beat, and CHIEN_LAT beats are in flight
-  assign issue_room = fifo_count <= FIFO_CNT_W'(FIFO_DEPTH - CHIEN_LAT - 1);
+  // The queue takes at most one entry a beat, and CHIEN_LAT beats are in flight. The room is taken
+  // from the last cycle's count, one entry lower, which keeps the queue count off the select path
+  // into the Chien search.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_room_q <= 1'b1;
+    end else begin
+      issue_room_q <= fifo_count <= FIFO_CNT_W'(FIFO_DEPTH - CHIEN_LAT - 2);
+    end
+  end
+
+  assign issue_room = issue_room_q;
   assign chien_run  = chien_busy_q && issue_room;
   assign chien_last = chien_run && (chien_beat_q == CHIEN_BW'(CHIEN_BEATS - 1));
   assign pend_take  = !chien_busy_q && pend_done_q && issue_room;

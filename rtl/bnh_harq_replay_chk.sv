@@ -29,8 +29,8 @@ module bnh_harq_replay_chk
 );
 
   // Codewords between the input and the done record: input register, BM, count, Chien search,
-  // three beats in flight, 16 queue entries and the output register
-  localparam int unsigned OWED_MAX = 24;
+  // three beats in flight, 20 queue entries and the output register
+  localparam int unsigned OWED_MAX = 28;
 
   logic in_reset;
   logic cw_taken;
