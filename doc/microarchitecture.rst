@@ -1048,7 +1048,7 @@ next through a register:
        the inverse of the locator's odd part from a constant 256-entry table, one per slot
      - 32, or one for a failed codeword
    * - Output
-     - The corrections of each beat from a 16-entry queue, lowest slot first, one a cycle, then the
+     - The corrections of each beat from a 20-entry queue, lowest slot first, one a cycle, then the
        done record
      - one per correction and one for the done record
 
@@ -1056,8 +1056,10 @@ The slowest stage sets the rate: the Chien search at t = 3 (32 cycles) and the s
 16 (33 and 49). The solver starts its next codeword one cycle after the root count has taken its
 result, which keeps the count stage's state off the select path into the solver's array, so a
 codeword costs it ``2t + 17`` cycles. A suspect's first correction is XORed into the error values
-of its slots as they leave the Chien search. The Chien search waits only while the queue has fewer
-than four free entries, for the three beats in flight and the next.
+of its slots as they leave the Chien search. The Chien search waits only while the queue held more
+than 15 entries in the cycle before, which leaves room for the three beats in flight, the next, and
+the entry that cycle may have added. The room is registered so that the queue count stays off the
+select path into the Chien search, whose eight slots and step load the locator from it.
 
 The patch mapper takes one correction a cycle through five stages. Each payload correction goes to
 the CRC table, which also takes one a cycle, and into a beat patch, and corrections in one record
