@@ -1089,7 +1089,7 @@ the cycles:
      - 29.00 to 31.58
    * - RS(255,239)
      - 36
-     - 33.00 and 34.53 to 35.00
+     - 33.00 and 34.53 to 34.75
      - 33.00 to 33.67
    * - RS(255,223)
      - 52
