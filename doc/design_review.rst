@@ -348,9 +348,9 @@ The results of the tests named here are in the regression (``make test``) and th
      - high
      - The held record keeps the CRC computed on arrival, and each correction updates it by
        linearity. The replay reads and writes only corrected beats.
-     - replay testbench (64.00 cycles per kept codeword, asserted), the HARQ receiver's testbench
-       (``make harq-rx``: at most 64 cycles per kept codeword with patch writes and CRC updates,
-       asserted), CRC table testbench (updates by linearity checked against a recomputed CRC and
+     - replay testbench (36 cycles per kept codeword at t = 3 and 8 and 52 at t = 16, asserted),
+       the HARQ receiver's testbench (``make harq-rx``: the same limits with patch writes and CRC
+       updates and the patch port ready half the time, asserted), CRC table testbench (updates by linearity checked against a recomputed CRC and
        zlib vectors), test ``harq_recovery_1e3``
    * - M-4
      - A held fragment's verdict follows as soon as its last codeword is done. A release frees its

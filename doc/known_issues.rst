@@ -108,11 +108,19 @@ Weaknesses found in the design
   ``owed_bounded_a`` and ``fails_held_a``, as every coverage run at that build does (see Failing
   tests). The simulator does not show them.
 
-- The HARQ receiver's testbench measured 64.73 cycles per kept codeword at 64 KiB with seed 1 (``make
-  harq-rx SEED=1``), over the limit of 64, with every port ready; seeds 2 and 3 and the 2 MiB build
-  gave 54.71 to 59.73. The replay decoder alone takes exactly 64 cycles per codeword, so the
-  receiver has no margin, and a short rate run with the first codeword's feed in its window can
-  pass the limit.
+- The replay rate holds only while the reorder store takes a patch in about a third of the
+  cycles. ``make harq-rx`` asserts 36 and 52 cycles per kept codeword with the patch port ready in a
+  random half of the cycles. With ``+RATE_PATCH_PCT=25`` on ``dv/harq/run_rx.sh`` it measured up to
+  40.87 cycles at RS(255,239) and 62.94 at RS(255,223), and with 18, the share of write cycles the
+  receive stream leaves free at worst, up to 52.70 and 89.65 (seeds 1 to 3, both builds). Each
+  correction in a held payload costs a read-modify-write beat, up to t + 8 a codeword, and the
+  reorder store's testbench takes one patch beat every 3.1 cycles with receive beats in 98 % of
+  cycles. A suspect codeword can need up to t + 11 patch beats (14 at RS(255,249)), three more than
+  the budget of t + 8.
+- The HARQ receiver's testbench spaces done pulses at least one IRS block apart. With bursts
+  without a region 14 cycles apart, the request builder's checker fired ``a_request_room`` (a third
+  done pulse while two builds wait; 2 MiB, seed 1). Whether real bursts can come faster than two
+  section builds has not been settled.
 - The reorder store clears its held-slot table one entry a cycle after a reset of clk, so no
   fragment is held for ``NUM_CLASSES * WINDOW`` cycles (32,768 at 2 MiB), which the specification
   states. A link that comes up sooner loses HARQ for its first bursts.

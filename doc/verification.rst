@@ -929,9 +929,9 @@ bench binds the unit's checker and runs in the simulator and in Verilator.
      - ``bnh_harq_replay``
      - Corrections and done records of 258 codewords a seed from ``gen_harq_vectors.py`` (galois,
        checked against reedsolo): every mode, t+1 to t+8 errors, errors in parity slots,
-       miscorrected and correct RS(255,249) suspects, and words that fail again. The rate with the
-       patch side always ready is asserted at 64 cycles per codeword or better, and measured with
-       random stalls.
+       miscorrected and correct RS(255,249) suspects, and words that fail again. Each mode's
+       decodable words run back to back with the patch side always ready and ready half the time,
+       and the rate is asserted at 36 cycles per codeword at t = 3 and 8 and 52 at t = 16.
    * - ``tb_harq_crc`` (``make harq-crc``, 64 KiB and 2 MiB)
      - ``bnh_harq_crc``
      - Final CRC words and verdicts of records with payloads of 1 to 4,096 bytes and several
@@ -969,10 +969,11 @@ bench binds the unit's checker and runs in the simulator and in Verilator.
        exactly when none of the kept codewords in its payload, padding or CRC field failed again,
        and a recovered payload must equal the one sent. Also checked are patches only for held
        records, no verdict in a link-down cycle and nothing after three link-downs in mid-replay,
-       every output idle while HARQ is inactive, and counters 36, 37 and 42 to 44. With every port ready the rate, taken between the first
-       and the last done record that the held queue takes after their patches, must be 64 cycles
-       per codeword or better, and the verdict tail after the last one is reported. The request
-       builder is a port stub until it is in ``rtl/``.
+       every output idle while HARQ is inactive, and counters 36, 37 and 42 to 44. Two rate runs a
+       mode give every kept codeword an IR entry, with the patch port ready in a random half of the
+       cycles, and the rate taken between done records of decoded codewords must be 36 cycles per
+       codeword at t = 3 and 8 and 52 at t = 16. Done pulses are spaced at least one IRS block
+       apart.
 
 Results of the runs made for this note, all passing:
 
@@ -985,8 +986,10 @@ Results of the runs made for this note, all passing:
      - depth 8 and depth 16 pass; at depth 16, 1,185 codeword values and 16,751 cycles compared
        with the encoder with HARQ off
    * - ``SIM=tools SIM_CMD=tools/simulate SEED=3 dv/irs/run_replay.sh``
-     - pass: 13,514 corrections and 830 done records (64 failed, 47 suspects), 64.00 cycles per
-       codeword always ready, 63.99 at ready 50 %
+     - pass (four-slot decoder of the earlier RTL): 13,514 corrections and 830 done records (64
+       failed, 47 suspects). With eight slots, ``make test TEST=harq_replay`` gives 32.00, 33.00
+       and 49.00 cycles per codeword at t = 3, 8 and 16 always ready, and up to 34.53 at t = 8
+       with ready half the time
    * - ``make test TEST=irs_d8 SEED=3 PARAMS=min``, ``TEST=irs_d16 SEED=1``
      - both pass; 103 and 174 kept-store offers checked
    * - ``make harq-patch SEED=3``
