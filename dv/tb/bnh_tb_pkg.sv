@@ -125,6 +125,56 @@ package bnh_tb_pkg;
     static int at_linkup[2][4];  // offers standing at a link-up, by class
   endclass
 
+  // HARQ EXCHANGE EVENTS
+  // Kept by the tb_harq_probe_* modules, which are bound inside each RTL instance and only record.
+  // Replays are numbered in the order they start; a late verdict belongs to the last replay started.
+  typedef struct {
+    int     side;
+    string  kind;
+    int     burst;  // burst_num, or the replay's number for verdicts and deliveries
+    longint cycle;
+    longint a;
+    longint b;
+    longint c;
+  } harq_probe_ev_t;
+
+  class bnh_harq_probe;
+    static bit record;  // set by a test for the span it reads
+    static harq_probe_ev_t ev[$];
+    static int heard_num[2] = '{-1, -1};  // burst_num of the burst being heard, -1 unknown
+    static int replays[2];  // replays started
+    static longint replay_from[2];
+    static int pending[int];  // recovered held slot (side, class, class_seq) to its replay
+
+    static function void add(int side, string kind, int burst, longint a = 0, longint b = 0, longint c = 0);
+      harq_probe_ev_t e;
+      if (!record) return;
+      e.side = side;
+      e.kind = kind;
+      e.burst = burst;
+      e.cycle = bnh_log::cycle;
+      e.a = a;
+      e.b = b;
+      e.c = c;
+      ev.push_back(e);
+    endfunction
+
+    static function int slot_key(int side, int cls, int class_seq);
+      return (side << 20) | (cls << 16) | (class_seq & 'hFFFF);
+    endfunction
+  endclass
+
+  // Side of a probe from its instance path: tb_top.u_a or tb_top.u_b
+  function automatic int probe_side(string path);
+    int side;
+    side = -1;
+    for (int i = 0; i + 4 <= path.len(); i++) begin
+      if (path.substr(i, i + 3) == "u_a.") side = SIDE_A;
+      if (path.substr(i, i + 3) == "u_b.") side = SIDE_B;
+    end
+    return side;
+  endfunction
+
   `include "bnh_tb_codec.svh"
   `include "bnh_tb_apb.svh"
   `include "bnh_tb_axis.svh"

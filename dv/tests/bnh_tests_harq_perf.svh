@@ -15,6 +15,177 @@
     return harq_cnt_to[side][i] - harq_cnt_from[side][i];
   endfunction
 
+  // EXCHANGE TIMELINE
+  // Bursts of one part as the channel delivered them: A's with their burst_num and fragments, B's
+  // with the credit A's model holds once it has taken B's ACK section
+  typedef struct {
+    int     index;
+    int     num;
+    int     mode;
+    longint t_start;
+    longint t_end;
+    int     frags;
+    int     skips;
+    longint bytes;
+    longint credit;
+  } xchg_burst_t;
+
+  xchg_burst_t xchg_bursts[2][$];
+  bit xchg_watching;
+
+  task xchg_watch();
+    bnh_parsed seen[2];
+    seen = env.last_parsed;
+    while (xchg_watching && !env.stop_requested) begin
+      for (int s = 0; s < 2; s++)
+        if (env.last_parsed[s] != seen[s] && env.last_parsed[s] != null) begin
+          bnh_parsed p;
+          xchg_burst_t b;
+          p = env.last_parsed[s];
+          seen[s] = p;
+          b.index = p.rec.index;
+          b.num = p.ok ? int'(p.hdr.burst_num) : -1;
+          b.mode = p.mode;
+          b.t_start = p.rec.t_start;
+          b.t_end = p.rec.t_end;
+          b.frags = 0;
+          b.skips = 0;
+          b.bytes = 0;
+          foreach (p.frags[i])
+            if (p.frags[i].h.ftype == FRAG_DATA) begin
+              b.frags++;
+              b.bytes += longint'(p.frags[i].h.len_m1) + 1;
+            end else b.skips++;
+          b.credit = 0;
+          for (int c = 0; c < env.num_classes; c++)
+            b.credit += longint'(env.arq[SIDE_A].cap[c]) -
+                (env.arq[SIDE_A].reserved[c] - env.arq[SIDE_A].freed_abs[c]);
+          xchg_bursts[s].push_back(b);
+        end
+      cycles(16);
+    end
+  endtask
+
+  // Cycle of B's first event of a kind for a burst, at or after a cycle; -1 when none
+  function longint xchg_at(string kind, int num, longint after);
+    foreach (bnh_harq_probe::ev[i])
+      if (bnh_harq_probe::ev[i].side == SIDE_B && bnh_harq_probe::ev[i].kind == kind &&
+          bnh_harq_probe::ev[i].burst == num && bnh_harq_probe::ev[i].cycle >= after)
+        return bnh_harq_probe::ev[i].cycle;
+    return -1;
+  endfunction
+
+  function string xchg_rel(longint t, longint t0);
+    return (t < 0 || t0 < 0) ? "-1" : $sformatf("%0d", t - t0);
+  endfunction
+
+  // One line per exchange of A's bursts first to last (indices of A's bursts): B's view of burst N
+  // from its last beat (the probes read these inside the design), then the ACK section B built
+  // after N + 1 and the size of N + 2
+  function void xchg_print(bit harq, int first, int last, longint from);
+    for (int k = 0; k < xchg_bursts[SIDE_A].size(); k++) begin
+      xchg_burst_t n;
+      xchg_burst_t n2;
+      int num;
+      int held;
+      int replay;
+      int recovered;
+      int released;
+      int delivered;
+      longint replay_from;
+      longint replay_to;
+      longint replay_cw;
+      longint replay_failed;
+      longint last_late;
+      longint last_dlv;
+      longint t0;
+      longint t_answer;
+      longint t_ir;
+      longint t_next_last;
+      longint ack_at;
+      longint free_blks;
+      longint credit;
+      n = xchg_bursts[SIDE_A][k];
+      if (n.index < first || n.index >= last || n.num < 0) continue;
+      num = n.num;
+      t0 = xchg_at("rx_last", num, from);
+      t_answer = -1;
+      foreach (bnh_harq_probe::ev[i])
+        if (t_answer < 0 && t0 >= 0 && bnh_harq_probe::ev[i].side == SIDE_B &&
+            bnh_harq_probe::ev[i].kind == "tx_first" && bnh_harq_probe::ev[i].cycle > t0)
+          t_answer = bnh_harq_probe::ev[i].cycle;
+      t_ir = xchg_at("ir_end", (num + 1) & 'hFFFF, from);
+      t_next_last = xchg_at("rx_last", (num + 1) & 'hFFFF, from);
+      held = 0;
+      replay = -1;
+      replay_from = -1;
+      replay_to = -1;
+      replay_cw = 0;
+      replay_failed = 0;
+      ack_at = -1;
+      free_blks = -1;
+      foreach (bnh_harq_probe::ev[i]) begin
+        harq_probe_ev_t e;
+        e = bnh_harq_probe::ev[i];
+        if (e.side != SIDE_B || e.cycle < from) continue;
+        if (e.kind == "hold" && e.burst == num) held++;
+        if (e.kind == "replay" && e.burst == num && replay < 0) begin
+          replay = int'(e.a);
+          replay_from = e.b;
+          replay_to = e.cycle;
+          replay_cw = e.c >> 32;
+          replay_failed = e.c & 'hFFFFFFFF;
+        end
+        if (e.kind == "ack_done" && e.burst == ((num + 1) & 'hFFFF) && ack_at < 0) begin
+          ack_at = e.cycle;
+          free_blks = e.a;
+        end
+      end
+      recovered = 0;
+      released = 0;
+      delivered = 0;
+      last_late = -1;
+      last_dlv = -1;
+      if (replay >= 0)
+        foreach (bnh_harq_probe::ev[i]) begin
+          harq_probe_ev_t e;
+          e = bnh_harq_probe::ev[i];
+          if (e.side != SIDE_B || e.burst != replay || e.cycle < from) continue;
+          if (e.kind == "late") begin
+            if (e.a != 0) recovered++;
+            else released++;
+            last_late = e.cycle;
+          end
+          if (e.kind == "delivered") begin
+            delivered++;
+            last_dlv = e.cycle;
+          end
+        end
+      credit = -1;
+      for (int i = 0; i < xchg_bursts[SIDE_B].size(); i++)
+        if (credit < 0 && ack_at >= 0 && xchg_bursts[SIDE_B][i].t_start > ack_at)
+          credit = xchg_bursts[SIDE_B][i].credit;
+      n2.mode = -1;
+      n2.frags = -1;
+      n2.bytes = -1;
+      for (int i = 0; i < xchg_bursts[SIDE_A].size(); i++)
+        if (xchg_bursts[SIDE_A][i].num == ((num + 2) & 'hFFFF) && xchg_bursts[SIDE_A][i].t_start > n.t_start)
+          n2 = xchg_bursts[SIDE_A][i];
+      $display("%s", {$sformatf("HARQ TIMELINE harq %0d burst %0d mode %0d frags %0d skips %0d bytes %0d ", harq, num,
+                                n.mode, n.frags, n.skips, n.bytes),
+                      $sformatf("last_beat %0d answer %s ir_in %s replay_start %s replay_end %s ", t0,
+                                xchg_rel(t_answer, t0), xchg_rel(t_ir, t0), xchg_rel(replay_from, t0),
+                                xchg_rel(replay_to, t0)),
+                      $sformatf("replay_cw %0d failed_again %0d held %0d recovered %0d released %0d ", replay_cw,
+                                replay_failed, held, recovered, released),
+                      $sformatf("last_verdict %s delivered %0d last_delivered %s next_last_beat %s next_ack %s ",
+                                xchg_rel(last_late, t0), delivered, xchg_rel(last_dlv, t0),
+                                xchg_rel(t_next_last, t0), xchg_rel(ack_at, t0)),
+                      $sformatf("store_free_bytes %0d credit_blocks %0d next2_mode %0d next2_frags %0d next2_bytes %0d",
+                                free_blks * 256, credit, n2.mode, n2.frags, n2.bytes)});
+    end
+  endfunction
+
   // One part of a measurement in the goodput configuration of the release targets, with HARQ
   // offered at both ends or at neither. The first part resets both ends. A later part takes the
   // link down once the traffic of the part before has drained, and brings it up again, because
@@ -52,6 +223,15 @@
     for (int s = 0; s < 2; s++) harq_cnt_from[s] = env.apb[s].cnt;
 
     from = env.ch.bursts[SIDE_A];
+    bnh_harq_probe::ev.delete();
+    bnh_harq_probe::pending.delete();
+    bnh_harq_probe::record = 1;
+    xchg_bursts[SIDE_A].delete();
+    xchg_bursts[SIDE_B].delete();
+    xchg_watching = 1;
+    fork
+      xchg_watch();
+    join_none
     env.ch.reseed_errors(bnh_log::seed);
     env.ch.set_ber(ber_value);
     egress_ready(100);
@@ -78,6 +258,14 @@
     // Noisy traffic stops here, and what is still held or unsent finishes on a clean channel
     goodput_finish();
     for (int s = 0; s < 2; s++) harq_cnt_to[s] = env.apb[s].cnt;
+
+    // The exchanges of bursts 3 to 10, whose last ones end during the clean drain
+    if (data_idx.size() > HARQ_LAST_BURST)
+      xchg_print(harq, data_idx[HARQ_FIRST_BURST-1], data_idx[HARQ_LAST_BURST], t0);
+    xchg_watching = 0;
+    bnh_harq_probe::record = 0;
+    bnh_harq_probe::ev.delete();
+    bnh_harq_probe::pending.delete();
     $display("HARQ COUNTERS harq %0d cw_failed %0d cw_kept %0d cw_not_kept %0d held %0d recovered %0d released %0d ir_sent %0d ir_accepted %0d ir_rejected %0d failed_again %0d resent %0d sent %0d",
              harq, harq_delta(SIDE_B, CNT_CW_FAILED), harq_delta(SIDE_B, CNT_CW_KEPT),
              harq_delta(SIDE_B, CNT_CW_NOT_KEPT), harq_delta(SIDE_B, CNT_FRAG_HELD),
