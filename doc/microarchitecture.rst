@@ -476,7 +476,10 @@ covers both. The region is built from the decision on, starting with the ACK sec
 the end of the turnaround lets a burst that starts within it (a repeated burst, or the peer's
 ACK_REQ after a timeout) restart the wait, and the answer carries the section built after that
 burst. The header then waits for the prefetch FIFO below to hold 96 beats or the whole region, so an
-answer with fragments starts that fill time after the turnaround. A burst whose end is reported
+answer with fragments starts that fill time after the turnaround. The header names the mode, which
+is RS(255,223) for a burst without fragments. With HARQ the sections and IR entries alone can fill
+those 96 beats before the planner has decided on its first slot, so the header also waits until the
+planner has taken a slot or has ended the slot list. A burst whose end is reported
 after the decision and before our header has gone out still restarts the turnaround, so we never
 transmit during a reception, but that answer carries the older section. The planner takes its first
 fragment when the answer is decided, takes retransmissions first and then new fragments under

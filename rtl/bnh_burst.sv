@@ -200,6 +200,7 @@ module bnh_burst
   frag_hdr_t slot_hdr;
   logic      slot_ready;
   logic      has_slot;
+  logic      slots_open;
   fec_mode_e data_mode;
   logic      mode_change;
   logic      cnt_frag_sent;
@@ -260,6 +261,7 @@ module bnh_burst
       .slot_hdr         (slot_hdr),
       .slot_ready       (slot_ready),
       .has_slot         (has_slot),
+      .slots_open       (slots_open),
       .data_mode        (data_mode),
       .mode_change      (mode_change),
       .cnt_frag_sent    (cnt_frag_sent),
@@ -281,6 +283,7 @@ module bnh_burst
       .burst_num     (burst_num),
       .data_mode     (data_mode),
       .has_slot      (has_slot),
+      .slots_open    (slots_open),
       .req_mode      (la_bst_req_mode),
       .req_frag      (la_bst_req_frag),
       .ack_len       (ack_bst_sec_len),

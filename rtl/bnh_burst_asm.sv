@@ -13,6 +13,7 @@ module bnh_burst_asm
     input logic        [ BURST_NUM_W-1:0] burst_num,
     input fec_mode_e                      data_mode,
     input logic                           has_slot,
+    input logic                           slots_open,
     input fec_mode_e                      req_mode,
     input logic        [FRAG_UNITS_W-1:0] req_frag,
     input logic        [            15:0] ack_len,
@@ -635,9 +636,11 @@ module bnh_burst_asm
 
   // BURST HEADER
   // The header goes once the turnaround is over and the FIFO is mostly full or
-  // holds the whole region, so that the encoder input does not run dry.
+  // holds the whole region, so that the encoder input does not run dry. The
+  // sections and IR entries alone can fill the FIFO, so a full FIFO also waits
+  // until the burst has a slot or can take none, which fixes the mode.
   assign go = (tx_state_q == T_FILL) && tx_turn_ok &&
-      ((fifo_level >= PRIME_LEVEL) || region_done_q);
+      (((fifo_level >= PRIME_LEVEL) && (has_slot || !slots_open)) || region_done_q);
   assign go_mode = has_slot ? data_mode : MODE_RS223;
 
   always_comb begin

@@ -80,6 +80,8 @@ module bnh_burst_chk
 
     // Composer
     input logic        tx_start,
+    input logic        hdr_go,
+    input logic        has_slot,
     input logic        compose_valid,
     input logic [15:0] word_ack,
     input logic [15:0] word_hdr,
@@ -150,6 +152,22 @@ module bnh_burst_chk
 
   ap_enc_mode_fixed :
   assert property (@(posedge clk) disable iff (!rst_n) in_burst_q |-> $stable(bst_enc_mode));
+
+  // The header names the mode, so no first slot is taken after it
+  logic hdr_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_sent_q <= 1'b0;
+    end else if (tx_start) begin
+      hdr_sent_q <= 1'b0;
+    end else if (hdr_go) begin
+      hdr_sent_q <= 1'b1;
+    end
+  end
+
+  ap_slot_before_header :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(has_slot) |-> !hdr_sent_q);
 
   // PLANNER HANDSHAKES
   ap_fetch_hold :
@@ -436,6 +454,8 @@ bind bnh_burst bnh_burst_chk #(
     .fifo_wr               (u_asm.fifo_wr),
     .fifo_level            (u_asm.fifo_level),
     .tx_start              (u_asm.tx_start),
+    .hdr_go                (hdr_go),
+    .has_slot              (has_slot),
     .compose_valid         (u_asm.b_valid_q),
     .word_ack              (u_asm.b_beat_q.ack),
     .word_hdr              (u_asm.b_beat_q.hdr),

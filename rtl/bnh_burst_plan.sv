@@ -70,6 +70,7 @@ module bnh_burst_plan
     output frag_hdr_t slot_hdr,
     input  logic      slot_ready,
     output logic      has_slot,
+    output logic      slots_open,  // slots of the burst still being taken
     output fec_mode_e data_mode,
     output logic      mode_change, // data_mode moved by an accepted peer request
 
@@ -459,6 +460,7 @@ module bnh_burst_plan
   assign buf_next_seq       = next_seq_q;
 
   assign has_slot           = has_slot_q;
+  assign slots_open         = (state_q == P_IR) || (state_q == P_TAKE);
   assign data_mode          = cfg.fec_adaptive ? req_mode_q : cfg.fec_fixed;
 
   assign cnt_frag_sent      = take_new;
