@@ -93,7 +93,7 @@ module bnh_harq_crc_chk
   // A shadow of every written record. An update must start from the last word written to its
   // record, which catches a lost or doubled update and a missed forward.
   logic [63:0] shadow_word[HARQ_HELD_MAX];
-  logic [HARQ_HELD_MAX-1:0] shadow_loaded;
+  logic shadow_loaded[HARQ_HELD_MAX];  // unpacked, as the other checkers' per-entry bits
   logic [COUNT_W-1:0] taken_writes;
   logic [COUNT_W-1:0] landed_writes;
   logic [COUNT_W-1:0] record_need[HARQ_HELD_MAX];  // writes that must land before a verdict
@@ -114,7 +114,7 @@ module bnh_harq_crc_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_loaded <= '0;
+      shadow_loaded <= '{default: 1'b0};
       taken_writes  <= '0;
       landed_writes <= '0;
       verdict_need.delete();
