@@ -834,13 +834,19 @@ Combine and replay
 ~~~~~~~~~~~~~~~~~~
 
 Each accepted IR entry is added into its codeword's syndromes ``S_2t`` to ``S_(2t+15)``. The replay
-then decodes the kept codewords of N that received an entry, in block and lane order, with
-``2t + 16`` syndromes, and turns each correction into a region offset of N. A suspect's first
-correction is undone in the same step. A correction that falls in a held payload is written to the
-reorder store, and one that falls in a held record's CRC field is applied to the record. The record's
-CRC-32 is brought up to date by linearity for each corrected payload byte. A codeword that has no
-entry, whose replay finds more errors than it can correct, or whose locator degree does not match
-the roots found, fails again.
+then decodes the kept codewords of N that were asked for and received an entry, in block and lane
+order, with ``2t + 16`` syndromes, and turns each correction into a region offset of N. A suspect's
+first correction is undone in the same step. A correction that falls in a held payload is written to
+the reorder store, and one that falls in a held record's CRC field is applied to the record. The
+record's CRC-32 is brought up to date by linearity for each corrected payload byte. A codeword that
+was asked for and has no entry, whose replay finds more errors than it can correct, or whose
+locator degree does not match the roots found, fails again, and counter 44 counts it.
+
+A kept codeword that no held fragment lies over was not asked for (see Request section). Here a
+held fragment lies over the blocks from the block of its first payload byte to the block of the last
+byte of its CRC field. Such a codeword is dropped when the wait for IR ends, without a decode and
+without replay time, even if an entry came for it, and it is not counted as failed again. No held
+fragment depends on it.
 
 When the last codeword under a held fragment is done, and the last patch write into its payload
 has been written, its verdict follows. It is recovered when
@@ -856,9 +862,10 @@ The held fragments of N are resolved when the IR section for N has been replayed
 heard after N with a decoded burst header ends the wait for IR once its IR section has been
 received: after its last entry, after its ACK and request sections when it carries no entry, or at
 the end of its region when the region ends first. A burst without a region ends the wait at the
-burst's end. Its accepted entries for N are combined, and every kept codeword of N without an entry
-fails again then. If it carries no accepted IR entry for N, the held fragments of N are all
-released then. The replay therefore runs while the rest of that burst is still being received. A
+burst's end. Its accepted entries for N are combined, and every kept codeword of N that was asked
+for and has no entry fails again then. If it carries no accepted IR entry for N, nothing of N is
+replayed: the held fragments of N are all released then, at one record a cycle, and no codeword of
+N counts as failed again. The replay therefore runs while the rest of that burst is still being received. A
 mode change between N and N + 1 changes nothing, because each kept codeword and each IR entry
 carries the mode of N.
 
@@ -1163,7 +1170,7 @@ of classes 0 to 3, 28 bursts sent without fragments, 29 bursts cut off, 30 SETUP
 31 restarts, 32 to 35 sent fragments of classes 0 to 3 dropped at link-down, 36 codewords kept,
 37 failed codewords not kept, 38 fragments held, 39 held fragments recovered, 40 held fragments
 released (a skipped or flushed record counts in neither), 41 IR entries sent, 42 IR entries
-accepted, 43 IR entries rejected, 44 kept codewords that failed again at the replay.
+accepted, 43 IR entries rejected, 44 kept codewords asked for that failed again at the replay.
 
 Interrupt sources (bit): 0 link up, 1 link down, 2 timeout, 3 burst header failed, 4 fragment
 failed, 5 mode change, 6 fragment expired, 7 ACK section failed, 8 receive drop. ``irq`` is the OR
@@ -1199,6 +1206,10 @@ The counters that could be read more than one way count these events:
   the seqs not yet reached as dropped, although the section resolved them. The peer's drops of
   classes 0 to 3 (24 to 27) are a different count, because the reorder store also drops
   acknowledged fragments not yet delivered.
+- Kept codewords that failed again (44) counts the codewords that the request section asked for
+  and that either got no accepted entry or could not be corrected with theirs. A kept codeword that
+  no held fragment lies over is not counted, and no codeword of a burst whose IR section brought no
+  accepted entry is counted, because neither is replayed (see Combine and replay).
 - Interrupt bit 5 (mode change) is raised when the mode of the next data burst (``STATUS`` bits
   17:16) changes while linked because a peer's mode request was accepted under ``FEC.ADAPTIVE``.
   The mode set at link-up and a write of ``FEC`` do not raise it, so with adaptation off it is never

@@ -1013,8 +1013,16 @@ flag per kept codeword, read and set in one stage, rejects a second entry for th
 without forwarding. The values are added into ``S_2t`` to ``S_(2t+15)`` when the codeword is read out
 for the replay, which gives the same combined syndromes as adding them on arrival.
 
-After the IR section's end pulse the bank's codewords go to ``bnh_harq_replay`` in kept order. One
-without an accepted entry is reported as failed again without a decode. Every codeword read for the
+Each hold also marks, in a flag per block and bank, the blocks from its first payload byte to the
+last byte of its CRC field, which are the blocks the request section asks for. The block is found by
+the reciprocal multiply of the request builder, with the mode of the bank's burst, three cycles after
+the hold, and a span marks at most four blocks at depth 8 and three at depth 16.
+
+After the IR section's end pulse the bank's codewords go to ``bnh_harq_replay`` in kept order. A
+codeword whose block has no held flag is dropped when it is read, without a tag or a done record,
+which costs the feed three cycles and the decoder none. One with the flag and without an accepted
+entry is reported as failed again without a decode. A bank that accepted no entry at all is not
+read: its replay ends at once, and the start tells the held queue to release every record. Every codeword read for the
 replay leaves a tag in an eight-entry order FIFO, and a codeword without an entry is reported when
 its tag reaches the head, so it waits behind the decodes before it but never for the decoder to
 drain. The output stream carries the replay's corrections and done records in kept order, and the
@@ -1047,13 +1055,15 @@ held at the peer, and is sent again. The hold is cleared by link-down and while 
    * - 42, 43
      - entries accepted and rejected by the kept store, not counted in a link-down cycle
    * - 44
-     - done records of the kept store marked failed again, with or without a decode
+     - done records of the kept store marked failed again, with or without a decode (a dropped
+       codeword and a bank without entries give no done record)
 
 bnh_harq_rx: held queue
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each bank has ``HARQ_KEEP`` records, half of ``HARQ_HELD``, at indices ``bank * HARQ_KEEP`` upward
-in arrival order. A hold goes to the bank of the burst being received. ``hqr_rxc_hold_room`` is high
+in arrival order. A hold goes to the bank of the burst being received, and its payload offset and
+length go on to the kept store, which marks the blocks under it. ``hqr_rxc_hold_room`` is high
 while that burst has a bank, the bank has a free record, the held queue is not still resolving the
 bank's last replay, and the bank's patch table is not being emptied in that cycle. A hold loads the
 patch mapper's table and the CRC table in the same cycle (both always take a load). Class, seq and
@@ -1085,8 +1095,8 @@ record table, and the verdict (``deliver`` when the CRC matches and the record d
 an eight-entry queue to the receive check. Queries stop while eight verdicts are queried and not
 yet sent, so an answer always finds room.
 
-A bank whose IR section never came resolves the same way: every codeword fails again without a
-decode, and every record is released.
+A bank that accepted no IR entry sends no done record. Its start sets a release flag, every record
+is queried as failed, one a cycle, and every record is released.
 
 Room does not wait for the bank's first kept codeword, because a fragment in the first block can
 end before that block's offers arrive. The receive check takes no late verdict from its done pulse

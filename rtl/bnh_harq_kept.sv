@@ -14,14 +14,24 @@ module bnh_harq_kept
     input logic ctl_hqr_linkdown,
 
     // Bursts heard with a decoded header
-    input  logic                   hdr_hqr_start,
-    input  logic                   hdr_hqr_data,       // DATA burst
-    input  logic [BURST_NUM_W-1:0] hdr_hqr_burst_num,
-    output logic [ KEEP_CNT_W-1:0] hqr_dec_limit,
+    input  logic                        hdr_hqr_start,
+    input  logic                        hdr_hqr_data,       // DATA burst
+    input  logic      [BURST_NUM_W-1:0] hdr_hqr_burst_num,
+    input  fec_mode_e                   hdr_hqr_mode,
+    output logic      [ KEEP_CNT_W-1:0] hqr_dec_limit,
 
     // Failed and suspect codewords offered by the decoder
     input logic     dec_hqr_valid,
     input keep_cw_t dec_hqr_cw,
+
+    // Held fragments, by the bank of their burst
+    input logic                  hld_hqr_span_valid,
+    input logic                  hld_hqr_span_bank,
+    input logic [BYTE_CNT_W-1:0] hld_hqr_span_offset,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The CRC field follows the payload padded to four bytes
+    input logic [     LEN_W-1:0] hld_hqr_span_len_m1,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // IR section of the burst heard, one entry a beat
     input  logic                        rxc_hqr_ir_valid,
@@ -50,6 +60,7 @@ module bnh_harq_kept
     output logic hqr_hld_fill_bank,
     output logic hqr_hld_feed_start,   // the replay of a bank starts
     output logic hqr_hld_feed_bank,
+    output logic hqr_hld_feed_none,    // with feed_start: the bank got no IR entry
     input  logic hld_hqr_feed_hold     // the held queue still resolves the last replay
 );
 
@@ -84,6 +95,9 @@ module bnh_harq_kept
   logic        [ BANKS-1:0][    COUNT_W-1:0] bank_count_q;
   logic        [ BANKS-1:0][  HARQ_KEEP-1:0] bank_got_q;  // entry received
   logic        [ BANKS-1:0][     BLOCKS-1:0] bank_seen_q;  // block has a kept codeword
+  logic        [ BANKS-1:0][     BLOCKS-1:0] bank_held_q;  // block lies under a held fragment
+  logic        [ BANKS-1:0]                  bank_any_q;  // an entry was accepted
+  fec_mode_e   [ BANKS-1:0]                  bank_mode_q;
 
   logic        [ BANKS-1:0]                  bank_avail;
   logic                                      alloc_take;
@@ -147,10 +161,102 @@ module bnh_harq_kept
   always_ff @(posedge clk) begin
     for (int b = 0; b < BANKS; b++) begin
       if (alloc_ok && (alloc_bank == 1'(b))) begin
-        bank_num_q[b] <= hdr_hqr_burst_num;
+        bank_num_q[b]  <= hdr_hqr_burst_num;
+        bank_mode_q[b] <= hdr_hqr_mode;
       end
     end
   end
+
+  // HELD BLOCKS
+  // A held fragment covers the blocks from its first payload byte to the last byte of its CRC
+  // field, as in the request section, so exactly the codewords asked for are replayed. The
+  // block is offset / (IRS_DEPTH * k) by a reciprocal rounded up, exact for every offset below
+  // 2^SPAN_OFF_W at the three modes and both depths.
+  localparam int unsigned SPAN_OFF_W = BYTE_CNT_W + 1;
+  localparam int unsigned RECIP_SHIFT = SPAN_OFF_W + IRS_BLK_W;
+  localparam int unsigned RECIP_W = 25;
+  localparam int unsigned RECIP_LO_W = 13;
+  localparam int unsigned SPAN_BYTES = (1 << LEN_W) + 4;  // longest payload, padding and CRC
+  localparam int unsigned SPAN_BLOCKS = (SPAN_BYTES + IRS_DEPTH * 223 - 2) / (IRS_DEPTH * 223) + 1;
+
+  function automatic logic [RECIP_W-1:0] recip(int unsigned k);
+    logic [63:0] num;
+    logic [63:0] den;
+    num = 64'd1 << RECIP_SHIFT;
+    den = 64'(IRS_DEPTH * k);
+    return RECIP_W'((num + den - 64'd1) / den);
+  endfunction
+
+  localparam logic [RECIP_W-1:0] RECIP_249 = recip(249);
+  localparam logic [RECIP_W-1:0] RECIP_239 = recip(239);
+  localparam logic [RECIP_W-1:0] RECIP_223 = recip(223);
+
+  logic                                     div_valid_q;
+  logic                                     div_bank_q;
+  logic [                   SPAN_OFF_W-1:0] div_first_q;
+  logic [                   SPAN_OFF_W-1:0] div_last_q;
+  logic [                      RECIP_W-1:0] div_recip;
+  logic                                     mul_valid_q;
+  logic                                     mul_bank_q;
+  logic [        SPAN_OFF_W+RECIP_LO_W-1:0] mul_first_lo_q;
+  logic [        SPAN_OFF_W+RECIP_LO_W-1:0] mul_last_lo_q;
+  logic [SPAN_OFF_W+RECIP_W-RECIP_LO_W-1:0] mul_first_hi_q;
+  logic [SPAN_OFF_W+RECIP_W-RECIP_LO_W-1:0] mul_last_hi_q;
+  logic                                     span_valid_q;
+  logic                                     span_bank_q;
+  logic [                    IRS_BLK_W-1:0] span_first_q;
+  logic [                    IRS_BLK_W-1:0] span_last_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits below RECIP_SHIFT are the fraction
+  logic [           SPAN_OFF_W+RECIP_W-1:0] first_prod;
+  logic [           SPAN_OFF_W+RECIP_W-1:0] last_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    case (bank_mode_q[div_bank_q])
+      MODE_RS249: div_recip = RECIP_249;
+      MODE_RS239: div_recip = RECIP_239;
+      default:    div_recip = RECIP_223;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_valid_q  <= 1'b0;
+      mul_valid_q  <= 1'b0;
+      span_valid_q <= 1'b0;
+    end else begin
+      div_valid_q  <= hld_hqr_span_valid && !ctl_hqr_linkdown;
+      mul_valid_q  <= div_valid_q && !ctl_hqr_linkdown;
+      span_valid_q <= mul_valid_q && !ctl_hqr_linkdown;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hld_hqr_span_valid) begin
+      div_bank_q <= hld_hqr_span_bank;
+      div_first_q <= SPAN_OFF_W'(hld_hqr_span_offset);
+      div_last_q  <= SPAN_OFF_W'(hld_hqr_span_offset) +
+                     SPAN_OFF_W'({hld_hqr_span_len_m1[LEN_W-1:2], 2'b00}) + SPAN_OFF_W'(7);
+    end
+    if (div_valid_q) begin
+      mul_bank_q     <= div_bank_q;
+      mul_first_lo_q <= div_first_q * div_recip[RECIP_LO_W-1:0];
+      mul_last_lo_q  <= div_last_q * div_recip[RECIP_LO_W-1:0];
+      mul_first_hi_q <= div_first_q * div_recip[RECIP_W-1:RECIP_LO_W];
+      mul_last_hi_q  <= div_last_q * div_recip[RECIP_W-1:RECIP_LO_W];
+    end
+    if (mul_valid_q) begin
+      span_bank_q  <= mul_bank_q;
+      span_first_q <= first_prod[RECIP_SHIFT+:IRS_BLK_W];
+      span_last_q  <= last_prod[RECIP_SHIFT+:IRS_BLK_W];
+    end
+  end
+
+  assign first_prod = ((SPAN_OFF_W + RECIP_W)'(mul_first_hi_q) << RECIP_LO_W) +
+                      (SPAN_OFF_W + RECIP_W)'(mul_first_lo_q);
+  assign last_prod  = ((SPAN_OFF_W + RECIP_W)'(mul_last_hi_q) << RECIP_LO_W) +
+                      (SPAN_OFF_W + RECIP_W)'(mul_last_lo_q);
 
   // Counts and flags are cleared when the bank is given to a burst, and at link-down so that the
   // checker sees an empty store. The block flags are flops because the map RAM is never cleared:
@@ -160,16 +266,22 @@ module bnh_harq_kept
       bank_count_q <= '0;
       bank_got_q   <= '0;
       bank_seen_q  <= '0;
+      bank_held_q  <= '0;
+      bank_any_q   <= '0;
     end else if (ctl_hqr_linkdown) begin
       bank_count_q <= '0;
       bank_got_q   <= '0;
       bank_seen_q  <= '0;
+      bank_held_q  <= '0;
+      bank_any_q   <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         if (alloc_ok && (alloc_bank == 1'(b))) begin
           bank_count_q[b] <= '0;
           bank_got_q[b]   <= '0;
           bank_seen_q[b]  <= '0;
+          bank_held_q[b]  <= '0;
+          bank_any_q[b]   <= 1'b0;
         end else begin
           if (dec_hqr_valid && (bank_state_q[b] == BANK_FILL)) begin
             bank_count_q[b] <= bank_count_q[b] + COUNT_W'(1);
@@ -177,6 +289,14 @@ module bnh_harq_kept
           end
           if (accept_f && (bank_f == 1'(b))) begin
             bank_got_q[b][index_f] <= 1'b1;
+            bank_any_q[b] <= 1'b1;
+          end
+          if (span_valid_q && (span_bank_q == 1'(b))) begin
+            for (int unsigned k = 0; k < SPAN_BLOCKS; k++) begin
+              if ((span_first_q + IRS_BLK_W'(k)) <= span_last_q) begin
+                bank_held_q[b][span_first_q+IRS_BLK_W'(k)] <= 1'b1;
+              end
+            end
           end
         end
       end
@@ -409,6 +529,8 @@ module bnh_harq_kept
   logic rpl_ready;
   logic feed_to_rpl;
   logic feed_fail_load;
+  logic feed_keep;  // the codeword lies under a held fragment
+  logic feed_skip;
   logic [OWED_W-1:0] owed_q;  // codewords sent to the replay decoder, done record not yet out
   logic drop_q;  // replay results from before a link-down are dropped
   logic rpl_valid;
@@ -456,15 +578,22 @@ module bnh_harq_kept
 
   assign feed_start = queue_any && !feed_any && !drop_q && (owed_q == '0) && !order_any &&
       !hld_hqr_feed_hold && !ctl_hqr_linkdown;
-  assign feed_rd_en = feed_any && (feed_next_q != bank_count_q[feed_bank]) && !feed_rd_pending_q &&
-      !feed_valid_q && (order_count < ORDER_CNT_W'(ORDER_DEPTH)) && !ctl_hqr_linkdown;
+  assign feed_rd_en = feed_any && bank_any_q[feed_bank] &&
+      (feed_next_q != bank_count_q[feed_bank]) && !feed_rd_pending_q && !feed_valid_q &&
+      (order_count < ORDER_CNT_W'(ORDER_DEPTH)) && !ctl_hqr_linkdown;
   assign feed_rd_index = KEEP_W'(feed_next_q);
 
   assign out_free = !hqr_ptc_valid || ptc_hqr_ready;
-  assign feed_to_rpl = feed_valid_q && feed_got_q;
-  assign feed_fail_load = feed_valid_q && !feed_got_q && !drop_q && !ctl_hqr_linkdown;
-  assign feed_finish = feed_any && (feed_next_q == bank_count_q[feed_bank]) && !feed_rd_pending_q &&
-      !feed_valid_q && (owed_q == '0) && !order_any && !hqr_ptc_valid;
+  // A codeword that no held fragment lies over was not asked for, and leaves without a decode or
+  // a done record. One already offered when the link went down stays offered.
+  assign feed_keep = bank_held_q[feed_bank][feed_cw_q.block] || drop_q;
+  assign feed_to_rpl = feed_valid_q && feed_got_q && feed_keep;
+  assign feed_fail_load = feed_valid_q && !feed_got_q && feed_keep && !drop_q && !ctl_hqr_linkdown;
+  assign feed_skip = feed_valid_q && !feed_keep && !ctl_hqr_linkdown;
+  // A bank that got no entry at all is not read: the held queue releases all its records
+  assign feed_finish = feed_any &&
+      ((feed_next_q == bank_count_q[feed_bank]) || !bank_any_q[feed_bank]) &&
+      !feed_rd_pending_q && !feed_valid_q && (owed_q == '0) && !order_any && !hqr_ptc_valid;
 
   assign order_push = ((feed_to_rpl && rpl_ready) || feed_fail_load) && !drop_q;
   assign order_push_tag = '{
@@ -536,7 +665,7 @@ module bnh_harq_kept
       feed_valid_q <= feed_to_rpl && !rpl_ready;
     end else if (feed_rd_pending_q) begin
       feed_valid_q <= 1'b1;
-    end else if ((feed_to_rpl && rpl_ready) || feed_fail_load) begin
+    end else if ((feed_to_rpl && rpl_ready) || feed_fail_load || feed_skip) begin
       feed_valid_q <= 1'b0;
     end
   end
@@ -642,6 +771,7 @@ module bnh_harq_kept
   assign hqr_hld_fill_bank   = fill_bank;
   assign hqr_hld_feed_start  = feed_start;
   assign hqr_hld_feed_bank   = queue_bank;
+  assign hqr_hld_feed_none   = !bank_any_q[queue_bank];
 
   // BANK MEMORIES
   logic [BANKS-1:0][    CW_W-1:0] kept_rd_data;

@@ -25,6 +25,8 @@ module bnh_harq_kept_chk
     input logic                                 feed_start,
     input logic                                 feed_finish,
     input logic                                 feed_bank,
+    input logic                                 feed_skip,
+    input logic [           1:0]                bank_any,
     input logic                                 accept_f,
     input logic                                 bank_f,
     input logic [    KEEP_W-1:0]                index_f,
@@ -42,6 +44,7 @@ module bnh_harq_kept_chk
   logic             fill_bank;
   logic             done_out;
   logic [COUNT_W:0] dones_q;  // done records of the bank being fed
+  logic [COUNT_W:0] skips_q;  // codewords of that bank left without a decode
 
   assign in_reset  = !rst_n;
   assign fill_any  = (bank_state[0] == FILL) || (bank_state[1] == FILL);
@@ -51,10 +54,13 @@ module bnh_harq_kept_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dones_q <= '0;
+      skips_q <= '0;
     end else if (ctl_hqr_linkdown || feed_start) begin
       dones_q <= '0;
-    end else if (done_out) begin
-      dones_q <= dones_q + 1'b1;
+      skips_q <= '0;
+    end else begin
+      dones_q <= dones_q + (COUNT_W + 1)'(done_out);
+      skips_q <= skips_q + (COUNT_W + 1)'(feed_skip);
     end
   end
 
@@ -112,13 +118,20 @@ module bnh_harq_kept_chk
   // DONE RECORDS
   a_one_done_each :
   assert property (@(posedge clk) disable iff (in_reset)
-      feed_finish && !ctl_hqr_linkdown |-> 32'(dones_q) == 32'(bank_count[feed_bank]))
-  else $error("bnh_harq_kept: replay ended with a done record count unlike the kept count");
+      feed_finish && !ctl_hqr_linkdown && bank_any[feed_bank] |->
+          32'(dones_q) + 32'(skips_q) == 32'(bank_count[feed_bank]))
+  else $error("bnh_harq_kept: replay ended with done records and skips unlike the kept count");
+
+  a_none_no_done :
+  assert property (@(posedge clk) disable iff (in_reset)
+      feed_finish && !ctl_hqr_linkdown && !bank_any[feed_bank] |->
+          (dones_q == '0) && (skips_q == '0))
+  else $error("bnh_harq_kept: a bank without entries was replayed");
 
   a_no_extra_done :
   assert property (@(posedge clk) disable iff (in_reset)
       done_out |-> (bank_state[feed_bank] == FEED) &&
-          (32'(dones_q) < 32'(bank_count[feed_bank])))
+          (32'(dones_q) + 32'(skips_q) < 32'(bank_count[feed_bank])))
   else $error("bnh_harq_kept: done record beyond the kept codewords");
 
   a_owed_bound :
@@ -171,6 +184,8 @@ bind bnh_harq_kept bnh_harq_kept_chk #(
     .feed_start        (feed_start),
     .feed_finish       (feed_finish),
     .feed_bank         (feed_bank),
+    .feed_skip         (feed_skip),
+    .bank_any          (bank_any_q),
     .accept_f          (accept_f),
     .bank_f            (bank_f),
     .index_f           (index_f),

@@ -83,7 +83,12 @@ module bnh_harq_rx
   logic                        kept_held_fill_bank;
   logic                        kept_held_feed_start;
   logic                        kept_held_feed_bank;
+  logic                        kept_held_feed_none;
   logic                        held_kept_feed_hold;
+  logic                        held_kept_span_valid;
+  logic                        held_kept_span_bank;
+  logic      [ BYTE_CNT_W-1:0] held_kept_span_offset;
+  logic      [      LEN_W-1:0] held_kept_span_len_m1;
   logic                        kept_done_taken;
   fec_mode_e                   kept_patch_mode;
 
@@ -104,9 +109,14 @@ module bnh_harq_rx
       .hdr_hqr_start           (hrx_hqr_start),
       .hdr_hqr_data            (hrx_hqr_hdr.btype == BURST_DATA),
       .hdr_hqr_burst_num       (hrx_hqr_hdr.burst_num),
+      .hdr_hqr_mode            (hrx_hqr_hdr.mode),
       .hqr_dec_limit           (hqr_dec_limit),
       .dec_hqr_valid           (dec_hqr_valid),
       .dec_hqr_cw              (dec_hqr_cw),
+      .hld_hqr_span_valid      (held_kept_span_valid),
+      .hld_hqr_span_bank       (held_kept_span_bank),
+      .hld_hqr_span_offset     (held_kept_span_offset),
+      .hld_hqr_span_len_m1     (held_kept_span_len_m1),
       .rxc_hqr_ir_valid        (rxc_hqr_ir_valid),
       .rxc_hqr_ir_entry        (rxc_hqr_ir_entry),
       .rxc_hqr_ir_end          (rxc_hqr_ir_end),
@@ -129,6 +139,7 @@ module bnh_harq_rx
       .hqr_hld_fill_bank       (kept_held_fill_bank),
       .hqr_hld_feed_start      (kept_held_feed_start),
       .hqr_hld_feed_bank       (kept_held_feed_bank),
+      .hqr_hld_feed_none       (kept_held_feed_none),
       .hld_hqr_feed_hold       (held_kept_feed_hold)
   );
 
@@ -280,12 +291,17 @@ module bnh_harq_rx
       .kept_held_fill_bank  (kept_held_fill_bank),
       .kept_held_feed_start (kept_held_feed_start),
       .kept_held_feed_bank  (kept_held_feed_bank),
+      .kept_held_feed_none  (kept_held_feed_none),
       .kept_held_replay_end (kept_replay_end),
       .kept_held_done_taken (kept_done_taken),
       .held_kept_feed_hold  (held_kept_feed_hold),
       .rxc_hqr_hold_valid   (rxc_hqr_hold_valid),
       .rxc_hqr_hold         (rxc_hqr_hold),
       .hqr_rxc_hold_room    (hqr_rxc_hold_room),
+      .held_kept_span_valid (held_kept_span_valid),
+      .held_kept_span_bank  (held_kept_span_bank),
+      .held_kept_span_offset(held_kept_span_offset),
+      .held_kept_span_len_m1(held_kept_span_len_m1),
       .hold_patch_valid     (hold_patch_valid),
       .hold_patch_bank      (hold_patch_bank),
       .hold_patch_idx       (hold_patch_idx),

@@ -17,16 +17,21 @@ module bnh_harq_rx_held
     input  logic kept_held_fill_bank,
     input  logic kept_held_feed_start,
     input  logic kept_held_feed_bank,
+    input  logic kept_held_feed_none,    // the bank got no IR entry: release every record
     input  logic kept_held_replay_end,
     input  logic kept_held_done_taken,   // a done record entered the patch mapper
     output logic held_kept_feed_hold,
-
-    // Kept codewords of the burst being received, and the end of each burst heard
 
     // Holds from the receive check
     input  logic      rxc_hqr_hold_valid,
     input  hold_rec_t rxc_hqr_hold,
     output logic      hqr_rxc_hold_room,
+
+    // Blocks under each held fragment, for the kept store
+    output logic                  held_kept_span_valid,
+    output logic                  held_kept_span_bank,
+    output logic [BYTE_CNT_W-1:0] held_kept_span_offset,
+    output logic [     LEN_W-1:0] held_kept_span_len_m1,
 
     // Record loads and table control of the patch mapper
     output logic                  hold_patch_valid,
@@ -128,6 +133,7 @@ module bnh_harq_rx_held
   logic                    hold_take;
   logic                    replay_active_q;
   logic                    replay_bank_q;
+  logic                    release_all_q;  // the bank got no IR entry
   logic                    replay_finish;
   logic                    fill_blocked;
   logic [1:0]              clear_want;
@@ -165,6 +171,11 @@ module bnh_harq_rx_held
   assign hold_patch_idx = hold_idx;
   assign hold_patch_offset = rxc_hqr_hold.offset;
   assign hold_patch_len_m1 = rxc_hqr_hold.len_m1;
+
+  assign held_kept_span_valid = hold_take;
+  assign held_kept_span_bank = kept_held_fill_bank;
+  assign held_kept_span_offset = rxc_hqr_hold.offset;
+  assign held_kept_span_len_m1 = rxc_hqr_hold.len_m1;
 
   assign hold_crc_valid = hold_take;
   assign hold_crc_idx = hold_idx;
@@ -311,6 +322,7 @@ module bnh_harq_rx_held
     if (!rst_n) begin
       replay_active_q <= 1'b0;
       replay_bank_q   <= 1'b0;
+      release_all_q   <= 1'b0;
       limit_q         <= '0;
       complete_q      <= '0;
       end_seen_q      <= 1'b0;
@@ -320,6 +332,7 @@ module bnh_harq_rx_held
     end else if (kept_held_feed_start) begin
       replay_active_q <= 1'b1;
       replay_bank_q   <= kept_held_feed_bank;
+      release_all_q   <= kept_held_feed_none;
       limit_q         <= rec_count_q[kept_held_feed_bank];
       complete_q      <= '0;
       end_seen_q      <= 1'b0;
@@ -377,7 +390,8 @@ module bnh_harq_rx_held
       (COUNT_W'(done_first) <= COUNT_W'(span_tail_last) + COUNT_W'(1));
   assign span_push = done_take && patch_done_hit && patch_done_failed && !span_merge;
   assign span_at = span_count_q - SPAN_CNT_W'(span_pop);
-  assign query_failed = (span_count_q != '0) && (COUNT_W'(span_q[0].first) <= next_q);
+  assign query_failed = release_all_q ||
+      ((span_count_q != '0) && (COUNT_W'(span_q[0].first) <= next_q));
   assign done_patch_ready = replay_active_q && !patch_busy && span_room && !link_flush;
   assign done_take = patch_done_valid && done_patch_ready;
 

@@ -25,29 +25,35 @@ module tb_harq_kept;
   end
 
   // DUT
-  logic                            ctl_hqr_en;
-  logic                            ctl_hqr_linkdown;
-  logic                            hdr_hqr_start;
-  logic                            hdr_hqr_data;
-  logic     [     BURST_NUM_W-1:0] hdr_hqr_burst_num;
-  logic     [      KEEP_CNT_W-1:0] hqr_dec_limit;
-  logic                            dec_hqr_valid;
-  keep_cw_t                        dec_hqr_cw;
-  logic                            rxc_hqr_ir_valid;
-  logic     [IR_ENTRY_BYTES*8-1:0] rxc_hqr_ir_entry;
-  logic                            rxc_hqr_ir_end;
-  logic                            hqr_cnt_ir_accept;
-  logic                            hqr_cnt_ir_reject;
-  logic                            hqr_ptc_valid;
-  logic                            ptc_hqr_ready;
-  logic                            hqr_ptc_done;
-  logic                            hqr_ptc_failed;
-  logic     [       IRS_BLK_W-1:0] hqr_ptc_block;
-  logic     [      LANE_IDX_W-1:0] hqr_ptc_lane;
-  logic     [                 7:0] hqr_ptc_slot;
-  logic     [                 7:0] hqr_ptc_value;
-  logic                            hqr_ptc_replay_end;
-  logic     [     BURST_NUM_W-1:0] hqr_ptc_replay_burst_num;
+  logic                             ctl_hqr_en;
+  logic                             ctl_hqr_linkdown;
+  logic                             hdr_hqr_start;
+  logic                             hdr_hqr_data;
+  logic      [     BURST_NUM_W-1:0] hdr_hqr_burst_num;
+  fec_mode_e                        hdr_hqr_mode;
+  logic                             hld_hqr_span_valid;
+  logic      [      BYTE_CNT_W-1:0] hld_hqr_span_offset;
+  logic      [           LEN_W-1:0] hld_hqr_span_len_m1;
+  logic                             hqr_hld_fill_valid;
+  logic                             hqr_hld_fill_bank;
+  logic      [      KEEP_CNT_W-1:0] hqr_dec_limit;
+  logic                             dec_hqr_valid;
+  keep_cw_t                         dec_hqr_cw;
+  logic                             rxc_hqr_ir_valid;
+  logic      [IR_ENTRY_BYTES*8-1:0] rxc_hqr_ir_entry;
+  logic                             rxc_hqr_ir_end;
+  logic                             hqr_cnt_ir_accept;
+  logic                             hqr_cnt_ir_reject;
+  logic                             hqr_ptc_valid;
+  logic                             ptc_hqr_ready;
+  logic                             hqr_ptc_done;
+  logic                             hqr_ptc_failed;
+  logic      [       IRS_BLK_W-1:0] hqr_ptc_block;
+  logic      [      LANE_IDX_W-1:0] hqr_ptc_lane;
+  logic      [                 7:0] hqr_ptc_slot;
+  logic      [                 7:0] hqr_ptc_value;
+  logic                             hqr_ptc_replay_end;
+  logic      [     BURST_NUM_W-1:0] hqr_ptc_replay_burst_num;
 
   bnh_harq_kept #(
       .BUF_BYTES(BUF_BYTES),
@@ -60,9 +66,14 @@ module tb_harq_kept;
       .hdr_hqr_start           (hdr_hqr_start),
       .hdr_hqr_data            (hdr_hqr_data),
       .hdr_hqr_burst_num       (hdr_hqr_burst_num),
+      .hdr_hqr_mode            (hdr_hqr_mode),
       .hqr_dec_limit           (hqr_dec_limit),
       .dec_hqr_valid           (dec_hqr_valid),
       .dec_hqr_cw              (dec_hqr_cw),
+      .hld_hqr_span_valid      (hld_hqr_span_valid),
+      .hld_hqr_span_bank       (hqr_hld_fill_bank),
+      .hld_hqr_span_offset     (hld_hqr_span_offset),
+      .hld_hqr_span_len_m1     (hld_hqr_span_len_m1),
       .rxc_hqr_ir_valid        (rxc_hqr_ir_valid),
       .rxc_hqr_ir_entry        (rxc_hqr_ir_entry),
       .rxc_hqr_ir_end          (rxc_hqr_ir_end),
@@ -81,10 +92,11 @@ module tb_harq_kept;
       .hqr_ptc_replay_burst_num(hqr_ptc_replay_burst_num),
       .hqr_hld_alloc_valid     (),
       .hqr_hld_alloc_bank      (),
-      .hqr_hld_fill_valid      (),
-      .hqr_hld_fill_bank       (),
+      .hqr_hld_fill_valid      (hqr_hld_fill_valid),
+      .hqr_hld_fill_bank       (hqr_hld_fill_bank),
       .hqr_hld_feed_start      (),
       .hqr_hld_feed_bank       (),
+      .hqr_hld_feed_none       (),
       .hld_hqr_feed_hold       (1'b0)
   );
 
@@ -205,6 +217,10 @@ module tb_harq_kept;
     return (mode == 1) ? 6 : (mode == 2) ? 16 : 32;
   endfunction
 
+  function automatic int block_bytes(int mode);
+    return IRS_DEPTH * ((mode == 1) ? 249 : (mode == 2) ? 239 : 223);
+  endfunction
+
   // BURST MODEL
   // A kept codeword of a burst, with the IR values split off its syndromes
   typedef struct {
@@ -215,11 +231,18 @@ module tb_harq_kept;
     bit                        accepted;
   } kept_t;
 
+  // A held fragment as the held queue passes it on: payload offset and length
+  typedef struct {
+    int offset;
+    int len_m1;
+  } span_t;
+
   typedef struct {
     int    num;
     int    mode;
     bit    banked;  // given a bank at its start
     kept_t kept[$];
+    span_t spans[$];
   } burst_t;
 
   burst_t last_burst;
@@ -236,10 +259,10 @@ module tb_harq_kept;
     int vec;
   } exp_t;
 
-  exp_t        exp_q           [$];
-  int          exp_end_q       [$];
-  int          owner_q         [$];  // bursts that hold a bank, oldest first
-  int          limit_exp;
+  exp_t exp_q[$];
+  int exp_end_q[$];
+  int owner_q[$];  // bursts that hold a bank, oldest first
+  int limit_exp;
   int unsigned accepts_seen;
   int unsigned rejects_seen;
   int unsigned accepts_exp;
@@ -251,11 +274,38 @@ module tb_harq_kept;
   int unsigned limit_zero_seen;
   int unsigned dup_sent;
   int unsigned corrupt_sent;
+  int unsigned skips_exp;  // kept codewords under no held fragment
+  int unsigned none_banks;  // banks that got no entry
+
+  // A codeword is replayed when a held fragment lies over its block, from the first payload byte
+  // to the last byte of the CRC field. A bank that got no entry at all replays nothing.
+  function automatic bit under_hold(burst_t b, int block);
+    foreach (b.spans[i]) begin
+      int first;
+      int last;
+      first = b.spans[i].offset;
+      last  = first + 4 * (b.spans[i].len_m1 / 4) + 7;
+      if (first / block_bytes(b.mode) <= block && block <= last / block_bytes(b.mode)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic expect_burst(burst_t b);
+    bit any_accepted;
+    any_accepted = 1'b0;
+    foreach (b.kept[k]) any_accepted |= b.kept[k].accepted;
+    if (!any_accepted) begin
+      none_banks++;
+      exp_end_q.push_back(b.num);
+      return;
+    end
     foreach (b.kept[k]) begin
       exp_t e;
       vec_t v;
+      if (!under_hold(b, b.kept[k].block)) begin
+        skips_exp++;
+        continue;
+      end
       v = vecs[b.kept[k].vec];
       e.block = b.kept[k].block;
       e.lane = b.kept[k].lane;
@@ -352,7 +402,7 @@ module tb_harq_kept;
   end
 
   // DRIVERS
-  task automatic start_burst(int num, bit data, output int limit);
+  task automatic start_burst(int num, int mode, bit data, output int limit);
     // The previous burst gives up an empty bank at this start
     if (last_valid && last_burst.banked && last_burst.kept.size() == 0) begin
       foreach (owner_q[i]) begin
@@ -365,6 +415,7 @@ module tb_harq_kept;
     hdr_hqr_start = 1'b1;
     hdr_hqr_data = data;
     hdr_hqr_burst_num = BURST_NUM_W'(num);
+    hdr_hqr_mode = fec_mode_e'(mode);
     @(negedge clk);
     hdr_hqr_start = 1'b0;
     limit = int'(hqr_dec_limit);
@@ -406,6 +457,45 @@ module tb_harq_kept;
       end
       block += 1 + rnd(200);
       if (block >= (1 << IRS_BLK_W)) break;
+    end
+  endtask
+
+  // Held fragments of a burst in region order: most kept blocks get one inside the block, some a
+  // fragment that straddles into the next block, and some none
+  task automatic plan_spans(ref burst_t b);
+    int size;
+    int done_to;
+    size = block_bytes(b.mode);
+    b.spans.delete();
+    done_to = -1;
+    foreach (b.kept[k]) begin
+      int    r;
+      span_t sp;
+      if (k != 0 && b.kept[k].block == b.kept[k-1].block) continue;
+      r = rnd(8);
+      if (r < 2) continue;
+      sp.len_m1 = rnd(200);
+      if (r == 2) begin
+        sp.offset = (b.kept[k].block + 1) * size - 8 - rnd(100);
+        sp.len_m1 = 150 + rnd(1000);
+      end else begin
+        sp.offset = b.kept[k].block * size + rnd(size - 220);
+      end
+      // a region holds at most 2^BYTE_CNT_W bytes, fewer than the block numbers drawn here
+      if (sp.offset <= done_to || sp.offset + sp.len_m1 + 8 >= (1 << BYTE_CNT_W)) continue;
+      done_to = sp.offset + 4 * (sp.len_m1 / 4) + 7;
+      b.spans.push_back(sp);
+    end
+  endtask
+
+  task automatic send_spans(burst_t b);
+    foreach (b.spans[i]) begin
+      hld_hqr_span_valid  = hqr_hld_fill_valid;
+      hld_hqr_span_offset = BYTE_CNT_W'(b.spans[i].offset);
+      hld_hqr_span_len_m1 = LEN_W'(b.spans[i].len_m1);
+      @(negedge clk);
+      hld_hqr_span_valid = 1'b0;
+      repeat (1 + rnd(3)) @(negedge clk);
     end
   endtask
 
@@ -550,10 +640,11 @@ module tb_harq_kept;
     bit     waiting;
     b.num  = num;
     b.mode = 1 + rnd(3);
-    start_burst(num, data, limit);
+    start_burst(num, b.mode, data, limit);
     b.banked = limit != 0;
     if (data && limit != 0) begin
       plan_burst(b, limit);
+      plan_spans(b);
     end
     // the burst before waits for this section when it kept something
     waiting = last_valid && last_burst.banked && last_burst.kept.size() != 0;
@@ -567,7 +658,10 @@ module tb_harq_kept;
     end
     fork
       send_section();
-      offer_burst(b);
+      begin
+        offer_burst(b);
+        send_spans(b);
+      end
     join
     last_burst = b;
     last_valid = 1'b1;
@@ -637,6 +731,12 @@ module tb_harq_kept;
     hdr_hqr_start = 1'b0;
     hdr_hqr_data = 1'b0;
     hdr_hqr_burst_num = '0;
+    hdr_hqr_mode = MODE_RS223;
+    hld_hqr_span_valid = 1'b0;
+    hld_hqr_span_offset = '0;
+    hld_hqr_span_len_m1 = '0;
+    skips_exp = 0;
+    none_banks = 0;
     dec_hqr_valid = 1'b0;
     dec_hqr_cw = '0;
     rxc_hqr_ir_valid = 1'b0;
@@ -696,8 +796,8 @@ module tb_harq_kept;
     wait_drained("after link-down");
 
     $display(
-        "tb_harq_kept: checked %0d corrections and %0d done records (%0d without an entry), %0d replays",
-        fixes_checked, dones_checked, noentry_checked, replays_seen);
+        "tb_harq_kept: checked %0d corrections and %0d done records (%0d without an entry), %0d replays, %0d codewords under no held fragment left out, %0d banks without an entry",
+        fixes_checked, dones_checked, noentry_checked, replays_seen, skips_exp, none_banks);
     $display(
         "tb_harq_kept: entries accepted %0d (expected %0d), rejected %0d (expected %0d), %0d duplicates, %0d corrupted, %0d bursts refused a bank",
         accepts_seen, accepts_exp, rejects_seen, rejects_exp, dup_sent, corrupt_sent,
@@ -707,7 +807,7 @@ module tb_harq_kept;
       errors++;
     end
     if (fixes_checked == 0 || noentry_checked == 0 || dup_sent == 0 || corrupt_sent == 0 ||
-        limit_zero_seen == 0) begin
+        limit_zero_seen == 0 || skips_exp == 0 || none_banks == 0) begin
       $error("tb_harq_kept: a case was never exercised");
       errors++;
     end

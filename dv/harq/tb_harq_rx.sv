@@ -11,6 +11,7 @@ module tb_harq_rx;
   localparam int unsigned WATCHDOG = 4000000;
   localparam int unsigned DRAIN_LIMIT = 200000;
   localparam int unsigned RATE_LIMIT = 64;  // cycles per kept codeword
+  localparam int unsigned RELEASE_SLACK = 64;  // planner copy, CRC table and verdict queue
   localparam logic [31:0] CRC_POLY = 32'hEDB88320;
 
   // CLOCK, RESET, COUNTERS
@@ -338,6 +339,10 @@ module tb_harq_rx;
   int unsigned notkept_cnt_seen;
   int unsigned noentry_sent;
   int unsigned corrupt_sent;
+  int unsigned unasked_kept;  // kept codewords under no held fragment
+  int unsigned noir_banks;  // banks whose IR section brought no accepted entry
+  int unsigned noir_runs;
+  int unsigned noir_worst;  // IR end to last verdict, beyond one cycle per record
   int unsigned limit_zero_seen;
   int unsigned last_verdict_cyc;
   int unsigned ir_end_cyc;
@@ -417,6 +422,7 @@ module tb_harq_rx;
     logic [7:0] sent   [];
     logic [7:0] recv   [];
     int         owner  [];  // kept codeword of each region byte, or -1
+    bit         sparse;
     k = mode_k(b.mode);
     region = 8 * IRS_DEPTH * k;
     sent = new[region];
@@ -457,7 +463,10 @@ module tb_harq_rx;
       end
     end
 
-    // Holds in region order, at most one in two cycles, while the held queue has room
+    // Holds in region order, at most one in two cycles, while the held queue has room. In some
+    // bursts the receive check drops fragments over kept codewords (a failed fragment header),
+    // which leaves blocks that no held fragment lies over.
+    sparse = !dense && (rnd(3) == 0);
     foreach (b.frags[n]) begin
       int              first;
       int              last;
@@ -478,6 +487,7 @@ module tb_harq_rx;
         end
       end
       if (!over) continue;
+      if (sparse && rnd(4) != 0) continue;
       repeat (rnd(3)) @(negedge clk);
       if (!hqr_rxc_hold_room) begin
         holds_refused++;
@@ -589,9 +599,30 @@ module tb_harq_rx;
     ir_beats.push_back({cb[1], cb[0]});
   endtask
 
+  // A kept codeword is asked for when its block lies under a held fragment, from the fragment's
+  // first payload byte to the last byte of its CRC field
+  function automatic bit asked_for(burst_t p, int block);
+    int size;
+    size = IRS_DEPTH * mode_k(p.mode);
+    foreach (p.frags[n]) begin
+      int first;
+      int last;
+      if (!p.frags[n].held) continue;
+      first = p.frags[n].offset;
+      last  = first + 4 * ((p.frags[n].len - 1) / 4) + 7;
+      if (first / size <= block && block <= last / size) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // IR section for burst p: good entries for accepted codewords, a corrupt entry or none for the
-  // rest; the failed-again count follows
+  // rest. A codeword fails again when it was asked for and got no entry or cannot be corrected,
+  // and nothing fails again in a bank that got no entry at all.
   task automatic build_section(burst_t p);
+    bit any_accepted;
+    any_accepted = 1'b0;
+    foreach (p.kept[c]) any_accepted |= p.kept[c].accepted;
+    if (!any_accepted) noir_banks++;
     ir_beats.delete();
     foreach (p.kept[c]) begin
       if (p.kept[c].accepted) begin
@@ -604,7 +635,9 @@ module tb_harq_rx;
       end else begin
         noentry_sent++;
       end
-      if (!p.kept[c].accepted || vecs[p.kept[c].vec].failed != 0) begin
+      if (!asked_for(p, p.kept[c].block)) begin
+        unasked_kept++;
+      end else if (any_accepted && (!p.kept[c].accepted || vecs[p.kept[c].vec].failed != 0)) begin
         failed_again_exp++;
       end
     end
@@ -771,18 +804,20 @@ module tb_harq_rx;
   end
 
   // RATE AND TRACE
-  // The rate is the interval between the first and the last done record that the held queue
-  // takes, each taken only after its patches reached the reorder model. The first codeword's
-  // decode latency and the verdict tail after the last done record are latency, reported apart.
+  // The rate is the interval between done records that the held queue takes, each taken only
+  // after its patches reached the reorder model, from the first codeword that went to the
+  // decoder to the last. Codewords ahead of it without an entry fail at once, so counting from
+  // them would add the first decode's latency to the interval. That latency and the verdict tail
+  // after the last done record are reported apart.
   bit          trace;
-  int unsigned first_done_cyc;
+  int unsigned done_cycs     [$];
   int unsigned last_done_cyc;
 
   always @(posedge clk) begin
     if (rxc_hqr_ir_end) begin
-      first_done_cyc = 0;
+      done_cycs.delete();
     end else if (u_dut.u_held.done_take) begin
-      if (first_done_cyc == 0) first_done_cyc = cyc;
+      done_cycs.push_back(cyc);
       last_done_cyc = cyc;
     end
     if (trace) begin
@@ -880,16 +915,36 @@ module tb_harq_rx;
   task automatic rate_run(int num);
     int unsigned kept;
     real         per_cw;
+    int          lead;
     run_burst(num, 1'b1, 100);
     kept = last_burst.kept.size();
+    lead = 0;
+    while (lead < kept && !last_burst.kept[lead].accepted) lead++;
     run_burst(num + 1, 1'b0, 100);
     wait_drained("rate run");
-    if (kept >= 4 && first_done_cyc != 0 && last_done_cyc > first_done_cyc) begin
-      per_cw = real'(last_done_cyc - first_done_cyc) / real'(kept - 1);
+    if (kept >= lead + 4 && done_cycs.size() == kept) begin
+      per_cw = real'(done_cycs[kept-1] - done_cycs[lead]) / real'(kept - 1 - lead);
       rate_runs++;
       if (per_cw > rate_worst) rate_worst = per_cw;
       if (last_verdict_cyc - last_done_cyc > tail_worst)
         tail_worst = last_verdict_cyc - last_done_cyc;
+    end
+  endtask
+
+  // A dense bank whose IR section brings no accepted entry, every port ready: its records are
+  // released at about one a cycle, however many codewords it kept
+  task automatic release_run(int num);
+    int unsigned holds;
+    int unsigned spent;
+    holds = holds_sent;
+    run_burst(num, 1'b1, 0);
+    holds = holds_sent - holds;
+    run_burst(num + 1, 1'b0, 100);
+    wait_drained("release run");
+    if (holds != 0 && last_verdict_cyc > ir_end_cyc) begin
+      spent = last_verdict_cyc - ir_end_cyc;
+      noir_runs++;
+      if (spent > holds && spent - holds > noir_worst) noir_worst = spent - holds;
     end
   endtask
 
@@ -929,6 +984,10 @@ module tb_harq_rx;
     notkept_cnt_seen = 0;
     noentry_sent = 0;
     corrupt_sent = 0;
+    unasked_kept = 0;
+    noir_banks = 0;
+    noir_runs = 0;
+    noir_worst = 0;
     limit_zero_seen = 0;
     last_verdict_cyc = 0;
     rate_worst = 0.0;
@@ -1035,6 +1094,13 @@ module tb_harq_rx;
       num += 2;
     end
 
+    // PHASE 4B: BANKS WITHOUT IR, EVERY PORT READY
+    for (int i = 0; i < 4; i++) begin
+      release_run(num);
+      num += 2;
+    end
+    wait_replays();
+
     // PHASE 5: HARQ INACTIVE, THEN ACTIVE AGAIN
     dense = 1'b0;
     bst_all_harq = 1'b0;
@@ -1064,6 +1130,13 @@ module tb_harq_rx;
     $display(
         "tb_harq_rx: worst replay %0.2f cycles per kept codeword over %0d rate runs (limit %0d), verdict tail up to %0d cycles",
         rate_worst, rate_runs, RATE_LIMIT, tail_worst);
+    $display(
+        "tb_harq_rx: %0d kept codewords under no held fragment, %0d banks without an accepted entry, release of such a bank at most %0d cycles over one a record (limit %0d, %0d runs)",
+        unasked_kept, noir_banks, noir_worst, RELEASE_SLACK, noir_runs);
+    if (noir_runs == 0 || noir_worst > RELEASE_SLACK) begin
+      $error("tb_harq_rx: bank without IR not released at one record a cycle");
+      errors++;
+    end
     if (failed_again_seen != failed_again_exp) begin
       $error("tb_harq_rx: failed-again counter differs from the model");
       errors++;
@@ -1085,7 +1158,7 @@ module tb_harq_rx;
       errors++;
     end
     if (delivers_seen == 0 || releases_seen == 0 || patches_seen == 0 || flushed_records == 0 ||
-        noentry_sent == 0 || corrupt_sent == 0) begin
+        noentry_sent == 0 || corrupt_sent == 0 || unasked_kept == 0 || noir_banks == 0) begin
       $error("tb_harq_rx: a case was never exercised");
       errors++;
     end
