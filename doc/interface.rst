@@ -797,14 +797,18 @@ instead of dropped, when the held queue has room for it and either of the rules 
 held queue has ``HARQ_HELD = 2 * HARQ_KEEP`` records, half of them with each kept-store bank, so
 at most ``HARQ_KEEP`` fragments of one burst are held. For ``NUM_CLASSES * WINDOW`` cycles after a
 reset of clk (32,768 at 2 MiB, 256 at 64 KiB with one class) no fragment is held, while the reorder
-store prepares its table of held slots. The rules:
+store prepares its table of held slots. A fragment of N is also not held when the next burst with a
+region has started before the receive check has finished N, which can happen when that burst cut N
+off. Its record would go to N's bank, but while both bursts are unfinished the held queue cannot tell
+a fragment of N from one of the next burst, so it takes neither. The rules:
 
 - some byte of its payload or CRC came from a failed codeword, and every such codeword was kept, or
 - it failed its CRC, no byte came from a failed codeword that was not kept, some byte came from a
   suspect codeword, and every such suspect codeword was kept.
 
 A fragment over a failed codeword is never delivered on its first reception, even if its CRC
-passes. A fragment that is neither held nor good is dropped as before. A held fragment's payload is
+passes. A fragment that is neither held nor good is dropped as before and counted as a failed
+fragment (counter 9). A held fragment's payload is
 written to the reorder store as received, its slot stays a hole for delivery, and its credit stays
 reserved. The held record keeps its class, seq, class_seq, the region offset of its payload, its
 length, its CRC field as received and the CRC-32 of its payload as received. A held seq is

@@ -331,13 +331,18 @@ is. The table fixes the connections that the units on either side rely on.
    * - ``hqr_rxc_hold_room``
      - The held queue takes a record now. It falls in the cycle after the hold that fills the
        queue, and the receive check holds at most one fragment in two cycles. It is low while the
-       burst being received has no kept-store bank.
+       burst that the receive check works on has no kept-store bank, and while a later burst with a
+       region has started before the receive check's done pulse for that burst.
    * - ``ror_rxc_hold_ok``
      - The reorder store can take a held fragment now. It is low from reset until the store's
        held-slot index table is clear, and high from then until the next reset.
    * - ``rxc_hqr_ir_valid``, ``rxc_hqr_ir_entry``
      - One IR entry of the region a cycle, realigned so that the entry's byte 0 is byte 0 of the
        data, in section order. Entries of a region that ended early stop there.
+   * - ``hrx_hqr_hdr_valid``, ``hrx_hqr_hdr_ok``, ``hrx_hqr_end``, ``hrx_hqr_end_region``
+     - Every burst header decision and every burst end of the header front end, as bnh_rxchk takes
+       them. bnh_harq_rx counts the bursts heard without a region from them, and orders its holds
+       by burst.
    * - ``rxc_hqr_ir_end``
      - One pulse for every burst heard whose burst header decoded, in the order heard. For a burst
        with a region it comes once the region's IR section has passed: after the last IR entry,
@@ -1028,8 +1033,17 @@ its tag reaches the head, so it waits behind the decodes before it but never for
 drain. The output stream carries the replay's corrections and done records in kept order, and the
 bank is freed with a ``replay_end`` pulse when its last codeword is done. The next bank's replay
 starts only while the held queue does not hold it back (see below). A link-down clears both banks and drops the
-stream in flight. The unit asserts, rather than handles, that no burst starts within about seven
-cycles of an IR end pulse while a bank still waits for its IR.
+stream in flight.
+
+The end pulses of the receive check come one for every burst heard with a decoded header, in the
+order heard, but a burst cut off by the next header can get its own pulse after the next burst has
+started. The kept store therefore counts the pulses owed: one at every start, one at the end of a
+burst with a decoded header and no region (``hrx_hqr_end`` without ``hrx_hqr_end_region``, the
+header decision taken from ``hrx_hqr_hdr_valid`` and ``hrx_hqr_hdr_ok``), less one at every pulse.
+A filling bank waits from the next burst heard, and skips the pulses owed then, so the pulse that
+ends its wait is that burst's own. An entry at the first accept stage serves the waiting bank whose
+count of pulses still to skip equals the pulses ahead of the entry in the pipeline, so the two banks
+can wait at once.
 
 bnh_harq_rx
 ~~~~~~~~~~~
@@ -1062,10 +1076,24 @@ bnh_harq_rx: held queue
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each bank has ``HARQ_KEEP`` records, half of ``HARQ_HELD``, at indices ``bank * HARQ_KEEP`` upward
-in arrival order. A hold goes to the bank of the burst being received, and its payload offset and
-length go on to the kept store, which marks the blocks under it. ``hqr_rxc_hold_room`` is high
-while that burst has a bank, the bank has a free record, the held queue is not still resolving the
-bank's last replay, and the bank's patch table is not being emptied in that cycle. A hold loads the
+in arrival order. A hold goes to the bank of the burst that the receive check is working on, and its
+payload offset and length go on to the kept store, which marks the blocks under it.
+
+The held queue follows the bursts heard in the order of the receive check's done pulses
+(``rxc_hqr_ack_done``), one each. A burst with a region enters an eight-entry queue at its start
+(``hrx_hqr_start``), with its kept-store bank if it got one, and any other burst at its end
+(``hrx_hqr_end`` without ``hrx_hqr_end_region``). Each done pulse retires the oldest entry. A hold
+belongs to the oldest burst with a region not yet retired, because the receive check gives a
+burst's holds before its done pulse. While only one burst with a region is unretired, that burst is
+the newest start, so its bank is known. While two are, which happens when a burst is cut off by the
+next header and the receive check is still behind, a hold could belong to either, and none is taken.
+The bank of an unretired burst is also kept from its replay (``hld_hqr_feed_hold``), so no hold
+reaches a bank being replayed. A link-down clears the banks of the entries, but the entries stay
+until their done pulses come.
+
+``hqr_rxc_hold_room`` is high while exactly one burst with a region is unretired, that burst has a
+bank, the bank has a free record, the held queue is not still resolving the bank's last replay, and
+the bank's patch table is not being emptied in that cycle. A hold loads the
 patch mapper's table and the CRC table in the same cycle (both always take a load). Class, seq and
 class_seq go to a ``HARQ_HELD`` x 34 table read by the verdicts, and class and class_seq to a
 ``HARQ_HELD`` x 18 table read by the patch addressing, so neither read waits for the other.

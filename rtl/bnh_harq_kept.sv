@@ -20,6 +20,12 @@ module bnh_harq_kept
     input  fec_mode_e                   hdr_hqr_mode,
     output logic      [ KEEP_CNT_W-1:0] hqr_dec_limit,
 
+    // Every burst heard: header decisions and ends
+    input logic hdr_hqr_hdr_valid,
+    input logic hdr_hqr_hdr_ok,
+    input logic hdr_hqr_end,
+    input logic hdr_hqr_end_region, // with end: the burst sent a region to the decoder
+
     // Failed and suspect codewords offered by the decoder
     input logic     dec_hqr_valid,
     input keep_cw_t dec_hqr_cw,
@@ -56,8 +62,6 @@ module bnh_harq_kept
     // Bank events for the held queue
     output logic hqr_hld_alloc_valid,  // a bank is given to the burst starting
     output logic hqr_hld_alloc_bank,
-    output logic hqr_hld_fill_valid,   // the burst being received has a bank
-    output logic hqr_hld_fill_bank,
     output logic hqr_hld_feed_start,   // the replay of a bank starts
     output logic hqr_hld_feed_bank,
     output logic hqr_hld_feed_none,    // with feed_start: the bank got no IR entry
@@ -72,6 +76,7 @@ module bnh_harq_kept
   localparam int unsigned VALUES_W = IR_VALUES * 8;
   localparam int unsigned OWED_W = 6;  // codewords inside the replay decoder
   localparam int unsigned RPL_COUNT_W = 6;
+  localparam int unsigned PULSE_W = 3;  // end pulses owed by bursts heard
 
   typedef enum logic [2:0] {
     BANK_FREE  = 3'd0,
@@ -103,8 +108,8 @@ module bnh_harq_kept
   logic                                      alloc_take;
   logic                                      alloc_ok;
   logic                                      alloc_bank;
-  logic                                      wait_any;
-  logic                                      wait_bank;
+  logic                                      entry_any;  // a bank waits for the entry at stage D
+  logic                                      entry_bank;
   logic                                      queue_any;
   logic                                      queue_bank;
   logic                                      feed_any;
@@ -127,12 +132,67 @@ module bnh_harq_kept
   assign alloc_ok   = alloc_take && (|bank_avail);
   assign alloc_bank = !bank_avail[0];
 
-  assign wait_any   = (bank_state_q[0] == BANK_WAIT) || (bank_state_q[1] == BANK_WAIT);
-  assign wait_bank  = bank_state_q[0] != BANK_WAIT;
   assign queue_any  = (bank_state_q[0] == BANK_QUEUE) || (bank_state_q[1] == BANK_QUEUE);
-  assign queue_bank = bank_state_q[0] != BANK_QUEUE;
-  assign feed_any   = (bank_state_q[0] == BANK_FEED) || (bank_state_q[1] == BANK_FEED);
-  assign feed_bank  = bank_state_q[0] != BANK_FEED;
+  // Both banks can wait at once, so the one whose wait ended first is replayed first
+  logic queue_first_q;
+
+  assign queue_bank = ((bank_state_q[0] == BANK_QUEUE) && (bank_state_q[1] == BANK_QUEUE)) ?
+      queue_first_q : (bank_state_q[0] != BANK_QUEUE);
+  assign feed_any = (bank_state_q[0] == BANK_FEED) || (bank_state_q[1] == BANK_FEED);
+  assign feed_bank = bank_state_q[0] != BANK_FEED;
+
+  // BURSTS HEARD
+  // The receive check gives one end pulse for every burst heard with a decoded header, in the
+  // order heard. A burst with a region is counted at its start and one without at its end, and a
+  // filling bank waits from the next burst heard for that burst's pulse, which comes after every
+  // pulse still owed then. A burst cut off before its own section has passed therefore does not
+  // take the pulse of the burst that cut it.
+  logic                            open_ok_q;  // the header decision of the burst being heard
+  logic                            plain_end;  // a burst with a decoded header and no region ended
+  logic                            heard;
+  logic                            pulse_take;
+  logic [PULSE_W-1:0]              owed_pulses_q;
+  logic [  BANKS-1:0][PULSE_W-1:0] bank_skip_q;  // pulses before the one that ends the wait
+
+  assign plain_end  = hdr_hqr_end && !hdr_hqr_end_region &&
+      (hdr_hqr_hdr_valid ? hdr_hqr_hdr_ok : open_ok_q);
+  assign heard = (hdr_hqr_start || plain_end) && ctl_hqr_en && !ctl_hqr_linkdown;
+  assign pulse_take = ir_end_f && (owed_pulses_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_ok_q <= 1'b0;
+    end else if (hdr_hqr_end) begin
+      open_ok_q <= 1'b0;
+    end else if (hdr_hqr_hdr_valid) begin
+      open_ok_q <= hdr_hqr_hdr_ok;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_pulses_q <= '0;
+    end else if (ctl_hqr_linkdown || !ctl_hqr_en) begin
+      owed_pulses_q <= '0;
+    end else begin
+      owed_pulses_q <= owed_pulses_q + PULSE_W'(hdr_hqr_start) + PULSE_W'(plain_end) -
+          PULSE_W'(pulse_take);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_skip_q <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (heard && (bank_state_q[b] == BANK_FILL)) begin
+          bank_skip_q[b] <= owed_pulses_q - PULSE_W'(pulse_take);
+        end else if (ir_end_f && (bank_skip_q[b] != '0)) begin
+          bank_skip_q[b] <= bank_skip_q[b] - PULSE_W'(1);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,14 +205,27 @@ module bnh_harq_kept
           bank_state_q[b] <= BANK_FREE;
         end else if (hdr_hqr_start && alloc_ok && (alloc_bank == 1'(b))) begin
           bank_state_q[b] <= BANK_FILL;
-        end else if (hdr_hqr_start && (bank_state_q[b] == BANK_FILL)) begin
+        end else if (heard && (bank_state_q[b] == BANK_FILL)) begin
           bank_state_q[b] <= (bank_count_q[b] == '0) ? BANK_FREE : BANK_WAIT;
-        end else if (ir_end_f && (bank_state_q[b] == BANK_WAIT)) begin
+        end else if (ir_end_f && (bank_state_q[b] == BANK_WAIT) && (bank_skip_q[b] == '0)) begin
           bank_state_q[b] <= BANK_QUEUE;
         end else if (feed_start && (queue_bank == 1'(b))) begin
           bank_state_q[b] <= BANK_FEED;
         end else if (feed_finish && (feed_bank == 1'(b))) begin
           bank_state_q[b] <= BANK_FREE;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_first_q <= 1'b0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (ir_end_f && (bank_state_q[b] == BANK_WAIT) && (bank_skip_q[b] == '0) &&
+            (bank_state_q[1-b] != BANK_QUEUE)) begin
+          queue_first_q <= 1'(b);
         end
       end
     end
@@ -405,8 +478,8 @@ module bnh_harq_kept
       (half_field[0].block == half_field[1].block) &&
       (half_field[0].lane == half_field[1].lane) &&
       (half_field[0].mode == half_field[1].mode) &&
-      wait_any && (half_field[0].burst_num == bank_num_q[wait_bank]) && lane_ok_d &&
-      bank_seen_q[wait_bank][half_field[0].block];
+      entry_any && (half_field[0].burst_num == bank_num_q[entry_bank]) && lane_ok_d &&
+      bank_seen_q[entry_bank][half_field[0].block];
 
   // STAGE E: KEPT INDEX FROM THE MAP, KEPT CODEWORD READ
   logic                             valid_e_q;
@@ -436,7 +509,7 @@ module bnh_harq_kept
   always_ff @(posedge clk) begin
     if (valid_d) begin
       ok_e_q     <= fields_ok_d;
-      bank_e_q   <= wait_bank;
+      bank_e_q   <= entry_bank;
       mode_e_q   <= half_field[0].mode;
       block_e_q  <= half_field[0].block;
       lane_e_q   <= half_field[0].lane;
@@ -503,6 +576,23 @@ module bnh_harq_kept
       (kept_f.block == block_f_q) && (kept_f.lane == lane_f_q) && (kept_f.mode == mode_f_q) &&
       !bank_got_q[bank_f_q][index_f_q];
   assign ir_end_f = end_f_q;
+
+  // The entry belongs to the section of the first pulse behind it, so the bank it serves is the
+  // waiting one that skips exactly the pulses ahead of it in this pipeline
+  logic [PULSE_W-1:0] ahead_d;
+
+  assign ahead_d = PULSE_W'(end_d) + PULSE_W'(end_e_q) + PULSE_W'(end_f_q);
+
+  always_comb begin
+    entry_any  = 1'b0;
+    entry_bank = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      if ((bank_state_q[b] == BANK_WAIT) && (bank_skip_q[b] == ahead_d)) begin
+        entry_any  = 1'b1;
+        entry_bank = 1'(b);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -767,8 +857,6 @@ module bnh_harq_kept
   // BANK EVENTS
   assign hqr_hld_alloc_valid = alloc_ok;
   assign hqr_hld_alloc_bank  = alloc_bank;
-  assign hqr_hld_fill_valid  = (bank_state_q[0] == BANK_FILL) || (bank_state_q[1] == BANK_FILL);
-  assign hqr_hld_fill_bank   = fill_bank;
   assign hqr_hld_feed_start  = feed_start;
   assign hqr_hld_feed_bank   = queue_bank;
   assign hqr_hld_feed_none   = !bank_any_q[queue_bank];
@@ -823,7 +911,7 @@ module bnh_harq_kept
         .wr_en  (offer_wr),
         .wr_addr(dec_hqr_cw.block),
         .wr_data(fill_map),
-        .rd_en  (valid_d && (wait_bank == 1'(b))),
+        .rd_en  (valid_d && (entry_bank == 1'(b))),
         .rd_addr(half_field[0].block),
         .rd_data(map_rd_data[b])
     );

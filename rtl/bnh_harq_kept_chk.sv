@@ -27,6 +27,8 @@ module bnh_harq_kept_chk
     input logic                                 feed_bank,
     input logic                                 feed_skip,
     input logic [           1:0]                bank_any,
+    input logic [           1:0][          2:0] bank_skip,
+    input logic [           2:0]                owed_pulses,
     input logic                                 accept_f,
     input logic                                 bank_f,
     input logic [    KEEP_W-1:0]                index_f,
@@ -86,10 +88,16 @@ module bnh_harq_kept_chk
       !((bank_state[0] == FILL) && (bank_state[1] == FILL)))
   else $error("bnh_harq_kept: both banks filling");
 
-  a_one_wait :
+  // Both banks wait only when a burst was heard before the end pulse of the one before it, and
+  // then for different pulses
+  a_waits_apart :
   assert property (@(posedge clk) disable iff (in_reset)
-      !((bank_state[0] == WAIT) && (bank_state[1] == WAIT)))
-  else $error("bnh_harq_kept: a burst started before the IR section of the one before ended");
+      (bank_state[0] == WAIT) && (bank_state[1] == WAIT) |-> bank_skip[0] != bank_skip[1])
+  else $error("bnh_harq_kept: both banks wait for the same end pulse");
+
+  a_owed_pulses_bound :
+  assert property (@(posedge clk) disable iff (in_reset) owed_pulses != '1)
+  else $error("bnh_harq_kept: end pulse count overflow");
 
   a_one_feed :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -150,6 +158,10 @@ module bnh_harq_kept_chk
   cover property (@(posedge clk) disable iff (in_reset) hdr_hqr_start && !alloc_ok &&
       (bank_state[0] != FREE) && (bank_state[1] != FREE));
 
+  c_both_wait :
+  cover property (@(posedge clk) disable iff (in_reset)
+      (bank_state[0] == WAIT) && (bank_state[1] == WAIT));
+
   c_end_empty :
   cover property (@(posedge clk) disable iff (in_reset) ir_end_f &&
       ((bank_state[0] == WAIT) || (bank_state[1] == WAIT)));
@@ -186,6 +198,8 @@ bind bnh_harq_kept bnh_harq_kept_chk #(
     .feed_bank         (feed_bank),
     .feed_skip         (feed_skip),
     .bank_any          (bank_any_q),
+    .bank_skip         (bank_skip_q),
+    .owed_pulses       (owed_pulses_q),
     .accept_f          (accept_f),
     .bank_f            (bank_f),
     .index_f           (index_f),

@@ -17,6 +17,12 @@ module bnh_harq_rx
     input logic       hrx_hqr_start,
     input burst_hdr_t hrx_hqr_hdr,
 
+    // Every burst heard: header decisions and ends
+    input logic hrx_hqr_hdr_valid,
+    input logic hrx_hqr_hdr_ok,
+    input logic hrx_hqr_end,
+    input logic hrx_hqr_end_region, // with end: the burst sent a region to the decoder
+
     // Decoder
     output logic                        hqr_dec_en,
     output logic     [  KEEP_CNT_W-1:0] hqr_dec_limit,
@@ -79,8 +85,6 @@ module bnh_harq_rx
   logic                        kept_ir_reject;
   logic                        kept_held_alloc_valid;
   logic                        kept_held_alloc_bank;
-  logic                        kept_held_fill_valid;
-  logic                        kept_held_fill_bank;
   logic                        kept_held_feed_start;
   logic                        kept_held_feed_bank;
   logic                        kept_held_feed_none;
@@ -110,6 +114,10 @@ module bnh_harq_rx
       .hdr_hqr_data            (hrx_hqr_hdr.btype == BURST_DATA),
       .hdr_hqr_burst_num       (hrx_hqr_hdr.burst_num),
       .hdr_hqr_mode            (hrx_hqr_hdr.mode),
+      .hdr_hqr_hdr_valid       (hrx_hqr_hdr_valid),
+      .hdr_hqr_hdr_ok          (hrx_hqr_hdr_ok),
+      .hdr_hqr_end             (hrx_hqr_end),
+      .hdr_hqr_end_region      (hrx_hqr_end_region),
       .hqr_dec_limit           (hqr_dec_limit),
       .dec_hqr_valid           (dec_hqr_valid),
       .dec_hqr_cw              (dec_hqr_cw),
@@ -135,8 +143,6 @@ module bnh_harq_rx
       .hqr_ptc_replay_burst_num(kept_replay_burst_num),
       .hqr_hld_alloc_valid     (kept_held_alloc_valid),
       .hqr_hld_alloc_bank      (kept_held_alloc_bank),
-      .hqr_hld_fill_valid      (kept_held_fill_valid),
-      .hqr_hld_fill_bank       (kept_held_fill_bank),
       .hqr_hld_feed_start      (kept_held_feed_start),
       .hqr_hld_feed_bank       (kept_held_feed_bank),
       .hqr_hld_feed_none       (kept_held_feed_none),
@@ -287,8 +293,10 @@ module bnh_harq_rx
       .link_flush           (bst_all_linkdown),
       .kept_held_alloc_valid(kept_held_alloc_valid),
       .kept_held_alloc_bank (kept_held_alloc_bank),
-      .kept_held_fill_valid (kept_held_fill_valid),
-      .kept_held_fill_bank  (kept_held_fill_bank),
+      .hrx_held_start       (hrx_hqr_start),
+      .hrx_held_end         (hrx_hqr_end),
+      .hrx_held_end_region  (hrx_hqr_end_region),
+      .rxc_held_done        (rxc_hqr_ack_done),
       .kept_held_feed_start (kept_held_feed_start),
       .kept_held_feed_bank  (kept_held_feed_bank),
       .kept_held_feed_none  (kept_held_feed_none),

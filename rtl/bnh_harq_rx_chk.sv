@@ -12,7 +12,9 @@ module bnh_harq_rx_chk
     input logic                           hqr_rxc_hold_room,
     input logic                           hold_take,
     input logic          [HELD_IDX_W-1:0] hold_idx,
-    input logic                           kept_held_fill_bank,
+    input logic                           hold_bank,
+    input logic          [           3:0] regions,
+    input logic                           heard_full,
     input logic                           kept_held_feed_start,
     input logic                           kept_held_alloc_valid,
     input logic                           kept_held_alloc_bank,
@@ -111,11 +113,18 @@ module bnh_harq_rx_chk
 
   a_hold_bank :
   assert property (@(posedge clk) disable iff (in_reset)
-      hold_take |-> (hold_idx[KEEP_W] == kept_held_fill_bank));
+      hold_take |-> (hold_idx[KEEP_W] == hold_bank));
 
   a_no_hold_into_replay :
   assert property (@(posedge clk) disable iff (in_reset)
-      hold_take |-> !(replay_active && (replay_bank == kept_held_fill_bank)));
+      hold_take |-> !(replay_active && (replay_bank == hold_bank)));
+
+  a_hold_one_burst :
+  assert property (@(posedge clk) disable iff (in_reset) hold_take |-> (regions == 4'd1));
+
+  a_heard_room :
+  assert property (@(posedge clk) disable iff (in_reset) !heard_full)
+  else $error("bnh_harq_rx_held: more bursts heard and unfinished than the queue holds");
 
   // PATCHES
   a_patch_live :
@@ -215,7 +224,9 @@ bind bnh_harq_rx_held bnh_harq_rx_chk #(
     .hqr_rxc_hold_room    (hqr_rxc_hold_room),
     .hold_take            (hold_take),
     .hold_idx             (hold_idx),
-    .kept_held_fill_bank  (kept_held_fill_bank),
+    .hold_bank            (hold_bank_q),
+    .regions              (4'(regions_q)),
+    .heard_full           (heard_q[heard_tail_q].valid && (hrx_held_start || plain_push)),
     .kept_held_feed_start (kept_held_feed_start),
     .kept_held_alloc_valid(kept_held_alloc_valid),
     .kept_held_alloc_bank (kept_held_alloc_bank),

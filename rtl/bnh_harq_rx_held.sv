@@ -13,14 +13,18 @@ module bnh_harq_rx_held
     // Bank events of the kept store
     input  logic kept_held_alloc_valid,
     input  logic kept_held_alloc_bank,
-    input  logic kept_held_fill_valid,
-    input  logic kept_held_fill_bank,
     input  logic kept_held_feed_start,
     input  logic kept_held_feed_bank,
     input  logic kept_held_feed_none,    // the bank got no IR entry: release every record
     input  logic kept_held_replay_end,
     input  logic kept_held_done_taken,   // a done record entered the patch mapper
     output logic held_kept_feed_hold,
+
+    // Bursts heard, and the receive check's done pulse for each, in the same order
+    input logic hrx_held_start,       // a burst with a region starts
+    input logic hrx_held_end,
+    input logic hrx_held_end_region,  // with end: the burst sent a region to the decoder
+    input logic rxc_held_done,
 
     // Holds from the receive check
     input  logic      rxc_hqr_hold_valid,
@@ -101,6 +105,8 @@ module bnh_harq_rx_held
   localparam int unsigned VERDICT_CNT_W = $clog2(VERDICT_DEPTH + 1);
   localparam int unsigned CRC_LAT = 5;  // query taken to verdict of the CRC table
   localparam int unsigned OWED_W = 4;  // done records inside the patch mapper
+  localparam int unsigned HEARD_DEPTH = 8;  // bursts heard and not yet finished by the receive check
+  localparam int unsigned HEARD_W = $clog2(HEARD_DEPTH);
 
   typedef struct packed {
     logic [CLASS_W-1:0] cls;
@@ -127,6 +133,86 @@ module bnh_harq_rx_held
     return HELD_IDX_W'({bank, local_idx});
   endfunction
 
+  // BURSTS IN THE RECEIVE CHECK
+  // The receive check finishes the bursts heard in order with one done pulse each, and its holds
+  // are fragments of the oldest burst it has not finished. A burst with a region enters this
+  // queue at its start and any other at its end, which is the order of the done pulses. While two
+  // bursts with a region are unfinished, a hold can belong to either, so none is taken. A bank is
+  // not replayed while its burst is unfinished, because that burst's holds can still come.
+  typedef struct packed {
+    logic valid;
+    logic region;
+    logic has_bank;
+    logic bank;
+  } heard_t;
+
+  heard_t [HEARD_DEPTH-1:0] heard_q;
+  logic   [    HEARD_W-1:0] heard_head_q;
+  logic   [    HEARD_W-1:0] heard_tail_q;
+  logic   [      HEARD_W:0] regions_q;  // unfinished bursts with a region
+  logic                     hold_has_bank_q;  // the newest burst with a region has a bank
+  logic                     hold_bank_q;
+  logic                     plain_push;
+  logic                     heard_pop;
+  heard_t                   start_entry;
+  logic   [            1:0] bank_open;
+
+  assign plain_push = hrx_held_end && !hrx_held_end_region;
+  assign heard_pop = rxc_held_done && heard_q[heard_head_q].valid;
+  assign start_entry = '{
+          valid: 1'b1,
+          region: 1'b1,
+          has_bank: kept_held_alloc_valid,
+          bank: kept_held_alloc_bank
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heard_q         <= '0;
+      heard_head_q    <= '0;
+      heard_tail_q    <= '0;
+      regions_q       <= '0;
+      hold_has_bank_q <= 1'b0;
+      hold_bank_q     <= 1'b0;
+    end else begin
+      // A burst without a region that ends in the cycle of a start was heard first
+      if (plain_push) begin
+        heard_q[heard_tail_q] <= '{valid: 1'b1, region: 1'b0, has_bank: 1'b0, bank: 1'b0};
+      end
+      if (hrx_held_start) begin
+        heard_q[heard_tail_q+HEARD_W'(plain_push)] <= start_entry;
+      end
+      if (heard_pop) begin
+        heard_q[heard_head_q].valid <= 1'b0;
+      end
+      // The banks are emptied at link-down, but the done pulses of earlier bursts still come
+      if (link_flush) begin
+        for (int i = 0; i < HEARD_DEPTH; i++) begin
+          heard_q[i].has_bank <= 1'b0;
+        end
+      end
+      heard_tail_q <= heard_tail_q + HEARD_W'(plain_push) + HEARD_W'(hrx_held_start);
+      heard_head_q <= heard_head_q + HEARD_W'(heard_pop);
+      regions_q <= regions_q + (HEARD_W + 1)'(hrx_held_start) -
+          (HEARD_W + 1)'(heard_pop && heard_q[heard_head_q].region);
+      if (link_flush) begin
+        hold_has_bank_q <= 1'b0;
+      end else if (hrx_held_start) begin
+        hold_has_bank_q <= kept_held_alloc_valid;
+        hold_bank_q     <= kept_held_alloc_bank;
+      end
+    end
+  end
+
+  always_comb begin
+    bank_open = '0;
+    for (int i = 0; i < HEARD_DEPTH; i++) begin
+      if (heard_q[i].valid && heard_q[i].has_bank) begin
+        bank_open[heard_q[i].bank] = 1'b1;
+      end
+    end
+  end
+
   // BANKS
   // Records of a bank sit at indices bank * HARQ_KEEP upward in arrival order
   logic [1:0][COUNT_W-1:0] rec_count_q;
@@ -135,14 +221,14 @@ module bnh_harq_rx_held
   logic                    replay_bank_q;
   logic                    release_all_q;  // the bank got no IR entry
   logic                    replay_finish;
-  logic                    fill_blocked;
+  logic                    hold_blocked;
   logic [1:0]              clear_want;
 
-  assign fill_blocked = replay_active_q && (replay_bank_q == kept_held_fill_bank);
+  assign hold_blocked = replay_active_q && (replay_bank_q == hold_bank_q);
   // A fragment can end before its block's offers arrive, so room does not wait for a kept codeword
-  assign hqr_rxc_hold_room = kept_held_fill_valid &&
-      (rec_count_q[kept_held_fill_bank] != COUNT_W'(HARQ_KEEP)) && !fill_blocked &&
-      !clear_want[kept_held_fill_bank] && !link_flush;
+  assign hqr_rxc_hold_room = (regions_q == (HEARD_W + 1)'(1)) && hold_has_bank_q &&
+      (rec_count_q[hold_bank_q] != COUNT_W'(HARQ_KEEP)) && !hold_blocked &&
+      !clear_want[hold_bank_q] && !link_flush;
   assign hold_take = rxc_hqr_hold_valid && hqr_rxc_hold_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,7 +240,7 @@ module bnh_harq_rx_held
       for (int bank = 0; bank < 2; bank++) begin
         if (kept_held_alloc_valid && (kept_held_alloc_bank == 1'(bank))) begin
           rec_count_q[bank] <= '0;
-        end else if (hold_take && (kept_held_fill_bank == 1'(bank))) begin
+        end else if (hold_take && (hold_bank_q == 1'(bank))) begin
           rec_count_q[bank] <= rec_count_q[bank] + COUNT_W'(1);
         end
       end
@@ -164,16 +250,16 @@ module bnh_harq_rx_held
   // HOLD INTAKE
   logic [HELD_IDX_W-1:0] hold_idx;
 
-  assign hold_idx = held_idx(kept_held_fill_bank, KEEP_W'(rec_count_q[kept_held_fill_bank]));
+  assign hold_idx = held_idx(hold_bank_q, KEEP_W'(rec_count_q[hold_bank_q]));
 
   assign hold_patch_valid = hold_take;
-  assign hold_patch_bank = kept_held_fill_bank;
+  assign hold_patch_bank = hold_bank_q;
   assign hold_patch_idx = hold_idx;
   assign hold_patch_offset = rxc_hqr_hold.offset;
   assign hold_patch_len_m1 = rxc_hqr_hold.len_m1;
 
   assign held_kept_span_valid = hold_take;
-  assign held_kept_span_bank = kept_held_fill_bank;
+  assign held_kept_span_bank = hold_bank_q;
   assign held_kept_span_offset = rxc_hqr_hold.offset;
   assign held_kept_span_len_m1 = rxc_hqr_hold.len_m1;
 
@@ -316,7 +402,7 @@ module bnh_harq_rx_held
   assign bound = all_done ? limit_q : complete_q;
   assign replay_finish = replay_active_q && all_done && (next_q == limit_q) && (credit_q == '0) &&
       !link_flush;
-  assign held_kept_feed_hold = replay_active_q;
+  assign held_kept_feed_hold = replay_active_q || bank_open[kept_held_feed_bank];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -34,8 +34,10 @@ module tb_harq_kept;
   logic                             hld_hqr_span_valid;
   logic      [      BYTE_CNT_W-1:0] hld_hqr_span_offset;
   logic      [           LEN_W-1:0] hld_hqr_span_len_m1;
-  logic                             hqr_hld_fill_valid;
-  logic                             hqr_hld_fill_bank;
+  logic                             hdr_hqr_hdr_valid;
+  logic                             hdr_hqr_hdr_ok;
+  logic                             hdr_hqr_end;
+  logic                             hdr_hqr_end_region;
   logic      [      KEEP_CNT_W-1:0] hqr_dec_limit;
   logic                             dec_hqr_valid;
   keep_cw_t                         dec_hqr_cw;
@@ -67,11 +69,15 @@ module tb_harq_kept;
       .hdr_hqr_data            (hdr_hqr_data),
       .hdr_hqr_burst_num       (hdr_hqr_burst_num),
       .hdr_hqr_mode            (hdr_hqr_mode),
+      .hdr_hqr_hdr_valid       (hdr_hqr_hdr_valid),
+      .hdr_hqr_hdr_ok          (hdr_hqr_hdr_ok),
+      .hdr_hqr_end             (hdr_hqr_end),
+      .hdr_hqr_end_region      (hdr_hqr_end_region),
       .hqr_dec_limit           (hqr_dec_limit),
       .dec_hqr_valid           (dec_hqr_valid),
       .dec_hqr_cw              (dec_hqr_cw),
       .hld_hqr_span_valid      (hld_hqr_span_valid),
-      .hld_hqr_span_bank       (hqr_hld_fill_bank),
+      .hld_hqr_span_bank       (u_dut.fill_bank),
       .hld_hqr_span_offset     (hld_hqr_span_offset),
       .hld_hqr_span_len_m1     (hld_hqr_span_len_m1),
       .rxc_hqr_ir_valid        (rxc_hqr_ir_valid),
@@ -92,8 +98,6 @@ module tb_harq_kept;
       .hqr_ptc_replay_burst_num(hqr_ptc_replay_burst_num),
       .hqr_hld_alloc_valid     (),
       .hqr_hld_alloc_bank      (),
-      .hqr_hld_fill_valid      (hqr_hld_fill_valid),
-      .hqr_hld_fill_bank       (hqr_hld_fill_bank),
       .hqr_hld_feed_start      (),
       .hqr_hld_feed_bank       (),
       .hqr_hld_feed_none       (),
@@ -433,13 +437,15 @@ module tb_harq_kept;
   endtask
 
   // Kept codewords of a burst: whole blocks of lanes, in block order, up to the limit
+  bit force_keep;  // keep at least one block
+
   task automatic plan_burst(ref burst_t b, input int limit);
     int block;
     b.kept.delete();
     block = rnd(40);
-    while (limit != 0 && rnd(
+    while (limit != 0 && ((force_keep && b.kept.size() == 0) || rnd(
         8
-    ) != 0) begin
+    ) != 0)) begin
       int lanes[$];
       for (int l = 0; l < IRS_DEPTH; l++) begin
         if (rnd(3) == 0) lanes.push_back(l);
@@ -490,7 +496,7 @@ module tb_harq_kept;
 
   task automatic send_spans(burst_t b);
     foreach (b.spans[i]) begin
-      hld_hqr_span_valid  = hqr_hld_fill_valid;
+      hld_hqr_span_valid  = (u_dut.bank_state_q[0] == 3'd1) || (u_dut.bank_state_q[1] == 3'd1);
       hld_hqr_span_offset = BYTE_CNT_W'(b.spans[i].offset);
       hld_hqr_span_len_m1 = LEN_W'(b.spans[i].len_m1);
       @(negedge clk);
@@ -634,7 +640,32 @@ module tb_harq_kept;
   endtask
 
   // One burst heard: its start, the IR section for the burst before, and its own offers
-  task automatic run_burst(int num, bit data, int ir_pct);
+  // A burst cut off by the next header before its IR section reached the kept store: its section
+  // and end pulse come only after the next burst's start, right before that burst's own
+  logic        [IR_ENTRY_BYTES*8-1:0] late_beats       [$];
+  bit                                 late_section;
+  int unsigned                        cut_runs;
+  int unsigned                        both_wait_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.bank_state_q[0] == 3'd2) && (u_dut.bank_state_q[1] == 3'd2)) begin
+      both_wait_cycles++;
+    end
+  end
+
+  task automatic send_late_then_own();
+    logic [IR_ENTRY_BYTES*8-1:0] own[$];
+    if (late_section) begin
+      own = ir_beats;
+      ir_beats = late_beats;
+      send_section();
+      ir_beats = own;
+      late_section = 1'b0;
+    end
+    send_section();
+  endtask
+
+  task automatic run_burst(int num, bit data, int ir_pct, bit cut = 1'b0);
     burst_t b;
     int     limit;
     bit     waiting;
@@ -656,13 +687,21 @@ module tb_harq_kept;
     if (waiting) begin
       expect_burst(last_burst);
     end
-    fork
-      send_section();
-      begin
-        offer_burst(b);
-        send_spans(b);
-      end
-    join
+    if (cut) begin
+      late_beats   = ir_beats;
+      late_section = 1'b1;
+      cut_runs++;
+      offer_burst(b);
+      send_spans(b);
+    end else begin
+      fork
+        send_late_then_own();
+        begin
+          offer_burst(b);
+          send_spans(b);
+        end
+      join
+    end
     last_burst = b;
     last_valid = 1'b1;
     // the end of the IR section reaches the banks through the entry pipeline
@@ -733,10 +772,18 @@ module tb_harq_kept;
     hdr_hqr_burst_num = '0;
     hdr_hqr_mode = MODE_RS223;
     hld_hqr_span_valid = 1'b0;
+    hdr_hqr_hdr_valid = 1'b0;
+    hdr_hqr_hdr_ok = 1'b0;
+    hdr_hqr_end = 1'b0;
+    hdr_hqr_end_region = 1'b0;
     hld_hqr_span_offset = '0;
     hld_hqr_span_len_m1 = '0;
     skips_exp = 0;
     none_banks = 0;
+    late_section = 1'b0;
+    force_keep = 1'b0;
+    cut_runs = 0;
+    both_wait_cycles = 0;
     dec_hqr_valid = 1'b0;
     dec_hqr_cw = '0;
     rxc_hqr_ir_valid = 1'b0;
@@ -769,8 +816,20 @@ module tb_harq_kept;
     run_burst(num++, 1'b0, 100);
     wait_drained("back to back");
 
+    // PHASE 2B: BURSTS CUT OFF BEFORE THEIR IR SECTION WAS IN, SO BOTH BANKS WAIT
+    ready_pct  = 70;
+    force_keep = 1'b1;
+    for (int i = 0; i < 10; i++) begin
+      run_burst(num++, 1'b1, 85);
+      run_burst(num++, 1'b1, 85, 1'b1);
+      run_burst(num++, 1'b1, 85);
+      run_burst(num++, 1'b0, 100);
+      wait_drained("cut bursts");
+    end
+    force_keep = 1'b0;
+
     // PHASE 3: LINK-DOWN DURING A REPLAY, THEN HARQ INACTIVE, THEN ACTIVE AGAIN
-    ready_pct = 30;
+    ready_pct  = 30;
     for (int r = 0; r < 3; r++) begin
       run_burst(num++, 1'b1, 100);
       run_burst(num++, 1'b1, 100);
@@ -799,6 +858,9 @@ module tb_harq_kept;
         "tb_harq_kept: checked %0d corrections and %0d done records (%0d without an entry), %0d replays, %0d codewords under no held fragment left out, %0d banks without an entry",
         fixes_checked, dones_checked, noentry_checked, replays_seen, skips_exp, none_banks);
     $display(
+        "tb_harq_kept: %0d bursts cut before their IR section, both banks waiting for %0d cycles",
+        cut_runs, both_wait_cycles);
+    $display(
         "tb_harq_kept: entries accepted %0d (expected %0d), rejected %0d (expected %0d), %0d duplicates, %0d corrupted, %0d bursts refused a bank",
         accepts_seen, accepts_exp, rejects_seen, rejects_exp, dup_sent, corrupt_sent,
         limit_zero_seen);
@@ -807,7 +869,7 @@ module tb_harq_kept;
       errors++;
     end
     if (fixes_checked == 0 || noentry_checked == 0 || dup_sent == 0 || corrupt_sent == 0 ||
-        limit_zero_seen == 0 || skips_exp == 0 || none_banks == 0) begin
+        limit_zero_seen == 0 || skips_exp == 0 || none_banks == 0 || both_wait_cycles == 0) begin
       $error("tb_harq_kept: a case was never exercised");
       errors++;
     end

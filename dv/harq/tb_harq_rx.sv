@@ -35,12 +35,16 @@ module tb_harq_rx;
   logic                                 bst_all_linkdown;
   logic                                 hrx_hqr_start;
   burst_hdr_t                           hrx_hqr_hdr;
+  logic                                 hrx_hqr_hdr_valid;
+  logic                                 hrx_hqr_hdr_ok;
+  logic                                 hrx_hqr_end;
+  logic                                 hrx_hqr_end_region;
   logic                                 hqr_dec_en;
   logic          [      KEEP_CNT_W-1:0] hqr_dec_limit;
   logic                                 dec_hqr_valid;
   keep_cw_t                             dec_hqr_cw;
-  logic          [        BLK_CW_CNT_W-1:0] dec_hqr_kept_inc;
-  logic          [        BLK_CW_CNT_W-1:0] dec_hqr_notkept_inc;
+  logic          [    BLK_CW_CNT_W-1:0] dec_hqr_kept_inc;
+  logic          [    BLK_CW_CNT_W-1:0] dec_hqr_notkept_inc;
   logic                                 rxc_hqr_hold_valid;
   hold_rec_t                            rxc_hqr_hold;
   logic                                 hqr_rxc_hold_room;
@@ -81,6 +85,10 @@ module tb_harq_rx;
       .bst_all_linkdown     (bst_all_linkdown),
       .hrx_hqr_start        (hrx_hqr_start),
       .hrx_hqr_hdr          (hrx_hqr_hdr),
+      .hrx_hqr_hdr_valid    (hrx_hqr_hdr_valid),
+      .hrx_hqr_hdr_ok       (hrx_hqr_hdr_ok),
+      .hrx_hqr_end          (hrx_hqr_end),
+      .hrx_hqr_end_region   (hrx_hqr_end_region),
       .hqr_dec_en           (hqr_dec_en),
       .hqr_dec_limit        (hqr_dec_limit),
       .dec_hqr_valid        (dec_hqr_valid),
@@ -288,6 +296,7 @@ module tb_harq_rx;
     int                        vec;
     logic [IR_VALUES-1:0][7:0] values;
     bit                        accepted;
+    bit                        sent_good;  // a good entry is sent, accepted or not
   } kept_t;
 
   typedef struct {
@@ -304,6 +313,7 @@ module tb_harq_rx;
     int    num;
     int    mode;
     bit    banked;
+    bit    wait_cut;  // a burst without a region ended the wait before the IR section came
     kept_t kept[$];
     frag_t frags[$];
   } burst_t;
@@ -340,6 +350,13 @@ module tb_harq_rx;
   int unsigned noentry_sent;
   int unsigned corrupt_sent;
   int unsigned unasked_kept;  // kept codewords under no held fragment
+  int unsigned pending_done;  // bursts ended and not yet given their done pulse
+  bit open_burst;  // a burst with a region started and not yet ended
+  bit late_holds;  // the holds of the next burst trail the start after it
+  bit held_back;  // the holds of the last burst are still to come
+  bit expect_refuse;
+  int unsigned late_refused;
+  int unsigned plain_runs;
   int unsigned noir_banks;  // banks whose IR section brought no accepted entry
   int unsigned noir_runs;
   int unsigned noir_worst;  // IR end to last verdict, beyond one cycle per record
@@ -489,6 +506,18 @@ module tb_harq_rx;
       if (!over) continue;
       if (sparse && rnd(4) != 0) continue;
       repeat (rnd(3)) @(negedge clk);
+      // A hold that comes after the next burst's start and before the receive check has finished
+      // its own burst cannot be told from a hold of the next burst, so it must be refused
+      if (expect_refuse) begin
+        if (hqr_rxc_hold_room) begin
+          $error("tb_harq_rx: room for a hold of burst %0d after burst %0d started, at cycle %0d",
+                 b.num, b.num + 1, cyc);
+          errors++;
+        end
+        late_refused++;
+        @(negedge clk);
+        continue;
+      end
       if (!hqr_rxc_hold_room) begin
         holds_refused++;
         continue;
@@ -528,13 +557,29 @@ module tb_harq_rx;
     bit section;
     section = rnd(100) < ir_pct;
     foreach (b.kept[c]) begin
-      b.kept[c].accepted = section && (rnd(100) < 85);
+      b.kept[c].accepted  = section && (rnd(100) < 85);
+      b.kept[c].sent_good = b.kept[c].accepted;
+      if (b.wait_cut) b.kept[c].accepted = 1'b0;
     end
   endtask
 
   // DRIVERS
+  // The end of the burst being received, with its region
+  task automatic end_burst();
+    if (!open_burst) return;
+    hrx_hqr_end = 1'b1;
+    hrx_hqr_end_region = 1'b1;
+    @(negedge clk);
+    hrx_hqr_end = 1'b0;
+    hrx_hqr_end_region = 1'b0;
+    open_burst = 1'b0;
+    pending_done++;
+  endtask
+
   task automatic start_burst(int num, int mode, bit data, output int limit);
     burst_hdr_t hdr;
+    end_burst();
+    open_burst = 1'b1;
     hdr = '0;
     hdr.btype = data ? BURST_DATA : BURST_ACK_REQ;
     hdr.burst_num = BURST_NUM_W'(num);
@@ -628,6 +673,10 @@ module tb_harq_rx;
       if (p.kept[c].accepted) begin
         build_entry(p.num, p.mode, p.kept[c].block, p.kept[c].lane, p.kept[c].values, 1'b0);
         accepts_exp++;
+      end else if (p.wait_cut && p.kept[c].sent_good) begin
+        // good, but the bank no longer waits
+        build_entry(p.num, p.mode, p.kept[c].block, p.kept[c].lane, p.kept[c].values, 1'b0);
+        rejects_exp++;
       end else if (rnd(2) == 0) begin
         build_entry(p.num, p.mode, p.kept[c].block, p.kept[c].lane, p.kept[c].values, 1'b1);
         rejects_exp++;
@@ -652,9 +701,10 @@ module tb_harq_rx;
       if (rnd(5) == 0) repeat (1 + rnd(3)) @(negedge clk);
     end
     rxc_hqr_ir_end     = 1'b1;
-    rxc_hqr_ack_done   = 1'b1;
-    rxc_hqr_ack_hdr_ok = 1'b1;
-    ir_end_cyc         = cyc;
+    rxc_hqr_ack_done   = pending_done != 0;
+    rxc_hqr_ack_hdr_ok = pending_done != 0;
+    if (pending_done != 0) pending_done--;
+    ir_end_cyc = cyc;
     @(negedge clk);
     rxc_hqr_ir_end     = 1'b0;
     rxc_hqr_ack_done   = 1'b0;
@@ -834,13 +884,20 @@ module tb_harq_rx;
 
   // SEQUENCE
   // One burst heard: its start, the IR section for the burst before, its offers and holds
-  task automatic run_burst(int num, bit data, int ir_pct);
+  task automatic run_burst(int num, bit data, int ir_pct, bit cut_wait = 1'b0);
     burst_t b;
     int     limit;
     bit     waiting;
-    b.num  = num;
+    b.num = num;
     b.mode = 1 + rnd(3);
+    b.wait_cut = cut_wait;
     start_burst(num, b.mode, data, limit);
+    if (held_back) begin
+      expect_refuse = 1'b1;
+      hold_burst(last_burst);
+      expect_refuse = 1'b0;
+      held_back = 1'b0;
+    end
     b.banked = limit != 0;
     if (data && limit != 0) begin
       plan_burst(b, limit);
@@ -867,10 +924,32 @@ module tb_harq_rx;
           dec_hqr_notkept_inc = '0;
         end
       join
-      hold_burst(b);
+      if (late_holds) held_back = 1'b1;
+      else hold_burst(b);
     end
     last_burst = b;
     last_valid = 1'b1;
+  endtask
+
+  // After the last burst, a burst heard as its header alone: its end pulse ends the last burst's
+  // wait for IR, so the IR section of the burst after it serves nothing
+  task automatic plain_run();
+    end_burst();
+    hrx_hqr_hdr_valid = 1'b1;
+    hrx_hqr_hdr_ok = 1'b1;
+    @(negedge clk);
+    hrx_hqr_hdr_valid = 1'b0;
+    hrx_hqr_hdr_ok = 1'b0;
+    repeat (2) @(negedge clk);
+    hrx_hqr_end = 1'b1;
+    @(negedge clk);
+    hrx_hqr_end = 1'b0;
+    pending_done++;
+    repeat (2) @(negedge clk);
+    ir_beats.delete();
+    send_section();
+    plain_runs++;
+    repeat (12) @(negedge clk);
   endtask
 
   task automatic wait_drained(string phase);
@@ -985,6 +1064,17 @@ module tb_harq_rx;
     noentry_sent = 0;
     corrupt_sent = 0;
     unasked_kept = 0;
+    pending_done = 0;
+    open_burst = 1'b0;
+    late_holds = 1'b0;
+    held_back = 1'b0;
+    expect_refuse = 1'b0;
+    late_refused = 0;
+    plain_runs = 0;
+    hrx_hqr_hdr_valid = 1'b0;
+    hrx_hqr_hdr_ok = 1'b0;
+    hrx_hqr_end = 1'b0;
+    hrx_hqr_end_region = 1'b0;
     noir_banks = 0;
     noir_runs = 0;
     noir_worst = 0;
@@ -1053,6 +1143,26 @@ module tb_harq_rx;
     end
     run_burst(num++, 1'b0, 100);
     wait_drained("back to back");
+    wait_replays();
+
+    // PHASE 2B: BURSTS HEARD AS THEIR HEADER ALONE, AND HOLDS THAT TRAIL THE NEXT START
+    patch_pct   = 70;
+    verdict_pct = 70;
+    for (int i = 0; i < 4; i++) begin
+      run_burst(num++, 1'b1, 100, 1'b1);
+      plain_run();
+      run_burst(num++, 1'b1, 85);
+      run_burst(num++, 1'b0, 100);
+      wait_drained("header-only bursts");
+    end
+    for (int i = 0; i < 4; i++) begin
+      late_holds = 1'b1;
+      run_burst(num++, 1'b1, 85);
+      late_holds = 1'b0;
+      run_burst(num++, 1'b1, 85);
+      run_burst(num++, 1'b0, 100);
+      wait_drained("late holds");
+    end
     wait_replays();
 
     if (failed_again_seen != failed_again_exp) begin
@@ -1130,6 +1240,8 @@ module tb_harq_rx;
     $display(
         "tb_harq_rx: worst replay %0.2f cycles per kept codeword over %0d rate runs (limit %0d), verdict tail up to %0d cycles",
         rate_worst, rate_runs, RATE_LIMIT, tail_worst);
+    $display("tb_harq_rx: %0d bursts heard as their header alone, %0d late holds refused",
+             plain_runs, late_refused);
     $display(
         "tb_harq_rx: %0d kept codewords under no held fragment, %0d banks without an accepted entry, release of such a bank at most %0d cycles over one a record (limit %0d, %0d runs)",
         unasked_kept, noir_banks, noir_worst, RELEASE_SLACK, noir_runs);
@@ -1158,7 +1270,8 @@ module tb_harq_rx;
       errors++;
     end
     if (delivers_seen == 0 || releases_seen == 0 || patches_seen == 0 || flushed_records == 0 ||
-        noentry_sent == 0 || corrupt_sent == 0 || unasked_kept == 0 || noir_banks == 0) begin
+        noentry_sent == 0 || corrupt_sent == 0 || unasked_kept == 0 || noir_banks == 0 ||
+        plain_runs == 0 || late_refused == 0) begin
       $error("tb_harq_rx: a case was never exercised");
       errors++;
     end
