@@ -7,33 +7,37 @@ module bnh_harq_kept_chk
     parameter int unsigned KEEP_W    = 4,
     parameter int unsigned OWED_W    = 6
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 ctl_hqr_linkdown,
-    input logic                                 hdr_hqr_start,
-    input logic                                 dec_hqr_valid,
-    input logic [KEEP_CNT_W-1:0]                hqr_dec_limit,
-    input logic                                 hqr_ptc_valid,
-    input logic                                 ptc_hqr_ready,
-    input logic                                 hqr_ptc_done,
-    input logic                                 hqr_ptc_replay_end,
-    input logic [           1:0][          2:0] bank_state,
-    input logic [           1:0][  COUNT_W-1:0] bank_count,
-    input logic [           1:0][HARQ_KEEP-1:0] bank_got,
-    input logic                                 alloc_ok,
-    input logic                                 alloc_bank,
-    input logic                                 feed_start,
-    input logic                                 feed_finish,
-    input logic                                 feed_bank,
-    input logic                                 feed_skip,
-    input logic [           1:0]                bank_any,
-    input logic [           1:0][          2:0] bank_skip,
-    input logic [           2:0]                owed_pulses,
-    input logic                                 accept_f,
-    input logic                                 bank_f,
-    input logic [    KEEP_W-1:0]                index_f,
-    input logic                                 ir_end_f,
-    input logic [    OWED_W-1:0]                owed
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        ctl_hqr_linkdown,
+    input logic                                        hdr_hqr_start,
+    input logic                                        dec_hqr_valid,
+    input logic        [KEEP_CNT_W-1:0]                hqr_dec_limit,
+    input logic                                        hqr_ptc_valid,
+    input logic                                        ptc_hqr_ready,
+    input logic                                        hqr_ptc_done,
+    input logic                                        hqr_ptc_replay_end,
+    input logic        [           1:0][          2:0] bank_state,
+    input logic        [           1:0][  COUNT_W-1:0] bank_count,
+    input logic        [           1:0][HARQ_KEEP-1:0] bank_got,
+    input logic                                        alloc_ok,
+    input logic                                        alloc_bank,
+    input logic                                        feed_start,
+    input logic                                        feed_finish,
+    input logic                                        feed_bank,
+    input logic                                        feed_skip,
+    input logic        [           1:0]                bank_any,
+    input logic        [           1:0][          2:0] bank_skip,
+    input logic        [           2:0]                owed_pulses,
+    input logic                                        span_valid,
+    input logic        [ IRS_BLK_W-1:0]                span_first,
+    input logic        [ IRS_BLK_W-1:0]                span_last,
+    input int unsigned                                 span_blocks,
+    input logic                                        accept_f,
+    input logic                                        bank_f,
+    input logic        [    KEEP_W-1:0]                index_f,
+    input logic                                        ir_end_f,
+    input logic        [    OWED_W-1:0]                owed
 );
 
   localparam logic [2:0] FREE = 3'd0;
@@ -94,6 +98,11 @@ module bnh_harq_kept_chk
   assert property (@(posedge clk) disable iff (in_reset)
       (bank_state[0] == WAIT) && (bank_state[1] == WAIT) |-> bank_skip[0] != bank_skip[1])
   else $error("bnh_harq_kept: both banks wait for the same end pulse");
+
+  a_span_marked_whole :
+  assert property (@(posedge clk) disable iff (in_reset)
+      span_valid |-> (span_first <= span_last) && (32'(span_last - span_first) < span_blocks))
+  else $error("bnh_harq_kept: held fragment spans more blocks than are marked");
 
   a_owed_pulses_bound :
   assert property (@(posedge clk) disable iff (in_reset) owed_pulses != '1)
@@ -200,6 +209,10 @@ bind bnh_harq_kept bnh_harq_kept_chk #(
     .bank_any          (bank_any_q),
     .bank_skip         (bank_skip_q),
     .owed_pulses       (owed_pulses_q),
+    .span_valid        (span_valid_q),
+    .span_first        (span_first_q),
+    .span_last         (span_last_q),
+    .span_blocks       (SPAN_BLOCKS),
     .accept_f          (accept_f),
     .bank_f            (bank_f),
     .index_f           (index_f),
