@@ -17,6 +17,12 @@ module bnh_harq_rx
     input logic       hrx_hqr_start,
     input burst_hdr_t hrx_hqr_hdr,
 
+    // Every burst heard: header decisions and ends
+    input logic hrx_hqr_hdr_valid,
+    input logic hrx_hqr_hdr_ok,
+    input logic hrx_hqr_end,
+    input logic hrx_hqr_end_region, // with end: the burst sent a region to the decoder
+
     // Decoder
     output logic                        hqr_dec_en,
     output logic     [  KEEP_CNT_W-1:0] hqr_dec_limit,
@@ -79,11 +85,14 @@ module bnh_harq_rx
   logic                        kept_ir_reject;
   logic                        kept_held_alloc_valid;
   logic                        kept_held_alloc_bank;
-  logic                        kept_held_fill_valid;
-  logic                        kept_held_fill_bank;
   logic                        kept_held_feed_start;
   logic                        kept_held_feed_bank;
+  logic                        kept_held_feed_none;
   logic                        held_kept_feed_hold;
+  logic                        held_kept_span_valid;
+  logic                        held_kept_span_bank;
+  logic      [ BYTE_CNT_W-1:0] held_kept_span_offset;
+  logic      [      LEN_W-1:0] held_kept_span_len_m1;
   logic                        kept_done_taken;
   fec_mode_e                   kept_patch_mode;
 
@@ -104,9 +113,18 @@ module bnh_harq_rx
       .hdr_hqr_start           (hrx_hqr_start),
       .hdr_hqr_data            (hrx_hqr_hdr.btype == BURST_DATA),
       .hdr_hqr_burst_num       (hrx_hqr_hdr.burst_num),
+      .hdr_hqr_mode            (hrx_hqr_hdr.mode),
+      .hdr_hqr_hdr_valid       (hrx_hqr_hdr_valid),
+      .hdr_hqr_hdr_ok          (hrx_hqr_hdr_ok),
+      .hdr_hqr_end             (hrx_hqr_end),
+      .hdr_hqr_end_region      (hrx_hqr_end_region),
       .hqr_dec_limit           (hqr_dec_limit),
       .dec_hqr_valid           (dec_hqr_valid),
       .dec_hqr_cw              (dec_hqr_cw),
+      .hld_hqr_span_valid      (held_kept_span_valid),
+      .hld_hqr_span_bank       (held_kept_span_bank),
+      .hld_hqr_span_offset     (held_kept_span_offset),
+      .hld_hqr_span_len_m1     (held_kept_span_len_m1),
       .rxc_hqr_ir_valid        (rxc_hqr_ir_valid),
       .rxc_hqr_ir_entry        (rxc_hqr_ir_entry),
       .rxc_hqr_ir_end          (rxc_hqr_ir_end),
@@ -125,10 +143,9 @@ module bnh_harq_rx
       .hqr_ptc_replay_burst_num(kept_replay_burst_num),
       .hqr_hld_alloc_valid     (kept_held_alloc_valid),
       .hqr_hld_alloc_bank      (kept_held_alloc_bank),
-      .hqr_hld_fill_valid      (kept_held_fill_valid),
-      .hqr_hld_fill_bank       (kept_held_fill_bank),
       .hqr_hld_feed_start      (kept_held_feed_start),
       .hqr_hld_feed_bank       (kept_held_feed_bank),
+      .hqr_hld_feed_none       (kept_held_feed_none),
       .hld_hqr_feed_hold       (held_kept_feed_hold)
   );
 
@@ -276,16 +293,23 @@ module bnh_harq_rx
       .link_flush           (bst_all_linkdown),
       .kept_held_alloc_valid(kept_held_alloc_valid),
       .kept_held_alloc_bank (kept_held_alloc_bank),
-      .kept_held_fill_valid (kept_held_fill_valid),
-      .kept_held_fill_bank  (kept_held_fill_bank),
+      .hrx_held_start       (hrx_hqr_start),
+      .hrx_held_end         (hrx_hqr_end),
+      .hrx_held_end_region  (hrx_hqr_end_region),
+      .rxc_held_done        (rxc_hqr_ack_done),
       .kept_held_feed_start (kept_held_feed_start),
       .kept_held_feed_bank  (kept_held_feed_bank),
+      .kept_held_feed_none  (kept_held_feed_none),
       .kept_held_replay_end (kept_replay_end),
       .kept_held_done_taken (kept_done_taken),
       .held_kept_feed_hold  (held_kept_feed_hold),
       .rxc_hqr_hold_valid   (rxc_hqr_hold_valid),
       .rxc_hqr_hold         (rxc_hqr_hold),
       .hqr_rxc_hold_room    (hqr_rxc_hold_room),
+      .held_kept_span_valid (held_kept_span_valid),
+      .held_kept_span_bank  (held_kept_span_bank),
+      .held_kept_span_offset(held_kept_span_offset),
+      .held_kept_span_len_m1(held_kept_span_len_m1),
       .hold_patch_valid     (hold_patch_valid),
       .hold_patch_bank      (hold_patch_bank),
       .hold_patch_idx       (hold_patch_idx),
