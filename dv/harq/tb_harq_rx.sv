@@ -339,6 +339,8 @@ module tb_harq_rx;
   int unsigned releases_seen;
   int unsigned holds_sent;
   int unsigned holds_refused;
+  int unsigned holds_paired;  // holds in consecutive cycles
+  int unsigned last_hold_cyc;
   int unsigned flushed_records;
   int unsigned failed_again_exp;
   int unsigned failed_again_seen;
@@ -486,7 +488,7 @@ module tb_harq_rx;
       end
     end
 
-    // Holds in region order, at most one in two cycles, while the held queue has room. In some
+    // Holds in region order, some in consecutive cycles, while the held queue has room. In some
     // bursts the receive check drops fragments over kept codewords (a failed fragment header),
     // which leaves blocks that no held fragment lies over.
     sparse = !dense && (rnd(3) == 0);
@@ -548,12 +550,14 @@ module tb_harq_rx;
         seq_of[b.frags[n].cls*65536+b.frags[n].class_seq] = b.frags[n].seq;
       end
       b.frags[n].held = 1'b1;
+      if (holds_sent != 0 && cyc == last_hold_cyc + 1) holds_paired++;
+      last_hold_cyc = cyc;
       rxc_hqr_hold_valid = 1'b1;
       rxc_hqr_hold = rec;
       holds_sent++;
       @(negedge clk);
       rxc_hqr_hold_valid = 1'b0;
-      @(negedge clk);
+      if (rnd(2) == 0) @(negedge clk);
     end
   endtask
 
@@ -908,7 +912,7 @@ module tb_harq_rx;
     burst_t b;
     int     limit;
     bit     waiting;
-    b.num = num;
+    b.num  = num;
     b.mode = 1 + rnd(3);
     if (rate_mode != 0) b.mode = rate_mode;
     b.wait_cut = cut_wait;
@@ -1023,11 +1027,16 @@ module tb_harq_rx;
   // decoded, then the burst that carries its IR section
   task automatic rate_run(int num, int mode);
     int unsigned kept;
+    int unsigned unasked;
     real         per_cw;
     rate_mode   = mode;
     every_entry = 1'b1;
     run_burst(num, 1'b1, 100);
     kept = last_burst.kept.size();
+    unasked = 0;
+    foreach (last_burst.kept[c]) begin
+      if (!asked_for(last_burst, last_burst.kept[c].block)) unasked++;
+    end
     run_burst(num + 1, 1'b0, 100);
     rate_mode   = 0;
     every_entry = 1'b0;
@@ -1035,8 +1044,8 @@ module tb_harq_rx;
     if (first_done_cyc != 0 && last_done_num >= first_done_num + 3) begin
       per_cw = real'(last_done_cyc - first_done_cyc) / real'(last_done_num - first_done_num);
       $display(
-          "tb_harq_rx: rate run %s, %0d kept codewords, %0.2f cycles per kept codeword over %0d",
-          mode_name(mode), kept, per_cw, last_done_num - first_done_num);
+          "tb_harq_rx: rate run %s, %0d kept codewords (%0d not asked for), %0.2f cycles per kept codeword over %0d",
+          mode_name(mode), kept, unasked, per_cw, last_done_num - first_done_num);
       rate_runs[mode]++;
       if (per_cw > rate_worst[mode]) rate_worst[mode] = per_cw;
       if (last_verdict_cyc - last_done_cyc > tail_worst)
@@ -1090,6 +1099,8 @@ module tb_harq_rx;
     releases_seen = 0;
     holds_sent = 0;
     holds_refused = 0;
+    holds_paired = 0;
+    last_hold_cyc = 0;
     flushed_records = 0;
     failed_again_exp = 0;
     failed_again_seen = 0;
@@ -1275,8 +1286,9 @@ module tb_harq_rx;
     wait_drained("after HARQ inactive");
 
     $display(
-        "tb_harq_rx: %0d holds (%0d refused for room), %0d recovered, %0d released, %0d flushed, %0d patches",
-        holds_sent, holds_refused, delivers_seen, releases_seen, flushed_records, patches_seen);
+        "tb_harq_rx: %0d holds (%0d in consecutive cycles, %0d refused for room), %0d recovered, %0d released, %0d flushed, %0d patches",
+        holds_sent, holds_paired, holds_refused, delivers_seen, releases_seen, flushed_records,
+        patches_seen);
     $display(
         "tb_harq_rx: IR entries accepted %0d (expected %0d), rejected %0d (expected %0d), %0d codewords without an entry",
         accepts_seen, accepts_exp, rejects_seen, rejects_exp, noentry_sent);
@@ -1322,7 +1334,7 @@ module tb_harq_rx;
     end
     if (delivers_seen == 0 || releases_seen == 0 || patches_seen == 0 || flushed_records == 0 ||
         noentry_sent == 0 || corrupt_sent == 0 || unasked_kept == 0 || noir_banks == 0 ||
-        plain_runs == 0 || late_refused == 0) begin
+        plain_runs == 0 || late_refused == 0 || holds_paired == 0) begin
       $error("tb_harq_rx: a case was never exercised");
       errors++;
     end
