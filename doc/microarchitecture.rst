@@ -1109,7 +1109,8 @@ The rate is taken between the done records of decoded codewords, in the replay d
 testbench at the output port and in the HARQ receiver's at the held queue, after the patches of each
 codeword have reached the bench's reorder store. The receiver's runs give every kept codeword an
 entry, keep every lane of each block, and let the reorder store take a patch in a random half of
-the cycles:
+the cycles. Holds come in consecutive cycles at random, and in these runs every kept codeword lay
+under a held fragment, so none was dropped:
 
 .. list-table::
    :header-rows: 1
@@ -1121,15 +1122,15 @@ the cycles:
    * - RS(255,249)
      - 36
      - 32.00 and 32.00
-     - 29.00 to 31.58
+     - 29.20 to 31.93
    * - RS(255,239)
      - 36
      - 33.00 and 34.53 to 34.75
-     - 33.00 to 33.67
+     - 32.14 to 33.79
    * - RS(255,223)
      - 52
      - 49.00 and 49.08 to 49.10
-     - 48.73 to 49.29
+     - 48.57 to 49.73
 
 The decoder's figures are from ``make test TEST=harq_replay`` and ``make test TEST=harq_replay
 SEED=2 PARAMS=min``, and the receiver's from ``make harq-rx SEED=n``. The decoder alone sends

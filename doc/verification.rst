@@ -969,7 +969,12 @@ bench binds the unit's checker and runs in the simulator and in Verilator.
        exactly when none of the kept codewords in its payload, padding or CRC field failed again,
        and a recovered payload must equal the one sent. Also checked are patches only for held
        records, no verdict in a link-down cycle and nothing after three link-downs in mid-replay,
-       every output idle while HARQ is inactive, and counters 36, 37 and 42 to 44. Two rate runs a
+       every output idle while HARQ is inactive, and counters 36, 37 and 42 to 44. Holds come in
+       consecutive cycles at random, and some bursts hold only part of their fragments, so kept
+       codewords that no held fragment lies over must be dropped without a done record or a count.
+       A bank without an accepted entry must release its records within 64 cycles over one a
+       record, bursts heard as their header alone must end a bank's wait, and holds that trail the
+       next burst's start must be refused. Two rate runs a
        mode give every kept codeword an IR entry, with the patch port ready in a random half of the
        cycles, and the rate taken between done records of decoded codewords must be 36 cycles per
        codeword at t = 3 and 8 and 52 at t = 16. Done pulses are spaced at least one IRS block
@@ -999,9 +1004,11 @@ Results of the runs made for this note, all passing:
      - both sizes pass; at 2 MiB 5,367 corrections and 712 done records (271 without an entry), 500
        entries accepted and 347 rejected as the model expects
    * - ``make harq-rx SEED=2``
-     - both sizes pass; at 2 MiB 640 holds, 109 recovered, 493 released, 38 flushed, 4,858 patches,
-       250 codewords failed again as the model expects, at most 55.42 cycles per kept codeword and
-       a verdict tail of up to 14 cycles (57.20 and 11 at 64 KiB)
+     - both sizes pass; at 2 MiB 764 holds (113 in consecutive cycles), 71 recovered, 626 released,
+       67 flushed, 4,173 patches, 124 codewords failed again as the model expects, 61 kept
+       codewords dropped under no held fragment, at most 30.45, 33.00 and 49.13 cycles per kept
+       codeword at t = 3, 8 and 16, and a verdict tail of up to 14 cycles (30.20, 33.79, 49.27 and
+       13 at 64 KiB)
 
 HARQ sender testbench
 ---------------------
