@@ -1137,6 +1137,12 @@ SEED=2 PARAMS=min``, and the receiver's from ``make harq-rx SEED=n``. The decode
 each correction on its own, and the RS(255,239) words of its vector file end with seven words of
 16 corrections, which take 34 cycles at the output when the patch side is ready half the time.
 
+A dropped codeword costs the feed three cycles, which the rate runs above do not reach. As a probe,
+``dv/harq/run_rx.sh +RATE_SPARSE`` holds a quarter of the fragments in the rate runs. At seed 1
+four runs at RS(255,249) and RS(255,239) dropped 8 to 16 of their 16 to 80 kept codewords and gave
+29.80 to 32.93 cycles per decoded codeword. The t = 16 runs dropped none, and one 64 KiB run had
+too few decoded codewords to measure, which fails the probe.
+
 bnh_harq_rx
 ~~~~~~~~~~~
 

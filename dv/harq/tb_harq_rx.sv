@@ -377,6 +377,7 @@ module tb_harq_rx;
   int unsigned rate_runs[4];
   int rate_mode;  // mode of every burst, or 0 for a random one
   int unsigned rate_patch_pct;  // RATE_PATCH_PCT, or +RATE_PATCH_PCT=n for a probe
+  bit rate_sparse;  // +RATE_SPARSE for a probe: rate runs hold a quarter of their fragments
   bit every_entry;  // accept an IR entry for every kept codeword
 
   // CRC of a payload
@@ -491,7 +492,7 @@ module tb_harq_rx;
     // Holds in region order, some in consecutive cycles, while the held queue has room. In some
     // bursts the receive check drops fragments over kept codewords (a failed fragment header),
     // which leaves blocks that no held fragment lies over.
-    sparse = !dense && (rnd(3) == 0);
+    sparse = (rate_sparse && rate_mode != 0) || (!dense && (rnd(3) == 0));
     foreach (b.frags[n]) begin
       int              first;
       int              last;
@@ -1087,6 +1088,7 @@ module tb_harq_rx;
     if (!$value$plusargs("RATE_PATCH_PCT=%d", rate_patch_pct)) begin
       rate_patch_pct = RATE_PATCH_PCT;
     end
+    rate_sparse = $test$plusargs("RATE_SPARSE");
     rng_q = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
     void'(rnd(2));
 
