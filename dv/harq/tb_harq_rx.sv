@@ -14,6 +14,7 @@ module tb_harq_rx;
   localparam int unsigned RATE_LONG = 52;  // the same at t = 16
   localparam int unsigned RATE_RUNS = 2;  // rate runs of each mode
   localparam int unsigned RATE_PATCH_PCT = 50;  // patch port ready while the receive stream runs
+  localparam int unsigned RELEASE_SLACK = 64;  // planner copy, CRC table and verdict queue
   localparam logic [31:0] CRC_POLY = 32'hEDB88320;
 
   // CLOCK, RESET, COUNTERS
@@ -37,12 +38,16 @@ module tb_harq_rx;
   logic                                 bst_all_linkdown;
   logic                                 hrx_hqr_start;
   burst_hdr_t                           hrx_hqr_hdr;
+  logic                                 hrx_hqr_hdr_valid;
+  logic                                 hrx_hqr_hdr_ok;
+  logic                                 hrx_hqr_end;
+  logic                                 hrx_hqr_end_region;
   logic                                 hqr_dec_en;
   logic          [      KEEP_CNT_W-1:0] hqr_dec_limit;
   logic                                 dec_hqr_valid;
   keep_cw_t                             dec_hqr_cw;
-  logic          [        BLK_CW_CNT_W-1:0] dec_hqr_kept_inc;
-  logic          [        BLK_CW_CNT_W-1:0] dec_hqr_notkept_inc;
+  logic          [    BLK_CW_CNT_W-1:0] dec_hqr_kept_inc;
+  logic          [    BLK_CW_CNT_W-1:0] dec_hqr_notkept_inc;
   logic                                 rxc_hqr_hold_valid;
   hold_rec_t                            rxc_hqr_hold;
   logic                                 hqr_rxc_hold_room;
@@ -83,6 +88,10 @@ module tb_harq_rx;
       .bst_all_linkdown     (bst_all_linkdown),
       .hrx_hqr_start        (hrx_hqr_start),
       .hrx_hqr_hdr          (hrx_hqr_hdr),
+      .hrx_hqr_hdr_valid    (hrx_hqr_hdr_valid),
+      .hrx_hqr_hdr_ok       (hrx_hqr_hdr_ok),
+      .hrx_hqr_end          (hrx_hqr_end),
+      .hrx_hqr_end_region   (hrx_hqr_end_region),
       .hqr_dec_en           (hqr_dec_en),
       .hqr_dec_limit        (hqr_dec_limit),
       .dec_hqr_valid        (dec_hqr_valid),
@@ -290,6 +299,7 @@ module tb_harq_rx;
     int                        vec;
     logic [IR_VALUES-1:0][7:0] values;
     bit                        accepted;
+    bit                        sent_good;  // a good entry is sent, accepted or not
   } kept_t;
 
   typedef struct {
@@ -306,6 +316,7 @@ module tb_harq_rx;
     int    num;
     int    mode;
     bit    banked;
+    bit    wait_cut;  // a burst without a region ended the wait before the IR section came
     kept_t kept[$];
     frag_t frags[$];
   } burst_t;
@@ -328,6 +339,8 @@ module tb_harq_rx;
   int unsigned releases_seen;
   int unsigned holds_sent;
   int unsigned holds_refused;
+  int unsigned holds_paired;  // holds in consecutive cycles
+  int unsigned last_hold_cyc;
   int unsigned flushed_records;
   int unsigned failed_again_exp;
   int unsigned failed_again_seen;
@@ -341,6 +354,17 @@ module tb_harq_rx;
   int unsigned notkept_cnt_seen;
   int unsigned noentry_sent;
   int unsigned corrupt_sent;
+  int unsigned unasked_kept;  // kept codewords under no held fragment
+  int unsigned pending_done;  // bursts ended and not yet given their done pulse
+  bit open_burst;  // a burst with a region started and not yet ended
+  bit late_holds;  // the holds of the next burst trail the start after it
+  bit held_back;  // the holds of the last burst are still to come
+  bit expect_refuse;
+  int unsigned late_refused;
+  int unsigned plain_runs;
+  int unsigned noir_banks;  // banks whose IR section brought no accepted entry
+  int unsigned noir_runs;
+  int unsigned noir_worst;  // IR end to last verdict, beyond one cycle per record
   int unsigned limit_zero_seen;
   int unsigned last_verdict_cyc;
   int unsigned ir_end_cyc;
@@ -353,6 +377,7 @@ module tb_harq_rx;
   int unsigned rate_runs[4];
   int rate_mode;  // mode of every burst, or 0 for a random one
   int unsigned rate_patch_pct;  // RATE_PATCH_PCT, or +RATE_PATCH_PCT=n for a probe
+  bit rate_sparse;  // +RATE_SPARSE for a probe: rate runs hold a quarter of their fragments
   bit every_entry;  // accept an IR entry for every kept codeword
 
   // CRC of a payload
@@ -423,6 +448,7 @@ module tb_harq_rx;
     logic [7:0] sent   [];
     logic [7:0] recv   [];
     int         owner  [];  // kept codeword of each region byte, or -1
+    bit         sparse;
     k = mode_k(b.mode);
     region = 8 * IRS_DEPTH * k;
     sent = new[region];
@@ -463,7 +489,10 @@ module tb_harq_rx;
       end
     end
 
-    // Holds in region order, at most one in two cycles, while the held queue has room
+    // Holds in region order, some in consecutive cycles, while the held queue has room. In some
+    // bursts the receive check drops fragments over kept codewords (a failed fragment header),
+    // which leaves blocks that no held fragment lies over.
+    sparse = (rate_sparse && rate_mode != 0) || (!dense && (rnd(3) == 0));
     foreach (b.frags[n]) begin
       int              first;
       int              last;
@@ -484,7 +513,20 @@ module tb_harq_rx;
         end
       end
       if (!over) continue;
+      if (sparse && rnd(4) != 0) continue;
       repeat (rnd(3)) @(negedge clk);
+      // A hold that comes after the next burst's start and before the receive check has finished
+      // its own burst cannot be told from a hold of the next burst, so it must be refused
+      if (expect_refuse) begin
+        if (hqr_rxc_hold_room) begin
+          $error("tb_harq_rx: room for a hold of burst %0d after burst %0d started, at cycle %0d",
+                 b.num, b.num + 1, cyc);
+          errors++;
+        end
+        late_refused++;
+        @(negedge clk);
+        continue;
+      end
       if (!hqr_rxc_hold_room) begin
         holds_refused++;
         continue;
@@ -509,12 +551,14 @@ module tb_harq_rx;
         seq_of[b.frags[n].cls*65536+b.frags[n].class_seq] = b.frags[n].seq;
       end
       b.frags[n].held = 1'b1;
+      if (holds_sent != 0 && cyc == last_hold_cyc + 1) holds_paired++;
+      last_hold_cyc = cyc;
       rxc_hqr_hold_valid = 1'b1;
       rxc_hqr_hold = rec;
       holds_sent++;
       @(negedge clk);
       rxc_hqr_hold_valid = 1'b0;
-      @(negedge clk);
+      if (rnd(2) == 0) @(negedge clk);
     end
   endtask
 
@@ -524,13 +568,29 @@ module tb_harq_rx;
     bit section;
     section = rnd(100) < ir_pct;
     foreach (b.kept[c]) begin
-      b.kept[c].accepted = section && ((rnd(100) < 85) || every_entry);
+      b.kept[c].accepted  = section && ((rnd(100) < 85) || every_entry);
+      b.kept[c].sent_good = b.kept[c].accepted;
+      if (b.wait_cut) b.kept[c].accepted = 1'b0;
     end
   endtask
 
   // DRIVERS
+  // The end of the burst being received, with its region
+  task automatic end_burst();
+    if (!open_burst) return;
+    hrx_hqr_end = 1'b1;
+    hrx_hqr_end_region = 1'b1;
+    @(negedge clk);
+    hrx_hqr_end = 1'b0;
+    hrx_hqr_end_region = 1'b0;
+    open_burst = 1'b0;
+    pending_done++;
+  endtask
+
   task automatic start_burst(int num, int mode, bit data, output int limit);
     burst_hdr_t hdr;
+    end_burst();
+    open_burst = 1'b1;
     hdr = '0;
     hdr.btype = data ? BURST_DATA : BURST_ACK_REQ;
     hdr.burst_num = BURST_NUM_W'(num);
@@ -595,14 +655,39 @@ module tb_harq_rx;
     ir_beats.push_back({cb[1], cb[0]});
   endtask
 
+  // A kept codeword is asked for when its block lies under a held fragment, from the fragment's
+  // first payload byte to the last byte of its CRC field
+  function automatic bit asked_for(burst_t p, int block);
+    int size;
+    size = IRS_DEPTH * mode_k(p.mode);
+    foreach (p.frags[n]) begin
+      int first;
+      int last;
+      if (!p.frags[n].held) continue;
+      first = p.frags[n].offset;
+      last  = first + 4 * ((p.frags[n].len - 1) / 4) + 7;
+      if (first / size <= block && block <= last / size) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // IR section for burst p: good entries for accepted codewords, a corrupt entry or none for the
-  // rest; the failed-again count follows
+  // rest. A codeword fails again when it was asked for and got no entry or cannot be corrected,
+  // and nothing fails again in a bank that got no entry at all.
   task automatic build_section(burst_t p);
+    bit any_accepted;
+    any_accepted = 1'b0;
+    foreach (p.kept[c]) any_accepted |= p.kept[c].accepted;
+    if (!any_accepted) noir_banks++;
     ir_beats.delete();
     foreach (p.kept[c]) begin
       if (p.kept[c].accepted) begin
         build_entry(p.num, p.mode, p.kept[c].block, p.kept[c].lane, p.kept[c].values, 1'b0);
         accepts_exp++;
+      end else if (p.wait_cut && p.kept[c].sent_good) begin
+        // good, but the bank no longer waits
+        build_entry(p.num, p.mode, p.kept[c].block, p.kept[c].lane, p.kept[c].values, 1'b0);
+        rejects_exp++;
       end else if (rnd(2) == 0) begin
         build_entry(p.num, p.mode, p.kept[c].block, p.kept[c].lane, p.kept[c].values, 1'b1);
         rejects_exp++;
@@ -610,7 +695,9 @@ module tb_harq_rx;
       end else begin
         noentry_sent++;
       end
-      if (!p.kept[c].accepted || vecs[p.kept[c].vec].failed != 0) begin
+      if (!asked_for(p, p.kept[c].block)) begin
+        unasked_kept++;
+      end else if (any_accepted && (!p.kept[c].accepted || vecs[p.kept[c].vec].failed != 0)) begin
         failed_again_exp++;
       end
     end
@@ -628,9 +715,10 @@ module tb_harq_rx;
     // the last one
     while (cyc - ir_end_cyc < BLOCK_BEATS) @(negedge clk);
     rxc_hqr_ir_end     = 1'b1;
-    rxc_hqr_ack_done   = 1'b1;
-    rxc_hqr_ack_hdr_ok = 1'b1;
-    ir_end_cyc         = cyc;
+    rxc_hqr_ack_done   = pending_done != 0;
+    rxc_hqr_ack_hdr_ok = pending_done != 0;
+    if (pending_done != 0) pending_done--;
+    ir_end_cyc = cyc;
     @(negedge clk);
     rxc_hqr_ir_end     = 1'b0;
     rxc_hqr_ack_done   = 1'b0;
@@ -821,14 +909,21 @@ module tb_harq_rx;
 
   // SEQUENCE
   // One burst heard: its start, the IR section for the burst before, its offers and holds
-  task automatic run_burst(int num, bit data, int ir_pct);
+  task automatic run_burst(int num, bit data, int ir_pct, bit cut_wait = 1'b0);
     burst_t b;
     int     limit;
     bit     waiting;
     b.num  = num;
     b.mode = 1 + rnd(3);
     if (rate_mode != 0) b.mode = rate_mode;
+    b.wait_cut = cut_wait;
     start_burst(num, b.mode, data, limit);
+    if (held_back) begin
+      expect_refuse = 1'b1;
+      hold_burst(last_burst);
+      expect_refuse = 1'b0;
+      held_back = 1'b0;
+    end
     b.banked = limit != 0;
     if (data && limit != 0) begin
       plan_burst(b, limit);
@@ -855,10 +950,32 @@ module tb_harq_rx;
           dec_hqr_notkept_inc = '0;
         end
       join
-      hold_burst(b);
+      if (late_holds) held_back = 1'b1;
+      else hold_burst(b);
     end
     last_burst = b;
     last_valid = 1'b1;
+  endtask
+
+  // After the last burst, a burst heard as its header alone: its end pulse ends the last burst's
+  // wait for IR, so the IR section of the burst after it serves nothing
+  task automatic plain_run();
+    end_burst();
+    hrx_hqr_hdr_valid = 1'b1;
+    hrx_hqr_hdr_ok = 1'b1;
+    @(negedge clk);
+    hrx_hqr_hdr_valid = 1'b0;
+    hrx_hqr_hdr_ok = 1'b0;
+    repeat (2) @(negedge clk);
+    hrx_hqr_end = 1'b1;
+    @(negedge clk);
+    hrx_hqr_end = 1'b0;
+    pending_done++;
+    repeat (2) @(negedge clk);
+    ir_beats.delete();
+    send_section();
+    plain_runs++;
+    repeat (12) @(negedge clk);
   endtask
 
   task automatic wait_drained(string phase);
@@ -911,11 +1028,16 @@ module tb_harq_rx;
   // decoded, then the burst that carries its IR section
   task automatic rate_run(int num, int mode);
     int unsigned kept;
+    int unsigned unasked;
     real         per_cw;
     rate_mode   = mode;
     every_entry = 1'b1;
     run_burst(num, 1'b1, 100);
     kept = last_burst.kept.size();
+    unasked = 0;
+    foreach (last_burst.kept[c]) begin
+      if (!asked_for(last_burst, last_burst.kept[c].block)) unasked++;
+    end
     run_burst(num + 1, 1'b0, 100);
     rate_mode   = 0;
     every_entry = 1'b0;
@@ -923,8 +1045,8 @@ module tb_harq_rx;
     if (first_done_cyc != 0 && last_done_num >= first_done_num + 3) begin
       per_cw = real'(last_done_cyc - first_done_cyc) / real'(last_done_num - first_done_num);
       $display(
-          "tb_harq_rx: rate run %s, %0d kept codewords, %0.2f cycles per kept codeword over %0d",
-          mode_name(mode), kept, per_cw, last_done_num - first_done_num);
+          "tb_harq_rx: rate run %s, %0d kept codewords (%0d not asked for), %0.2f cycles per kept codeword over %0d",
+          mode_name(mode), kept, unasked, per_cw, last_done_num - first_done_num);
       rate_runs[mode]++;
       if (per_cw > rate_worst[mode]) rate_worst[mode] = per_cw;
       if (last_verdict_cyc - last_done_cyc > tail_worst)
@@ -932,6 +1054,23 @@ module tb_harq_rx;
     end else begin
       $error("tb_harq_rx: rate run %s not measured (%0d kept codewords)", mode_name(mode), kept);
       errors++;
+    end
+  endtask
+
+  // A dense bank whose IR section brings no accepted entry, every port ready: its records are
+  // released at about one a cycle, however many codewords it kept
+  task automatic release_run(int num);
+    int unsigned holds;
+    int unsigned spent;
+    holds = holds_sent;
+    run_burst(num, 1'b1, 0);
+    holds = holds_sent - holds;
+    run_burst(num + 1, 1'b0, 100);
+    wait_drained("release run");
+    if (holds != 0 && last_verdict_cyc > ir_end_cyc) begin
+      spent = last_verdict_cyc - ir_end_cyc;
+      noir_runs++;
+      if (spent > holds && spent - holds > noir_worst) noir_worst = spent - holds;
     end
   endtask
 
@@ -949,6 +1088,7 @@ module tb_harq_rx;
     if (!$value$plusargs("RATE_PATCH_PCT=%d", rate_patch_pct)) begin
       rate_patch_pct = RATE_PATCH_PCT;
     end
+    rate_sparse = $test$plusargs("RATE_SPARSE");
     rng_q = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
     void'(rnd(2));
 
@@ -961,6 +1101,8 @@ module tb_harq_rx;
     releases_seen = 0;
     holds_sent = 0;
     holds_refused = 0;
+    holds_paired = 0;
+    last_hold_cyc = 0;
     flushed_records = 0;
     failed_again_exp = 0;
     failed_again_seen = 0;
@@ -974,6 +1116,21 @@ module tb_harq_rx;
     notkept_cnt_seen = 0;
     noentry_sent = 0;
     corrupt_sent = 0;
+    unasked_kept = 0;
+    pending_done = 0;
+    open_burst = 1'b0;
+    late_holds = 1'b0;
+    held_back = 1'b0;
+    expect_refuse = 1'b0;
+    late_refused = 0;
+    plain_runs = 0;
+    hrx_hqr_hdr_valid = 1'b0;
+    hrx_hqr_hdr_ok = 1'b0;
+    hrx_hqr_end = 1'b0;
+    hrx_hqr_end_region = 1'b0;
+    noir_banks = 0;
+    noir_runs = 0;
+    noir_worst = 0;
     limit_zero_seen = 0;
     last_verdict_cyc = 0;
     rate_worst = '{0.0, 0.0, 0.0, 0.0};
@@ -1043,6 +1200,26 @@ module tb_harq_rx;
     wait_drained("back to back");
     wait_replays();
 
+    // PHASE 2B: BURSTS HEARD AS THEIR HEADER ALONE, AND HOLDS THAT TRAIL THE NEXT START
+    patch_pct   = 70;
+    verdict_pct = 70;
+    for (int i = 0; i < 4; i++) begin
+      run_burst(num++, 1'b1, 100, 1'b1);
+      plain_run();
+      run_burst(num++, 1'b1, 85);
+      run_burst(num++, 1'b0, 100);
+      wait_drained("header-only bursts");
+    end
+    for (int i = 0; i < 4; i++) begin
+      late_holds = 1'b1;
+      run_burst(num++, 1'b1, 85);
+      late_holds = 1'b0;
+      run_burst(num++, 1'b1, 85);
+      run_burst(num++, 1'b0, 100);
+      wait_drained("late holds");
+    end
+    wait_replays();
+
     if (failed_again_seen != failed_again_exp) begin
       $error("tb_harq_rx: %0d codewords failed again, expected %0d", failed_again_seen,
              failed_again_exp);
@@ -1086,6 +1263,13 @@ module tb_harq_rx;
     end
     patch_pct = 100;
 
+    // PHASE 4B: BANKS WITHOUT IR, EVERY PORT READY
+    for (int i = 0; i < 4; i++) begin
+      release_run(num);
+      num += 2;
+    end
+    wait_replays();
+
     // PHASE 5: HARQ INACTIVE, THEN ACTIVE AGAIN
     dense = 1'b0;
     bst_all_harq = 1'b0;
@@ -1104,8 +1288,9 @@ module tb_harq_rx;
     wait_drained("after HARQ inactive");
 
     $display(
-        "tb_harq_rx: %0d holds (%0d refused for room), %0d recovered, %0d released, %0d flushed, %0d patches",
-        holds_sent, holds_refused, delivers_seen, releases_seen, flushed_records, patches_seen);
+        "tb_harq_rx: %0d holds (%0d in consecutive cycles, %0d refused for room), %0d recovered, %0d released, %0d flushed, %0d patches",
+        holds_sent, holds_paired, holds_refused, delivers_seen, releases_seen, flushed_records,
+        patches_seen);
     $display(
         "tb_harq_rx: IR entries accepted %0d (expected %0d), rejected %0d (expected %0d), %0d codewords without an entry",
         accepts_seen, accepts_exp, rejects_seen, rejects_exp, noentry_sent);
@@ -1118,6 +1303,15 @@ module tb_harq_rx;
           mode_name(mode), rate_worst[mode], rate_runs[mode], rate_limit(mode), rate_patch_pct);
     end
     $display("tb_harq_rx: verdict tail up to %0d cycles", tail_worst);
+    $display("tb_harq_rx: %0d bursts heard as their header alone, %0d late holds refused",
+             plain_runs, late_refused);
+    $display(
+        "tb_harq_rx: %0d kept codewords under no held fragment, %0d banks without an accepted entry, release of such a bank at most %0d cycles over one a record (limit %0d, %0d runs)",
+        unasked_kept, noir_banks, noir_worst, RELEASE_SLACK, noir_runs);
+    if (noir_runs == 0 || noir_worst > RELEASE_SLACK) begin
+      $error("tb_harq_rx: bank without IR not released at one record a cycle");
+      errors++;
+    end
     if (failed_again_seen != failed_again_exp) begin
       $error("tb_harq_rx: failed-again counter differs from the model");
       errors++;
@@ -1141,7 +1335,8 @@ module tb_harq_rx;
       errors++;
     end
     if (delivers_seen == 0 || releases_seen == 0 || patches_seen == 0 || flushed_records == 0 ||
-        noentry_sent == 0 || corrupt_sent == 0) begin
+        noentry_sent == 0 || corrupt_sent == 0 || unasked_kept == 0 || noir_banks == 0 ||
+        plain_runs == 0 || late_refused == 0 || holds_paired == 0) begin
       $error("tb_harq_rx: a case was never exercised");
       errors++;
     end
