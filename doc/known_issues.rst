@@ -23,16 +23,14 @@ cause. Not analysed; their coverage data still counts.
 - ``reset_clk`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
 - ``ack_loss`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
 - ``expiry`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
-- ``harq_no_region``: when B hears A's DATA burst as its header beat alone (``bb_rx_last`` on the
-  header beat, no region), B has not released the held fragments of the burst before it by the end
-  of its answer, which the specification ("End of holding") requires. Counter 40 has risen by 0 of 2
-  at ``min`` seed 2 (cycles 59,201 and 78,010) and by 0 of 4 at ``default`` seed 1 (cycles 95,652
-  and 120,499), and shows them released only by the end of B's next answer. The seqs are still
-  listed in that answer and sent again one exchange later, and every frame is delivered once and in
-  order. With an ACK_REQ as the first burst heard, the release is on time.
-- ``harq_no_region_wait``: the same rule, reached by an IR burst heard as its header beat alone and
-  then whole. B's counters 39, 40, 42, 43 and 44 read 8, 0, 4, 0, 0 against 0, 8, 0, 4, 4 at
-  ``min`` seed 2, and 16, 0, 4, 0, 0 against 0, 16, 0, 4, 4 at ``default`` seed 1.
+- ``harq_no_region``, ``harq_no_region_wait``, ``harq_ir_lost``, ``harq_req_fail``,
+  ``harq_ir_corrupt``, ``harq_held_full``: each fails only on counter 44 (kept codewords failed
+  again). The specification ("Combine and replay") now counts only kept codewords asked for under
+  a held fragment, and none of a bank whose IR section brought no accepted entry, while the
+  top-level model still counts every kept codeword without an entry (``min`` seed 2: expected 4,
+  2, 3, 7 and 26, seen 0, 0, 0, 6 and 0 for the last five; ``harq_no_region`` 4 against 0). The held
+  fragments of the no-region tests are now released on time (counters 39, 40, 42 and 43 as
+  expected).
 - ``harq_req_cut`` (``PARAMS=default``, ``PARAMS=small_deep``): at depth 16 the request section
   leaves out the block entry of kept codewords in block 1, the region's last and partial block at
   the smallest ``BURST_MAX``, although it lists the fragments held over them (11 of 161 sections at
@@ -124,9 +122,6 @@ Weaknesses found in the design
 - The reorder store clears its held-slot table one entry a cycle after a reset of clk, so no
   fragment is held for ``NUM_CLASSES * WINDOW`` cycles (32,768 at 2 MiB), which the specification
   states. A link that comes up sooner loses HARQ for its first bursts.
-- A burst whose header decoded but that carries no region does not end a kept bank's wait for IR in
-  the kept store, which waits for the next burst with a region; the specification ends the wait at
-  the first burst heard with a decoded header. No test reaches it.
 
 - At 2 MiB a request section with more than ``1030 - B`` held runs leaves the highest runs out,
   so that it stays within ``REQ_LEN_MAX`` (4,132 bytes). Their seqs are sent again and dropped as
@@ -145,21 +140,21 @@ Weaknesses found in the design
   default parameters until it was corrected to pass each build's own, so this warning was not seen
   before. Whether the logic can form such an address has not been analysed.
 - The decoder's HARQ store assumes that a block's offers leave before its slot is needed again
-  (four block slots at depth 16, eight at depth 8, asserted in the decoder's checker), and the kept
-  store assumes that no burst starts within about seven cycles of an IR end pulse while a bank
-  waits for its IR (asserted). The patch mapper assumes blocks in increasing order within a burst,
+  (four block slots at depth 16, eight at depth 8, asserted in the decoder's checker). The patch
+  mapper assumes blocks in increasing order within a burst,
   a replay started only while its pipeline is empty, no record loaded into the bank being
   replayed, and at most 15 records over one block (all asserted, not handled). A done record of
   the patch mapper names every record over the lane's first-to-last byte span, so a record shorter
   than a beat can be named by a lane that holds none of its bytes and, if that codeword fails, be
   released when it need not be.
-- The HARQ receiver puts a hold in the bank of the burst being received when the hold arrives. The
-  receive check's holds of a burst are expected before the next burst's header (``hrx_hqr_start``),
-  which the exchange rules give, but a hold of a cut-off burst that arrives after the next header
-  would be put in the next burst's bank. Neither the checker nor the testbench covers that case.
-  A bank whose IR section never came is released through the replay path, every codeword failing
-  again without a decode, so its releases take a few cycles per kept codeword rather than one per
-  record.
+- While two bursts with a region are unfinished in the receive check, as when a burst is cut off
+  by the next header and the receive check is still behind, the HARQ receiver takes no hold. The
+  fragments of the cut burst that arrive then, and any early ones of the burst after it, are
+  dropped and sent again as without HARQ. A bank's replay also waits for its burst's done pulse, so
+  a cut burst followed by a continuous region replays late.
+- The request builder pops its burst queue on any done pulse with ``rxc_hqr_ack_hdr_ok``, which
+  the receive check also raises for a burst with a decoded header and no region, which has no
+  ``hrx_hqr_start``. Whether such a done pulse can pop a started burst has not been checked.
 
 
 - The peer-held list of the largest requests is in place later than the transmit store's scan is
