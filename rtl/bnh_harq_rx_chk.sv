@@ -48,8 +48,11 @@ module bnh_harq_rx_chk
 
   // RECORD SHADOW
   // live: held and not yet ended; asked: its verdict query was taken
-  logic [HARQ_HELD_MAX-1:0] live_q;
-  logic [HARQ_HELD_MAX-1:0] asked_q;
+  // Unpacked, with a live count per bank, because packed 1,024-bit vectors read at a variable
+  // index slow the simulator down at 2 MiB
+  logic live_q[HARQ_HELD_MAX];
+  logic asked_q[HARQ_HELD_MAX];
+  logic [1:0][KEEP_W:0] live_count_q;
   logic [HELD_IDX_W-1:0] lookup_idx_q;
   logic lookup_q;
   logic [HELD_IDX_W-1:0] out_idx_q;
@@ -62,14 +65,21 @@ module bnh_harq_rx_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q   <= '0;
-      asked_q  <= '0;
-      lookup_q <= 1'b0;
+      live_q       <= '{default: 1'b0};
+      asked_q      <= '{default: 1'b0};
+      live_count_q <= '0;
+      lookup_q     <= 1'b0;
     end else if (link_flush) begin
-      live_q   <= '0;
-      asked_q  <= '0;
-      lookup_q <= 1'b0;
+      live_q       <= '{default: 1'b0};
+      asked_q      <= '{default: 1'b0};
+      live_count_q <= '0;
+      lookup_q     <= 1'b0;
     end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        live_count_q[bank] <= live_count_q[bank]
+            + (KEEP_W + 1)'(hold_take && (hold_idx[KEEP_W] == 1'(bank)))
+            - (KEEP_W + 1)'(answer && (crc_verdict_idx[KEEP_W] == 1'(bank)));
+      end
       if (hold_take) begin
         live_q[hold_idx]  <= 1'b1;
         asked_q[hold_idx] <= 1'b0;
@@ -97,12 +107,7 @@ module bnh_harq_rx_chk
     end
   end
 
-  always_comb begin
-    bank_live = '0;
-    for (int unsigned idx = 0; idx < HARQ_KEEP; idx++) begin
-      bank_live += (KEEP_W + 1)'(live_q[HELD_IDX_W'({replay_bank, KEEP_W'(idx)})]);
-    end
-  end
+  assign bank_live = live_count_q[replay_bank];
 
   // INTAKE
   a_room_respected :
@@ -208,7 +213,7 @@ module bnh_harq_rx_chk
       hqr_rxc_verdict_valid && rxc_hqr_verdict_ready && !hqr_rxc_verdict.deliver);
 
   c_flush_live :
-  cover property (@(posedge clk) disable iff (in_reset) link_flush && (live_q != '0));
+  cover property (@(posedge clk) disable iff (in_reset) link_flush && (live_count_q != '0));
 
 endmodule
 
