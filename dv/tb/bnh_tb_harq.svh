@@ -505,6 +505,8 @@ class bnh_harq_dir;
   longint cov_suspect_kept;
   longint cov_entries_rejected;
   longint cov_failed_again;
+  longint cov_not_asked;  // kept codewords dropped at the end of the wait, under no held fragment
+  longint cov_no_entry;  // waits ended without an accepted entry
   longint cov_skipped;
   longint cov_requests_checked;
   longint cov_ir_checked;
@@ -790,9 +792,14 @@ class bnh_harq_dir;
             h.rest_right = 1;
             foreach (keys[key]) begin
               h.keys.push_back(key);
-              if (k.kept.exists(key)) k.asked[key] = 1;
-              else if (v.cw_state(key) != 0) h.rest_right = 0;
+              if (!k.kept.exists(key) && v.cw_state(key) != 0) h.rest_right = 0;
             end
+            // Asked for: every kept codeword of the blocks from its first payload byte to the
+            // last byte of its CRC field, whichever lanes its own bytes fall in
+            for (int blk = (fr.off + 32) / bnh_harq_geom::block_bytes(p.mode);
+                 blk <= (fr.off + 35 + padded) / bnh_harq_geom::block_bytes(p.mode); blk++)
+              for (int lane = 0; lane < bnh_harq_geom::depth; lane++)
+                if (k.kept.exists(blk * 16 + lane)) k.asked[blk*16+lane] = 1;
             k.held.push_back(h);
             held_by_seq[seq] = h;
             pending++;
@@ -902,6 +909,7 @@ class bnh_harq_dir;
     return v.t_beat[beat];
   endfunction
 
+  // Only the codewords asked for are replayed, and none when no entry was accepted at all
   function void end_wait(bnh_harq_kept w, bnh_harq_view v);
     int with_entry;
     int outcome[int];
@@ -909,11 +917,18 @@ class bnh_harq_dir;
     longint t_blk;
     longint t_done;
     with_entry = 0;
+    if (w.entry.size() == 0) cov_no_entry++;
     foreach (w.kept[key]) begin
+      if (!w.asked.exists(key)) begin
+        cov_not_asked++;
+        continue;
+      end
       if (!w.entry.exists(key)) begin
         outcome[key] = 2;
-        count(CNT_CW_FAILED_AGAIN);
-        cov_failed_again++;
+        if (w.entry.size() != 0) begin
+          count(CNT_CW_FAILED_AGAIN);
+          cov_failed_again++;
+        end
       end else begin
         with_entry++;
         outcome[key] = w.v.replay(key);
@@ -1171,9 +1186,9 @@ class bnh_harq_dir;
 
   function string cover_line();
     return $sformatf(
-        "HARQ %s: held %0d recovered %0d released %0d skipped %0d, suspects kept %0d, not kept %0d, entries rejected %0d, failed again %0d, requests checked %0d, IR sections checked %0d, verdicts checked in effect %0d, held back a turn %0d, copies %0d and SKIPs %0d met while held back%s",
+        "HARQ %s: held %0d recovered %0d released %0d skipped %0d, suspects kept %0d, not kept %0d, entries rejected %0d, failed again %0d, not asked for %0d, waits without an entry %0d, requests checked %0d, IR sections checked %0d, verdicts checked in effect %0d, held back a turn %0d, copies %0d and SKIPs %0d met while held back%s",
         name, cov_held, cov_recovered, cov_released, cov_skipped, cov_suspect_kept, cov_not_kept,
-        cov_entries_rejected, cov_failed_again, cov_requests_checked, cov_ir_checked, cov_in_time, cov_held_back,
+        cov_entries_rejected, cov_failed_again, cov_not_asked, cov_no_entry, cov_requests_checked, cov_ir_checked, cov_in_time, cov_held_back,
         cov_copies_held_back, cov_skips_held_back,
         exact ? "" : {", bounds only: ", why_inexact});
   endfunction
