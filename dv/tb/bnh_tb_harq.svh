@@ -507,6 +507,7 @@ class bnh_harq_dir;
   longint cov_failed_again;
   longint cov_not_asked;  // kept codewords dropped at the end of the wait, under no held fragment
   longint cov_no_entry;  // waits ended without an accepted entry
+  longint cov_span_only;  // asked for by a held fragment's block span, under none of its bytes
   longint cov_skipped;
   longint cov_requests_checked;
   longint cov_ir_checked;
@@ -913,16 +914,19 @@ class bnh_harq_dir;
   function void end_wait(bnh_harq_kept w, bnh_harq_view v);
     int with_entry;
     int outcome[int];
+    bit under[int];
     longint t_ir;
     longint t_blk;
     longint t_done;
     with_entry = 0;
     if (w.entry.size() == 0) cov_no_entry++;
+    foreach (w.held[i]) foreach (w.held[i].keys[j]) under[w.held[i].keys[j]] = 1;
     foreach (w.kept[key]) begin
       if (!w.asked.exists(key)) begin
         cov_not_asked++;
         continue;
       end
+      if (!under.exists(key)) cov_span_only++;
       if (!w.entry.exists(key)) begin
         outcome[key] = 2;
         if (w.entry.size() != 0) begin
@@ -1186,9 +1190,9 @@ class bnh_harq_dir;
 
   function string cover_line();
     return $sformatf(
-        "HARQ %s: held %0d recovered %0d released %0d skipped %0d, suspects kept %0d, not kept %0d, entries rejected %0d, failed again %0d, not asked for %0d, waits without an entry %0d, requests checked %0d, IR sections checked %0d, verdicts checked in effect %0d, held back a turn %0d, copies %0d and SKIPs %0d met while held back%s",
+        "HARQ %s: held %0d recovered %0d released %0d skipped %0d, suspects kept %0d, not kept %0d, entries rejected %0d, failed again %0d, not asked for %0d, asked for by a block span alone %0d, waits without an entry %0d, requests checked %0d, IR sections checked %0d, verdicts checked in effect %0d, held back a turn %0d, copies %0d and SKIPs %0d met while held back%s",
         name, cov_held, cov_recovered, cov_released, cov_skipped, cov_suspect_kept, cov_not_kept,
-        cov_entries_rejected, cov_failed_again, cov_not_asked, cov_no_entry, cov_requests_checked, cov_ir_checked, cov_in_time, cov_held_back,
+        cov_entries_rejected, cov_failed_again, cov_not_asked, cov_span_only, cov_no_entry, cov_requests_checked, cov_ir_checked, cov_in_time, cov_held_back,
         cov_copies_held_back, cov_skips_held_back,
         exact ? "" : {", bounds only: ", why_inexact});
   endfunction

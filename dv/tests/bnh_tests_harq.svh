@@ -166,6 +166,7 @@
     end
     harq_finish("IR lost");
     harq_expect("released fragments", env.harq.dir[0].cov_released, 1);
+    harq_expect("waits ended without an accepted entry", env.harq.dir[0].cov_no_entry, 1);
     harq_expect("fragments resent", env.arq[0].resent, 1);
   endtask
 
@@ -188,6 +189,7 @@
     end
     harq_finish("request failed");
     harq_expect("released fragments", env.harq.dir[0].cov_released, 1);
+    harq_expect("waits ended without an accepted entry", env.harq.dir[0].cov_no_entry, 1);
   endtask
 
   // IR entries with four flips in one Golay word are rejected; three flips are corrected
@@ -269,6 +271,8 @@
     harq_bursts(SIDE_A, 4);
     harq_finish("held queue full", 0);
     harq_expect("held fragments", env.harq.dir[0].cov_held, 2 * keep);
+    // Blocks past the last one held are not asked for
+    harq_expect("kept codewords not asked for", env.harq.dir[0].cov_not_asked, 1);
   endtask
 
   // The next DATA burst of a side reaches the peer as its first beats alone, the last with
