@@ -23,14 +23,6 @@ cause. Not analysed; their coverage data still counts.
 - ``reset_clk`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
 - ``ack_loss`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
 - ``expiry`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
-- ``harq_no_region``, ``harq_no_region_wait``, ``harq_ir_lost``, ``harq_req_fail``,
-  ``harq_ir_corrupt``, ``harq_held_full``: each fails only on counter 44 (kept codewords failed
-  again). The specification ("Combine and replay") now counts only kept codewords asked for under
-  a held fragment, and none of a bank whose IR section brought no accepted entry, while the
-  top-level model still counts every kept codeword without an entry (``min`` seed 2: expected 4,
-  2, 3, 7 and 26, seen 0, 0, 0, 6 and 0 for the last five; ``harq_no_region`` 4 against 0). The held
-  fragments of the no-region tests are now released on time (counters 39, 40, 42 and 43 as
-  expected).
 - ``harq_req_cut`` (``PARAMS=default``, ``PARAMS=small_deep``): at depth 16 the request section
   leaves out the block entry of kept codewords in block 1, the region's last and partial block at
   the smallest ``BURST_MAX``, although it lists the fragments held over them (11 of 161 sections at
@@ -119,6 +111,13 @@ Weaknesses found in the design
   with the eight-slot replay as with the four-slot one, against the ACK section for N + 1 at about
   28,800 (``make test TEST=harq_goodput_5e4``, its timeline lines), so the margin is 5,000 to 7,800
   cycles at seeds 1 and 2.
+- No top-level test reaches a kept codeword that is asked for only through a held fragment's block
+  span (in a block of the fragment's span but under none of its bytes): the count of such
+  codewords was 0 in every HARQ test run. The request builder's and the kept store's testbenches
+  drive such spans.
+- ``harq_recovery_1e3`` takes the codewords recovered as counter 36 less counter 44. Since counter
+  44 leaves out kept codewords not asked for and those of a wait without accepted entries, these
+  count as recovered in its figure, which can therefore overstate the recovery.
 - The reorder store clears its held-slot table one entry a cycle after a reset of clk, so no
   fragment is held for ``NUM_CLASSES * WINDOW`` cycles (32,768 at 2 MiB), which the specification
   states. A link that comes up sooner loses HARQ for its first bursts.
