@@ -332,11 +332,13 @@ module tb_harq_rx_req;
 
   // Offers one a cycle at most, holds one in two cycles at most
   task automatic drive_events(burst_c b, bit offers, bit holds, int unsigned idle_pct,
-                              int unsigned from = 0, int unsigned upto = 1 << 30);
+                              int unsigned from = 0, int unsigned upto = 1 << 30,
+                              int skip_block = -1);
     bit last_hold;
     last_hold = 0;
     for (int unsigned e = from; (e < b.ev_kind.size()) && (e < upto); e++) begin
       if ((b.ev_kind[e] == 0) && !offers) continue;
+      if ((b.ev_kind[e] == 0) && (int'(b.ev_a[e]) == skip_block)) continue;
       if ((b.ev_kind[e] == 1) && !holds) continue;
       while (rnd(100) < idle_pct) @(negedge clk);
       if (b.ev_kind[e] == 0) begin
@@ -628,6 +630,67 @@ module tb_harq_rx_req;
     check_section(exp, "many runs", cycles);
   endtask
 
+  // The last kept block lies under a held fragment
+  function automatic bit last_block_held(burst_c b);
+    int unsigned first;
+    int unsigned last;
+    if (b.kept_block.size() == 0) return 0;
+    foreach (b.frag_off[f]) begin
+      first = b.frag_off[f] / block_bytes(b);
+      last  = frag_last_byte(b, f) / block_bytes(b);
+      if ((first <= b.kept_block[$]) && (last >= b.kept_block[$])) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The decoder starts the offer round of the region's last block up to a few cycles before the
+  // done pulse, and offers lane L three cycles after the round start plus L, so the high lanes
+  // come after the pulse
+  task automatic late_round(int unsigned num);
+    burst_c       b;
+    byte unsigned exp    [$];
+    int unsigned  base;
+    int unsigned  span;
+    int unsigned  cycles;
+    int unsigned  lanes;
+    int unsigned  ahead;
+    b = make_burst(num, 0);
+    while (!last_block_held(b)) b = make_burst(num, 0);
+    lanes = 1 << (IRS_DEPTH - 1 - rnd(IRS_DEPTH / 4));
+    if (rnd(2) == 0) lanes |= 1 << rnd(IRS_DEPTH);
+    b.kept_lanes[$] = lanes;
+    bst_all_harq = 1'b1;
+    start_burst(b);
+    repeat (1 + rnd(3)) @(negedge clk);
+    drive_events(b, 1, 1, rnd(30), 0, 1 << 30, int'(b.kept_block[$]));
+    ahead = rnd(5);
+    base  = rnd(65536);
+    span  = rnd(WINDOW + 1);
+    make_bitmap(base, span, 0);
+    expected(b, 1, 1, exp);
+    fork
+      begin
+        repeat (3) @(negedge clk);
+        for (int unsigned l = 0; l < IRS_DEPTH; l++) begin
+          if (lanes[l]) begin
+            dec_hqr_valid    = 1'b1;
+            dec_hqr_cw       = '0;
+            dec_hqr_cw.block = IRS_BLK_W'(b.kept_block[$]);
+            dec_hqr_cw.lane  = LANE_IDX_W'(l);
+            dec_hqr_cw.mode  = fec_mode_e'(b.mode);
+          end
+          @(negedge clk);
+          dec_hqr_valid = 1'b0;
+        end
+      end
+      begin
+        repeat (ahead) @(negedge clk);
+        ack_done(base, span);
+      end
+    join
+    check_section(exp, "last block offered after the done pulse", cycles);
+  endtask
+
   // Burst N + 1 starts and keeps codewords before N's verdicts are final
   task automatic overlapping(int unsigned num);
     burst_c       first;
@@ -844,6 +907,12 @@ module tb_harq_rx_req;
     // FRAGMENTS AT BLOCK EDGES
     for (int unsigned i = 0; i < 12; i++) begin
       one_burst(num++, 3, 1, "block edges");
+    end
+
+    // LAST BLOCK OFFERED AFTER THE DONE PULSE
+    for (int unsigned i = 0; i < 12; i++) begin
+      gnt_pct = 40 + rnd(61);
+      late_round(num++);
     end
 
     // MOST RUNS, RANDOM BLOCK ENTRIES
