@@ -41,13 +41,15 @@ module bnh_harq_rx_req_bank
   localparam int unsigned SPAN_DEPTH = 16;
   localparam int unsigned GUARD = IRS_DEPTH + 2;  // lanes of one block are offered in one round
   localparam int unsigned GUARD_W = $clog2(GUARD + 1);
-  localparam int unsigned SETTLE = 8;  // cycles after the last verdict
+  localparam int unsigned SETTLE = IRS_DEPTH + 2;  // cycles after the last verdict
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
 
   // SEAL
-  // The last block's offers can come a few cycles after the burst's last verdict, and a held
-  // fragment's span leaves the divider three cycles after its hold. The bank is sealed SETTLE
-  // cycles after the finish and the last span, and once no offer has come for GUARD cycles.
+  // The decoder starts the offer round of the region's last block no later than the finish, but
+  // the round's lane L comes L + 3 cycles after its start, so lane IRS_DEPTH - 1 can follow the
+  // finish by IRS_DEPTH + 2 cycles. A held fragment's span leaves the divider three cycles after
+  // its hold. The bank is sealed SETTLE cycles after the finish and the last span, and once no
+  // offer has come for GUARD cycles.
   logic                finish_q;
   logic                sealed_q;
   logic                seal;
@@ -319,7 +321,9 @@ module bnh_harq_rx_req_bank
   // Reached only by a wrong stream; the bound checker reports it
   /* verilator lint_off UNUSEDSIGNAL */
   logic span_overflow;
+  logic offer_late;
   /* verilator lint_on UNUSEDSIGNAL */
   assign span_overflow = span_push && !sq_ready;
+  assign offer_late    = offer_valid && sealed_q;
 
 endmodule

@@ -32,7 +32,8 @@ module bnh_harq_rx_req_chk
     input logic             cq_overflow,
     input logic             window_current,        // the scan holds a current chunk
     input logic             window_next,           // and the one after it
-    input logic             window_count           // its sent and left entries add up
+    input logic             window_count,          // its sent and left entries add up
+    input logic             offer_late             // a kept codeword offered to a sealed bank
 );
 
   localparam int unsigned ENTRIES_MAX = (REQ_LEN_MAX - REQ_HEAD_BYTES - CRC32_BYTES) / REQ_ENTRY_BYTES;
@@ -159,6 +160,11 @@ module bnh_harq_rx_req_chk
   assert property (@(posedge clk) disable iff (in_reset) window_current |-> window_count)
   else $error("bnh_harq_rx_req: scan window lost count of the current chunk's entries");
 
+  // KEPT BLOCKS
+  a_offer_before_seal :
+  assert property (@(posedge clk) disable iff (in_reset) !offer_late)
+  else $error("bnh_harq_rx_req: kept codeword offered after its bank was sealed");
+
   // QUEUES
   a_order_room :
   assert property (@(posedge clk) disable iff (in_reset) hrx_hqr_start |-> order_ready)
@@ -200,6 +206,7 @@ bind bnh_harq_rx_req bnh_harq_rx_req_chk #(
     .cq_overflow         (u_scan.cq_overflow),
     .window_current      (u_scan.cur_valid_q),
     .window_next         (u_scan.nxt_valid_q),
-    .window_count        (u_scan.used_q + u_scan.rem_q == u_scan.cur_q.count)
+    .window_count        (u_scan.used_q + u_scan.rem_q == u_scan.cur_q.count),
+    .offer_late          (g_bank[0].u_bank.offer_late || g_bank[1].u_bank.offer_late)
 );
 `endif
