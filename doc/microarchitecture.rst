@@ -1162,10 +1162,12 @@ We keep a bank's block entries in three steps:
   growing span waits, since that span can still grow.
 
 The entries are written into the bank's section RAM from word 2, a beat at a time from a register
-of 16 words. The bank is sealed 8 cycles after the done pulse and the last span, and once no offer
-has come for ``IRS_DEPTH + 2`` cycles, because the last block's offers can trail the last verdict.
-The seal closes the open block and span, and the bank is done once the span FIFO or the kept list
-is empty. The blocks left in the kept list are then not held over.
+of 16 words. The bank is sealed ``IRS_DEPTH + 2`` cycles after the done pulse and the last span, and
+once no offer has come for ``IRS_DEPTH + 2`` cycles. The decoder starts the offer round of the
+region's last block no later than the done pulse, but offers lane L of the round L + 3 cycles after
+its start, so the last lane can come ``IRS_DEPTH + 2`` cycles after the pulse. The seal closes the
+open block and span, and the bank is done once the span FIFO or the kept list is empty. The blocks
+left in the kept list are then not held over.
 
 The build waits for its bank to be done, then takes the bank's word position and partial beat and
 scans ``[base, end)`` of the held bitmap:
@@ -1235,21 +1237,22 @@ simulator (``make harq-rx-req SEED=n``), at 2 MiB and depth 16:
      - Port shared as the receive check shares it
      - 30 % of reads refused at random
    * - 512 block entries, 1,024 runs in 32 chunks of 32 over a full window, 518 ranges listed
-     - 195 to 201
-     - 195 to 201
-     - 225 to 248
+     - 205
+     - 205
+     - 234 to 254
    * - 512 block entries, 1,024 runs in 60 chunks of 17 and one of 4, 518 ranges listed
-     - 167 to 175
-     - 167 to 176
-     - 207 to 224
+     - 177 to 178
+     - 177
+     - 212 to 236
 
 The done pulse comes up to 143 cycles after ``bb_rx_last``, which leaves 241 cycles of the 384-cycle
 ACK budget. The testbench fails a build of either largest section that takes longer, with the port
 free and with the port shared as the receive check shares it (granted from the done pulse until the
 section is taken, refused on every other cycle). The random refusals are not a legal stream and are
-reported without a budget. Of the cycles, up to 18 are the seal's wait, 129 the bitmap words and 32
+reported without a budget. Of the cycles, 21 are the seal's wait, 129 the bitmap words and 32
 the extra cycles of the 32 chunks of 32 runs. Before the window, a chunk of 17 to 32 runs took a
-second pass of its own, and the chunks of 17 took 223 to 231 cycles with the port free.
+second pass of its own, and the chunks of 17 took 223 to 231 cycles with the port free (with a seal
+wait of 8 cycles after the done pulse, 10 fewer than now at depth 16).
 
 The bound checker asserts that valid rises only after a done pulse or a link-down, that a done
 pulse withdraws the section on offer, that the section on offer does not change, that a section
@@ -1259,14 +1262,16 @@ that the section is at most ``REQ_LEN_MAX`` bytes, that ranges are cut only wher
 that the empty section is offered after link-down, that a refused bitmap read is asked again for
 the same word, that the order, build and chunk queues never overflow, and that the scan's window
 holds a next chunk only behind a current one whose sent and remaining entries add up to its count.
+It also asserts that no kept codeword is offered to a bank after its seal.
 
 These limits are known and not handled:
 
 - The pairing of done pulses with bursts started relies on ``rxc_hqr_ack_hdr_ok`` being high
   exactly for the bursts that had an ``hrx_hqr_start``. A burst whose header decoded but whose
   region never reached the decoder would break it.
-- The seal's two waits are taken from the decoder's offer round (one lane a cycle) and not from a
-  measured bound on how late the last offer can follow the last verdict.
+- The seal's two waits are taken from the decoder's offer round (one lane a cycle) and rely on the
+  last block's round starting no later than the done pulse. They are not taken from a measured
+  bound, but the bound checker fails any offer that comes after the seal.
 - A burst that starts while both banks wait for their build gets no bank, and its section has no
   block entries. It is built in a free bank if one is free by its done pulse, else sent empty.
 - The span FIFO holds 16 spans. Holds that run more than 16 unmerged spans ahead of their blocks'
@@ -1399,7 +1404,7 @@ Budgets
        each bitmap read that meets a receive-side read
    * - Request section ready after ``bb_rx_last``, largest section at 2 MiB
      - 384 cycles
-     - done up to 143, build up to 201 (``make harq-rx-req``), no held bitmap read refused from the
+     - done up to 143, build up to 205 (``make harq-rx-req``), no held bitmap read refused from the
        done pulse until the section is taken
    * - Peer ACK expansion after the section's CRC check, RANGES body
      - 160 cycles
