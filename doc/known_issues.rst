@@ -23,13 +23,6 @@ cause. Not analysed; their coverage data still counts.
 - ``reset_clk`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
 - ``ack_loss`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
 - ``expiry`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
-- ``harq_req_cut`` (``PARAMS=default``, ``PARAMS=small_deep``): at depth 16 the request section
-  leaves out the block entry of kept codewords in block 1, the region's last and partial block at
-  the smallest ``BURST_MAX``, although it lists the fragments held over them (11 of 161 sections at
-  ``default`` seed 1, the first at cycle 50,849 in burst 19 of B for burst 18: blocks ``0:0288
-  1:2000`` expected, ``0:0288`` seen). Those codewords fail again for want of an entry, and their
-  fragments are released and sent again, so delivery stays exactly once and in order. It passes at
-  ``min`` (depth 8).
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
@@ -118,6 +111,10 @@ Weaknesses found in the design
 - ``harq_recovery_1e3`` takes the codewords recovered as counter 36 less counter 44. Since counter
   44 leaves out kept codewords not asked for and those of a wait without accepted entries, these
   count as recovered in its figure, which can therefore overstate the recovery.
+- The request builder seals a bank ``IRS_DEPTH + 2`` cycles after the done pulse. This relies on the
+  decoder starting the offer round of the region's last block no later than that pulse, which is
+  taken from the offer round's timing, not from a measured bound. The request builder's bound
+  checker fails any offer that reaches a sealed bank.
 - The reorder store clears its held-slot table one entry a cycle after a reset of clk, so no
   fragment is held for ``NUM_CLASSES * WINDOW`` cycles (32,768 at 2 MiB), which the specification
   states. A link that comes up sooner loses HARQ for its first bursts.
