@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # Runs one top-level test: SIM=sim|verilator TEST=name SEED=n BER=x PARAMS=set (PARAMS_set of the Makefile)
-# GATES=1 runs a netlist named by RTL_F
+# GATES=1 runs a netlist named by RTL_F. INIT_SEED=n seeds the random start state of the registers
+# apart from the test (the test seed by default).
 set -u
 cd "$(dirname "$0")/../.."
 
 SIM=${SIM:-verilator}
 TEST=${TEST:-smoke}
 SEED=${SEED:-1}
+INIT_SEED=${INIT_SEED:-$SEED}
 BER=${BER:-}
 FEC=${FEC:-}
 FRAMES=${FRAMES:-}
@@ -89,12 +91,12 @@ case "$SIM" in
       echo "PASS build params $PARAMS ($SIM, $STAMP)"
       exit 0
     fi
-    "$STAMP" +verilator+seed+$SEED +verilator+rand+reset+2 +verilator+error+limit+1000 $ARGS > "$LOG" 2>&1
+    "$STAMP" +verilator+seed+$INIT_SEED +verilator+rand+reset+2 +verilator+error+limit+1000 $ARGS > "$LOG" 2>&1
     RC=$?
     ;;
   sim)
     # The team's simulator, through the wrapper in tools/, from a random start state
-    tools/simulate -f "$RTL_F" -f dv/tb.f --top tb_top $PARAM_ARGS --seed "$SEED" \
+    tools/simulate -f "$RTL_F" -f dv/tb.f --top tb_top $PARAM_ARGS --seed "$INIT_SEED" \
       --random-init bnh_top ${GATES:+--gates} $ARGS > "$LOG" 2>&1
     RC=$?
     ;;
@@ -116,11 +118,13 @@ ASSERTS=$(grep -E 'Assertion failed|ProcAssertFail' "$LOG" | awk '
   }
   { count++ }
   END { print count + 0 }')
+INIT_NOTE=""
+[ "$INIT_SEED" != "$SEED" ] && INIT_NOTE=", start state seed $INIT_SEED"
 if [ $RC -eq 0 ] && [ "$ASSERTS" -eq 0 ] && echo "$SUMMARY" | grep -q '^PASS '; then
-  echo "$SUMMARY ($SIM, log $LOG)"
+  echo "$SUMMARY ($SIM$INIT_NOTE, log $LOG)"
   exit 0
 fi
 grep -E '^ERROR|Assertion failed|ProcAssertFail' "$LOG" | head -10
 [ -z "$SUMMARY" ] && SUMMARY="FAIL $TEST seed $SEED: no result line"
-echo "$SUMMARY ($SIM, exit $RC, $ASSERTS design assertion failures, log $LOG)" | sed 's/^PASS/FAIL/'
+echo "$SUMMARY ($SIM$INIT_NOTE, exit $RC, $ASSERTS design assertion failures, log $LOG)" | sed 's/^PASS/FAIL/'
 exit 1
