@@ -69,10 +69,11 @@ module bnh_hdr_rx_chk
     end
   end
 
-  // The checks key off a flop rather than rst_n, so that rst_n stays a pure
-  // asynchronous reset for lint. They start once every $past reaches past
-  // the reset.
-  assign armed = (age == '1);
+  // The checks start once every $past reaches past the reset. They are also
+  // off while rst_n is low: a reset that is low from power-up has no edge, so
+  // the age and the flags above keep their power-up values until the first
+  // clock edge.
+  assign armed = rst_n && (age == '1);
 
   // HEADER TIMING
   hdr_latency_a :

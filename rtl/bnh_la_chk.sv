@@ -32,21 +32,24 @@ module bnh_la_chk
   // Close to start, decay, smooth, five issues, three drain cycles, decide
   localparam int unsigned EVAL_CYCLES = 13;
 
-  // The checks key off a flop rather than rst_n, so that rst_n stays a pure
-  // asynchronous reset for lint. They start once every $past reaches past
-  // the reset.
+  // The checks start once every $past reaches past the reset. They are also
+  // off while rst_n is low: a reset that is low from power-up has no edge, so
+  // the age and the counts below keep their power-up values until the first
+  // clock edge.
   logic [2:0] age;
+  logic       aged;
   logic       armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age <= '0;
-    end else if (!armed) begin
+    end else if (!aged) begin
       age <= age + 3'd1;
     end
   end
 
-  assign armed = (age == '1);
+  assign aged  = (age == '1);
+  assign armed = rst_n && aged;
 
   // REQUEST
   fixed_request_a :
