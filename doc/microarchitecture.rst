@@ -1311,6 +1311,13 @@ read. Each table keeps one read and one write a cycle, and a read of an entry in
 writes it still returns the old value. The transmit descriptor leaves out its first block, which
 is its address and is restored from the registered read address.
 
+A table of up to 4,096 bits is built of flops. When its entry count is not a power of two, a read
+past its end returns zero, as a read past the last macro row does, so that simulation and every
+netlist agree there. At 256 KiB with three classes this applies to the reorder slot valid words (48
+entries) and the HARQ range FIFO (10 entries). Neither forms such an address: the receive check
+drops a fragment or SKIP whose class is not below ``NUM_CLASSES``, the lookups walk only those
+classes, and the FIFO pointers wrap at its depth.
+
 The full-size chip uses 512 fakeram7_256x256 and 568 fakeregfile_128x64 macros, against 848
 register files with one entry a word (``make synth``, see ``tools/synth_summary.txt``).
 

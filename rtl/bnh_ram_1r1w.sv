@@ -57,8 +57,21 @@ module bnh_ram_1r1w #(
       if (wr_en) begin
         mem[wr_addr] <= wr_data;
       end
-      if (rd_en) begin
-        rd_data <= mem[rd_addr];
+    end
+
+    // An address past a table that is not a power of two reads zero, as past
+    // the last macro row, so that every tool gives the same value there
+    if (DEPTH == (1 << ADDR_W)) begin : g_read_full
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_data <= mem[rd_addr];
+        end
+      end
+    end else begin : g_read_part
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_data <= (rd_addr < ADDR_W'(DEPTH)) ? mem[rd_addr] : '0;
+        end
       end
     end
   end else begin : g_macros
