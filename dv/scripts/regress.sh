@@ -156,8 +156,9 @@ by_time() {
 
 # Verilator models first, then the simulator's runs, then the Verilator runs, so that no run waits
 # for a model while others could go
-builds=$(echo "$entries" | awk '$5 == "verilator" && $1 !~ /^(irs_d|irs_enc|golay_word|harq_)/ { print $4 }' | sort -u |
-  awk '{ print "verilator_build 1 - " $1 " verilator" }')
+builds=$(echo "$entries" | while read -r name _ _ p sim; do
+  [ "$sim" = verilator ] && is_toplevel "$name" && echo "$p"
+done | sort -u | awk '{ print "verilator_build 1 - " $1 " verilator" }')
 order=$( { [ -n "$builds" ] && echo "$builds"; echo "$entries" | awk '$5 != "verilator"' | by_time;
   echo "$entries" | awk '$5 == "verilator"' | by_time; } )
 rm -f "$out"/*.result "$out"/*.cover "$out/cover_runs.txt"
