@@ -9,20 +9,7 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-These runs of ``make coverage`` fail in Verilator at ``small_deep`` (64 KiB, depth 16, four
-classes) on the current RTL, where they passed before HARQ was wired in. Each ends with three
-assertion failures of the adaptation checker on side A at cycle 1,302 (``decision_in_time_a``,
-``owed_bounded_a``, ``fails_held_a``), before the link is up; the same tests pass in the simulator
-at that build. Cycle 1,302 is where the reorder store finishes clearing its held-slot table after
-reset (``NUM_CLASSES * WINDOW`` cycles at this build), and Verilator starts every register that
-has no reset from a random value, so an unreset register read once that clear ends is the likely
-cause. Not analysed; their coverage data still counts.
-
-- ``smoke`` (``SIM=verilator``, ``PARAMS=small_deep``): adaptation checker at cycle 1,302
-- ``ber`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
-- ``reset_clk`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
-- ``ack_loss`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
-- ``expiry`` (``SIM=verilator``, ``PARAMS=small_deep``): the same
+No test of the regression lists is known to fail.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
@@ -74,11 +61,6 @@ Open planted faults
 
 Weaknesses found in the design
 ------------------------------
-- In Verilator at ``small_deep`` (64 KiB, depth 16, four classes), ``harq_recover`` seed 1 (and
-  ``harq_ir_lost`` seed 1 on an earlier tree) ends with three assertion failures of the adaptation
-  checker on side A at cycle 1,302, before the link is up: ``decision_in_time_a``,
-  ``owed_bounded_a`` and ``fails_held_a``, as every coverage run at that build does (see Failing
-  tests). The simulator does not show them.
 
 - The replay rate holds only while the reorder store takes a patch in about a third of the
   cycles. ``make harq-rx`` asserts 36 and 52 cycles per kept codeword with the patch port ready in a
@@ -130,11 +112,6 @@ Weaknesses found in the design
   in consecutive cycles (``harq_recover`` and ``harq_held_full`` at ``min`` seed 2 gave the same
   counts and cycles as before the change), so only the unit testbench covers it (``make test
   TEST=rxchk_harq``).
-- Elaboration at ``mid_three`` (256 KiB, depth 8, three classes) warns that reads of two flop
-  tables of 48 and 10 entries behind ``bnh_ram_1r1w`` can address past their end, where simulation
-  gives unknown values and a netlist any value. The elaboration target passed every build at the
-  default parameters until it was corrected to pass each build's own, so this warning was not seen
-  before. Whether the logic can form such an address has not been analysed.
 - The decoder's HARQ store assumes that a block's offers leave before its slot is needed again
   (four block slots at depth 16, eight at depth 8, asserted in the decoder's checker). The patch
   mapper assumes blocks in increasing order within a burst,
