@@ -1322,12 +1322,19 @@ class bnh_harq_model;
         views.push_back(ready_q[1-s].pop_front());
         if (p.rec.copied) views.push_back(ready_q[1-s].pop_front());
         v = views[0];
-        whole = v.rx.size() != 0 && v.rx[0] == p.rec.hdr_seen && !p.rec.cut && !p.rec.rx_reset &&
+        whole = v != null;
+        if (whole) whole = v.rx.size() != 0;
+        if (whole) whole = v.rx[0] == p.rec.hdr_seen && !p.rec.cut && !p.rec.rx_reset &&
             p.rec.prefix == null && !p.rec.replayed && !p.rec.cut_by_hdr;
-        if (p.rec.copied)
-          whole = whole && p.rec.rx_beats >= 1 && p.rec.rx_last_early && v.rx.size() == p.rec.rx_beats &&
-              views[1].rx.size() == p.rec.beats.size() && views[1].rx[0] == p.rec.beats[0];
-        else whole = whole && p.rec.rx_beats < 0;
+        // Each step on its own, so that no simulator reads the second view unless it exists
+        if (p.rec.copied) begin
+          bnh_harq_view copy;
+          whole = whole && p.rec.rx_beats >= 1 && p.rec.rx_last_early && v.rx.size() == p.rec.rx_beats;
+          copy = (views.size() > 1) ? views[1] : null;
+          if (copy == null) whole = 0;
+          else if (whole) whole = copy.rx.size() == p.rec.beats.size() && copy.rx.size() != 0 &&
+              copy.rx[0] == p.rec.beats[0];
+        end else whole = whole && p.rec.rx_beats < 0;
         if (!whole) begin
           if (active) begin
             dir[s].inexact($sformatf("burst %0d of side %0d not heard whole", p.rec.index, s));
