@@ -104,10 +104,10 @@ the request section names the kept codewords and held seqs, the sender answers w
 16 redundancy values per codeword in its next burst, and the receiver combines, decodes again,
 patches the held payloads in the reorder store, updates their CRCs by linearity and delivers or
 releases them. Thirteen units now make the block: the HARQ sender `bnh_harq_tx` and receiver
-`bnh_harq_rx` joined the eleven. With HARQ off the block behaves as release 1.0 (the regression's
-cycle counts are unchanged). The HARQ closure is not finished: the goodput target at 5e-4 is
-missed by 1.7 Gbps, and proofs, cover points, synthesis and gate level of the HARQ RTL are not
-done (`doc/known_issues.rst`).
+`bnh_harq_rx` joined the eleven. With HARQ off the block behaves as release 1.0. The HARQ targets
+of goodput at 5e-4, recovery at 1e-3 and the replay rate are met. The HARQ closure is not
+finished: synthesis, gate level, the adaptation target with HARQ on and the layouts of the units
+changed last are not done (`doc/known_issues.rst`).
 
 ## Measured results
 
@@ -121,21 +121,21 @@ decoder, were measured on the release 1.0 RTL; the decoder has since gained its 
 | The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | 102.06 Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
 | Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | 98.3 %, 97.3 %, 97.9 %, 97.4 % (adaptive 109.21, 106.42, 109.03, 104.24 Gbps against 111.08 for FEC off, 109.37 and 111.35 for RS(255,249), 107.06 for RS(255,239)), every fixed mode measured at every BER in one run | `make adapt` |
 | Mode after a step from 1e-6 to 1e-3, and goodput over bursts 5 to 12 after it | settled within 4 bursts on the best fixed mode at 1e-3 (RS(255,239)), at least 95 % of its goodput | settled from the third burst, 105.43 against 107.93 Gbps (97.7 %); the minimum build (seed 2) settles from the second burst, 15.89 against 16.12 Gbps (98.6 %) | `make test TEST=adapt_step SEED=1` |
-| Codeword failures and corrected symbols against the binomial law, each mode at 1e-4, 1e-3 and the highest BER it is counted at | within five standard deviations | every point within (table in the test plan) | `make test LIST=full` (the `cw_fail_rate` rows; CI runs seed 4 at 1e-3) |
+| Codeword failures and corrected symbols against the binomial law, each mode at 1e-4, 1e-3 and the highest BER it is counted at | within five standard deviations | every point within (table in the test plan) | `make test LIST=full` (the `cw_fail_rate` rows; CI runs seed 1 at 1e-3 at `min`) |
 | ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | 272 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_256 SEED=1` |
 | The same with 1 KiB fragments | at most 384 cycles | 163 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_1k SEED=1` |
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
 | DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled, a pick within 4 cycles of a request | 18 of 18 bursts filled, shares 0.143, 0.286, 0.571 for quanta 1:2:4; the pick bound is asserted in every run | `make test TEST=drr_min_quantum SEED=1` |
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner (release 1.0 RTL) | 2,604 ps | met with 270 ps to spare by the layout estimate, 1,178,744 cells; the sign-off build meets it with 174 ps (`make gl-netlist`) | `make synth` |
-| Layouts of the HARQ units and of the units HARQ changed, sign-off build, both corners, equivalence (current RTL) | every unit passes | 10 pass every check: encoder 194,897 cells (+538.2 ps), HARQ receiver 257,253 cells and 32 macros (+178.5 ps at WC), HARQ sender 59,783 and 2 (+317.3 ps), replay decoder 46,677 (+874.3 ps), reorder store 212,610 and 20 (+93.8 ps), burst unit 74,420 and 8 (+114.9 ps), receive check 74,393 and 22 (+326.0 ps), transmit store 47,492 and 13 (+556.2 ps), header front end 31,072 (+481.8 ps), registers 25,098 (+306.3 ps) | `make pnr-harq_rx` and the other rows of `make pnr` |
+| Layouts of the HARQ units and of the units HARQ changed, sign-off build, both corners, equivalence | every unit passes | 10 pass every check: encoder 194,897 cells (+538.2 ps), HARQ receiver 257,253 cells and 32 macros (+178.5 ps at WC), HARQ sender 59,783 and 2 (+317.3 ps), replay decoder with the eight-slot Chien search 57,613 (+864.4 ps, current RTL), reorder store 212,610 and 20 (+93.8 ps), burst unit 74,420 and 8 (+114.9 ps), receive check 74,393 and 22 (+326.0 ps), transmit store 47,492 and 13 (+556.2 ps), header front end 31,072 (+481.8 ps), registers 25,098 (+306.3 ps); the HARQ receiver, receive check and burst unit have changed since their layouts and were not laid out again | `make pnr-harq_rx` and the other rows of `make pnr` |
 | Unit layouts at the sign-off build, both corners, equivalence (release 1.0 RTL) | every unit passes | 17 layouts pass every check, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros); the tightest at WC are burst (+95.8 ps) and ingress (+147.8 ps) | `make pnr` |
 | Gate level, sign-off netlist (release 1.0 RTL) | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
 | Line and branch coverage of the RTL, the HARQ units left out (known issues) | at least 90 % of each, every cover point of the test plan | 92.5 % of lines (2,838 of 3,068) and 94.6 % of branches (1,777 of 1,878) on the current RTL, with the five runs at `small_deep` failing on the adaptation checker in Verilator (known issues); the cover points of the release 1.0 run (all 25 hit) were not merged again for this row | `make coverage` |
 | Planted faults | every row killed, at most two waived | 46 rows drawn, 38 with their line: 31 killed, 4 proved equivalent (m08, m17, m38, m46), 2 waived (m09, m32), 1 open and listed (m39 on the HARQ sender, missed) | `make mutants` |
 | Proofs | every task decided and passing | every task passes; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
-| HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 103.31 Gbps, missed (HARQ off 55.14 Gbps); 1,907 fragments held and all recovered, no fragment sent again | `make test TEST=harq_goodput_5e4` |
+| HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 106.68 Gbps at seed 1 (HARQ off 55.14 Gbps) and 106.52 at seed 2 (HARQ off 62.42); at seed 1 3,409 fragments held and all recovered, no fragment sent again | `make test TEST=harq_goodput_5e4` (seeds 1 and 2) |
 | HARQ recovery, BER 1e-3, RS(255,239) fixed | at least 99 % of failed codewords recovered, resends at most 10 % of HARQ off, goodput not below HARQ off | 100 % (18 of 18 failed codewords recovered), 0 fragments sent again against 81 with HARQ off, 108.81 Gbps against 103.89 | `make test TEST=harq_recovery_1e3` |
-| HARQ replay rate, patch side always ready | one kept codeword per 64 cycles or better | 64.00 cycles per codeword, asserted by the replay decoder's own testbench (63.99 to 64.07 with the patch side ready half the time); the HARQ receiver with patch writes and CRC updates 54.71 to 59.73 in CI's rows and seeds 2 and 3, but 64.73 at 64 KiB seed 1 (known issues) | `make test TEST=harq_replay`, `make harq-rx` |
+| HARQ replay rate, patch writes and CRC updates included, receive stream running | one kept codeword per 36 cycles or better at t = 3 and 8, per 52 at t = 16 | replay decoder alone 32.00, 33.00 and 49.00 cycles per codeword at t = 3, 8 and 16 with the patch side always ready, up to 34.53 at t = 8 with it ready half the time; the HARQ receiver with patch writes and CRC updates and the patch port ready in half the cycles 29.78 to 31.93, 33.00 to 33.79 and 48.94 to 49.73 (worst of each run, seeds 1 to 3, both builds); met, but only while the reorder store takes a patch in about a third of the cycles or more (known issues) | `make test TEST=harq_replay`, `make harq-rx SEED=1` (2, 3) |
 | Regression | no unexpected failure | CI's list, 95 rows, no unexpected failure and no listed failing test (8-core CI run above); the full list was not run whole on the current RTL | `make test`, `make test LIST=full` |
 
 ## Release
@@ -144,9 +144,10 @@ Version 1.0 is declared (tag `v1.0`). It holds every feature of the requirements
 every target of the requirements was met at the default build, the regression had no failing test,
 every row of `make pnr` and both tests of `make gl` passed, and the known-issues list held no data
 corruption or hang. Since then the main branch carries incremental-redundancy HARQ, built end to
-end, and the adaptation fix for a late section failure. Version 1.1 (HARQ) is not declared: the
-goodput target with HARQ at 5e-4 is missed, two HARQ tests and one planted fault are open, and the
-HARQ proofs, cover points, synthesis and gate level are not done (`doc/known_issues.rst`).
+end, and the adaptation fix for a late section failure. Version 1.1 (HARQ) is not declared: one planted
+fault is open, synthesis and gate level were not run on the current RTL, three changed units were
+not laid out again, and the adaptation target and every requirement target with HARQ on were not
+measured (`doc/known_issues.rst`).
 
 ## Known issues
 
