@@ -58,6 +58,12 @@ Open planted faults
 
 - ``m39`` (``rtl/bnh_harq_tx_held.sv``, the reset value of ``fifo_rd_pend`` set): after reset a
   never-written range beat becomes the head, and the next request's start drops it.
+- ``m22`` (``rtl/bnh_reorder_deliver.sv``, a class's completion-queue room read from the next
+  class's count): killed by ``cq_full_other_class`` (``default`` seed 1) until the receive check
+  gave its verdicts one cycle later, so that it could hold in consecutive cycles. Since then it
+  survives that test at ``default`` seeds 1 and 2 and at ``small_deep`` seed 1 (``dv/mutants/run.sh
+  m22``). Why the held class no longer overruns its queue under the fault, or where the overrun goes
+  unseen, has not been analysed, and no new test kills it yet.
 
 Weaknesses found in the design
 ------------------------------
