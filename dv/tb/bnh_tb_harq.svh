@@ -1305,10 +1305,13 @@ class bnh_harq_model;
         v = views[0];
         whole = v.rx.size() != 0 && v.rx[0] == p.rec.hdr_seen && !p.rec.cut && !p.rec.rx_reset &&
             p.rec.prefix == null && !p.rec.replayed && !p.rec.cut_by_hdr;
-        if (p.rec.copied)
+        // The copy's first beat is compared in a statement of its own. Verilator computes wide
+        // operands ahead of the whole assignment, and views[1] is null for a burst not copied.
+        if (p.rec.copied) begin
           whole = whole && p.rec.rx_beats >= 1 && p.rec.rx_last_early && v.rx.size() == p.rec.rx_beats &&
-              views[1].rx.size() == p.rec.beats.size() && views[1].rx[0] == p.rec.beats[0];
-        else whole = whole && p.rec.rx_beats < 0;
+              views[1].rx.size() == p.rec.beats.size();
+          if (whole) whole = views[1].rx[0] == p.rec.beats[0];
+        end else whole = whole && p.rec.rx_beats < 0;
         if (!whole) begin
           if (active) begin
             dir[s].inexact($sformatf("burst %0d of side %0d not heard whole", p.rec.index, s));
