@@ -7,8 +7,3 @@ coverage_off -file "*formal/*"
 coverage_off -file "*rtl/*_chk.sv"
 // Simulation models of the PDK's RAM macros, which are replaced by the macros on the chip
 coverage_off -file "*rtl/models/*"
-// The HARQ units, whose coverage belongs to the HARQ closure and is not yet part of the figure;
-// their own unit testbenches run in the regression
-coverage_off -file "*rtl/bnh_harq_*"
-// The reorder store's held-slot part, HARQ only like the units above
-coverage_off -file "*rtl/bnh_reorder_harq.sv"
