@@ -20,11 +20,6 @@ Targets and checks not yet met or not yet run
   requirements with HARQ on at both ends, were not measured. ``make pnr`` has rows for the HARQ
   sender, the replay decoder and the HARQ receiver; it was run for these and for the changed units
   but the decoder (README).
-- ``make coverage`` leaves the HARQ units (``rtl/bnh_harq_*``) and the reorder store's held-slot
-  part (``rtl/bnh_reorder_harq.sv``) out of its line and branch figure, as its configuration says:
-  their coverage belongs to the HARQ closure and was not measured. Their unit testbenches run in
-  the regression, and the coverage runs include HARQ top-level tests, which reach the HARQ paths of
-  the other units.
 - The synthesis and gate-level figures of the README are those of the release 1.0 RTL; ``make synth``
   and ``make gl`` were not run on the current RTL. ``make pnr`` was run on the current RTL for the
   HARQ sender, the replay decoder, the HARQ receiver, and the receive check, reorder store, transmit
