@@ -7,29 +7,37 @@ module bnh_harq_kept_chk
     parameter int unsigned KEEP_W    = 4,
     parameter int unsigned OWED_W    = 6
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 ctl_hqr_linkdown,
-    input logic                                 hdr_hqr_start,
-    input logic                                 dec_hqr_valid,
-    input logic [KEEP_CNT_W-1:0]                hqr_dec_limit,
-    input logic                                 hqr_ptc_valid,
-    input logic                                 ptc_hqr_ready,
-    input logic                                 hqr_ptc_done,
-    input logic                                 hqr_ptc_replay_end,
-    input logic [           1:0][          2:0] bank_state,
-    input logic [           1:0][  COUNT_W-1:0] bank_count,
-    input logic [           1:0][HARQ_KEEP-1:0] bank_got,
-    input logic                                 alloc_ok,
-    input logic                                 alloc_bank,
-    input logic                                 feed_start,
-    input logic                                 feed_finish,
-    input logic                                 feed_bank,
-    input logic                                 accept_f,
-    input logic                                 bank_f,
-    input logic [    KEEP_W-1:0]                index_f,
-    input logic                                 ir_end_f,
-    input logic [    OWED_W-1:0]                owed
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        ctl_hqr_linkdown,
+    input logic                                        hdr_hqr_start,
+    input logic                                        dec_hqr_valid,
+    input logic        [KEEP_CNT_W-1:0]                hqr_dec_limit,
+    input logic                                        hqr_ptc_valid,
+    input logic                                        ptc_hqr_ready,
+    input logic                                        hqr_ptc_done,
+    input logic                                        hqr_ptc_replay_end,
+    input logic        [           1:0][          2:0] bank_state,
+    input logic        [           1:0][  COUNT_W-1:0] bank_count,
+    input logic        [           1:0][HARQ_KEEP-1:0] bank_got,
+    input logic                                        alloc_ok,
+    input logic                                        alloc_bank,
+    input logic                                        feed_start,
+    input logic                                        feed_finish,
+    input logic                                        feed_bank,
+    input logic                                        feed_skip,
+    input logic        [           1:0]                bank_any,
+    input logic        [           1:0][          2:0] bank_skip,
+    input logic        [           2:0]                owed_pulses,
+    input logic                                        span_valid,
+    input logic        [ IRS_BLK_W-1:0]                span_first,
+    input logic        [ IRS_BLK_W-1:0]                span_last,
+    input int unsigned                                 span_blocks,
+    input logic                                        accept_f,
+    input logic                                        bank_f,
+    input logic        [    KEEP_W-1:0]                index_f,
+    input logic                                        ir_end_f,
+    input logic        [    OWED_W-1:0]                owed
 );
 
   localparam logic [2:0] FREE = 3'd0;
@@ -42,6 +50,7 @@ module bnh_harq_kept_chk
   logic             fill_bank;
   logic             done_out;
   logic [COUNT_W:0] dones_q;  // done records of the bank being fed
+  logic [COUNT_W:0] skips_q;  // codewords of that bank left without a decode
 
   assign in_reset  = !rst_n;
   assign fill_any  = (bank_state[0] == FILL) || (bank_state[1] == FILL);
@@ -51,10 +60,13 @@ module bnh_harq_kept_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dones_q <= '0;
+      skips_q <= '0;
     end else if (ctl_hqr_linkdown || feed_start) begin
       dones_q <= '0;
-    end else if (done_out) begin
-      dones_q <= dones_q + 1'b1;
+      skips_q <= '0;
+    end else begin
+      dones_q <= dones_q + (COUNT_W + 1)'(done_out);
+      skips_q <= skips_q + (COUNT_W + 1)'(feed_skip);
     end
   end
 
@@ -80,10 +92,21 @@ module bnh_harq_kept_chk
       !((bank_state[0] == FILL) && (bank_state[1] == FILL)))
   else $error("bnh_harq_kept: both banks filling");
 
-  a_one_wait :
+  // Both banks wait only when a burst was heard before the end pulse of the one before it, and
+  // then for different pulses
+  a_waits_apart :
   assert property (@(posedge clk) disable iff (in_reset)
-      !((bank_state[0] == WAIT) && (bank_state[1] == WAIT)))
-  else $error("bnh_harq_kept: a burst started before the IR section of the one before ended");
+      (bank_state[0] == WAIT) && (bank_state[1] == WAIT) |-> bank_skip[0] != bank_skip[1])
+  else $error("bnh_harq_kept: both banks wait for the same end pulse");
+
+  a_span_marked_whole :
+  assert property (@(posedge clk) disable iff (in_reset)
+      span_valid |-> (span_first <= span_last) && (32'(span_last - span_first) < span_blocks))
+  else $error("bnh_harq_kept: held fragment spans more blocks than are marked");
+
+  a_owed_pulses_bound :
+  assert property (@(posedge clk) disable iff (in_reset) owed_pulses != '1)
+  else $error("bnh_harq_kept: end pulse count overflow");
 
   a_one_feed :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -112,13 +135,20 @@ module bnh_harq_kept_chk
   // DONE RECORDS
   a_one_done_each :
   assert property (@(posedge clk) disable iff (in_reset)
-      feed_finish && !ctl_hqr_linkdown |-> 32'(dones_q) == 32'(bank_count[feed_bank]))
-  else $error("bnh_harq_kept: replay ended with a done record count unlike the kept count");
+      feed_finish && !ctl_hqr_linkdown && bank_any[feed_bank] |->
+          32'(dones_q) + 32'(skips_q) == 32'(bank_count[feed_bank]))
+  else $error("bnh_harq_kept: replay ended with done records and skips unlike the kept count");
+
+  a_none_no_done :
+  assert property (@(posedge clk) disable iff (in_reset)
+      feed_finish && !ctl_hqr_linkdown && !bank_any[feed_bank] |->
+          (dones_q == '0) && (skips_q == '0))
+  else $error("bnh_harq_kept: a bank without entries was replayed");
 
   a_no_extra_done :
   assert property (@(posedge clk) disable iff (in_reset)
       done_out |-> (bank_state[feed_bank] == FEED) &&
-          (32'(dones_q) < 32'(bank_count[feed_bank])))
+          (32'(dones_q) + 32'(skips_q) < 32'(bank_count[feed_bank])))
   else $error("bnh_harq_kept: done record beyond the kept codewords");
 
   a_owed_bound :
@@ -136,6 +166,10 @@ module bnh_harq_kept_chk
   c_both_busy :
   cover property (@(posedge clk) disable iff (in_reset) hdr_hqr_start && !alloc_ok &&
       (bank_state[0] != FREE) && (bank_state[1] != FREE));
+
+  c_both_wait :
+  cover property (@(posedge clk) disable iff (in_reset)
+      (bank_state[0] == WAIT) && (bank_state[1] == WAIT));
 
   c_end_empty :
   cover property (@(posedge clk) disable iff (in_reset) ir_end_f &&
@@ -171,6 +205,14 @@ bind bnh_harq_kept bnh_harq_kept_chk #(
     .feed_start        (feed_start),
     .feed_finish       (feed_finish),
     .feed_bank         (feed_bank),
+    .feed_skip         (feed_skip),
+    .bank_any          (bank_any_q),
+    .bank_skip         (bank_skip_q),
+    .owed_pulses       (owed_pulses_q),
+    .span_valid        (span_valid_q),
+    .span_first        (span_first_q),
+    .span_last         (span_last_q),
+    .span_blocks       (SPAN_BLOCKS),
     .accept_f          (accept_f),
     .bank_f            (bank_f),
     .index_f           (index_f),
