@@ -29,3 +29,4 @@ rtl/bnh_harq_rx_req_chk.sv
 rtl/bnh_harq_rx_held.sv
 rtl/bnh_harq_rx.sv
 rtl/bnh_harq_rx_chk.sv
+rtl/bnh_harq_rx_held_book_chk.sv
