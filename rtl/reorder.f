@@ -8,3 +8,4 @@ rtl/bnh_reorder_store.sv
 rtl/bnh_reorder_harq.sv
 rtl/bnh_reorder.sv
 rtl/bnh_reorder_chk.sv
+rtl/bnh_reorder_harq_book_chk.sv
