@@ -127,6 +127,30 @@ choice is free, the property holds for every item.
        cycle, except across a restart. Its cover task (``builder_cover``)
        reaches a refused read granted on its retry at cycle 3.
      - 24 cycles
+   * - ``harq_rx_held`` (bmc)
+     - ``bnh_harq_rx_held`` at 8 KiB (two banks of two records); a kept
+       store that gives, fills, queues and replays the banks at random, bursts
+       heard and done pulses in order, a patch mapper whose done records never
+       fall, a CRC table that answers after exactly five cycles, free holds,
+       patches, stalls and link-downs
+     - A hold takes a record that has ended, in its burst's bank, never in a
+       bank whose replay still has records to resolve. Each record is queried
+       once, while live, and each verdict ends the oldest queried record and
+       carries its class, seq and class_seq. No verdict leaves in a link-down
+       cycle. A replay starts only once the last one's records have all
+       ended, and a bank goes to a new burst only with its records ended or
+       under its own replay.
+     - 14 cycles
+   * - ``reorder_harq`` (bmc)
+     - ``bnh_reorder_harq`` at 2 KiB and one class (8 blocks, 8 slots, 5
+       records); free holds over distinct blocks that no held slot owns, SKIPs,
+       one late verdict per held slot, free patches, store, allocator and
+       link-downs
+     - Patch reads and writes land only in blocks of a held slot. A held slot
+       is not written before its late verdict. A chain is freed only as a
+       released or skipped slot's verdict owes it, whole, one at a time, and
+       never in a flush cycle.
+     - 18 cycles
 
 The header proof does not decode the Golay words itself. Checking ten word
 decoders at once, or even one word decoder with a free message and error,
@@ -151,6 +175,60 @@ visit before the one that picks, 4 cycles) are the smallest that pass: one
 less fails the proof.
 An induction proof that a planted bug leaves undecided still fails the
 target; the bounded task of the same unit gives the counterexample.
+
+HARQ held records and held slots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/harqrx/harq_rx_held.sby`` follows every record of the held queue
+through idle, live (from its hold) and queried (from its CRC query until its
+verdict leaves), and ends every record at a link-down. A record that ended
+twice, or was overwritten before it ended, fails one of its assertions, and
+so does a verdict whose fields are not those of the oldest queried record. A
+replay counts as running from its start until the kept store's end pulse has
+come, the patch mapper holds no done record and every record of the bank has
+ended, and no hold may enter the bank in that time. The environment follows
+the Interface specification (section "Hold") and the Microarchitecture
+(sections "bnh_harq_rx: kept store and replay feed" and "bnh_harq_rx: held
+queue"):
+
+- holds come only with room, and a held fragment lies over a kept codeword
+  of its burst, which the decoder offers before the next burst is heard;
+- the receive check finishes the bursts heard in order, one done pulse each;
+- the kept store starts a replay only while the held queue does not hold it
+  back, sends done records only during a replay and its end pulse after the
+  last one;
+- done records name records below the bank's count, and their first and last
+  records never fall within a replay;
+- the CRC table answers every query exactly five cycles later.
+
+``formal/reorder/reorder_harq.sby`` keeps a map of held slots and of the
+blocks each one owns. A slot is held from its hold until the store takes its
+late verdict; a verdict that releases the fragment, or finds it skipped, owes
+one free of its chain with the chain ends and block count of the hold. The
+environment follows the Interface specification (sections "End of holding"
+and "Link-down, restart and resets") and the Microarchitecture (section
+"bnh_reorder"): holds come with ``hq_rx_hold_ok``, for a slot that is not
+held, over blocks of their own, never in or right after a link-down; one
+late verdict comes for each held slot; a slot resolved by a SKIP or a verdict
+is not held again within two cycles, and a SKIP and a hold of one slot do
+not meet. We also limit the held slots to ``HARQ_HELD + 1``, so the four
+spare records for verdicts in flight are not exercised. Holds right after a
+link-down are left out because the index pool is refilled then, and the bound
+checker asserts instead that a hold always finds an index.
+
+Both proofs are bounded. The held queue's task takes about 8 CPU seconds at 14
+cycles, enough to reach a recovered verdict at cycle 14 in the cover task;
+cycle 16 took the solver over 9 minutes. The reorder store's task spends its
+first 8 cycles clearing the index table and takes about 32 CPU seconds at 18
+cycles. Neither has an induction task. Closing them would need invariants that
+tie the record RAMs, the verdict queue and the lookup pipeline to the
+harness's shadow, which the harnesses do not state.
+
+The same properties run in simulation as concurrent assertions in
+``bnh_harq_rx_held_book_chk`` and ``bnh_reorder_harq_book_chk``, bound to the
+two units. The simulation checkers keep their own record and slot shadows
+from the units' ports, and judge a replay's end by the unit's own resolution
+pulse.
 
 Receive bitmap read port
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2,28 +2,32 @@
 module bnh_harq_rx_held_fv
   import bnh_pkg::*;
 #(
-    parameter  int unsigned BUF_BYTES  = 8192,
-    localparam int unsigned HARQ_KEEP  = BUF_BYTES / HARQ_KEEP_BYTES,
-    localparam int unsigned HELD       = 2 * HARQ_KEEP,
-    localparam int unsigned KEEP_W     = $clog2(HARQ_KEEP),
+    parameter int unsigned BUF_BYTES = 8192,
+    localparam int unsigned HARQ_KEEP = BUF_BYTES / HARQ_KEEP_BYTES,
+    localparam int unsigned HELD = 2 * HARQ_KEEP,
+    localparam int unsigned KEEP_W = $clog2(HARQ_KEEP),
     localparam int unsigned PAY_BEAT_W = LEN_W - BEAT_W_LOG,
-    localparam int unsigned TAG_W      = 2  // record fields told apart by the proof
+    localparam int unsigned TAG_W = 2  // record fields told apart by the proof
 ) (
     input logic clk,
     input logic rst_n,
 
     // Environment choices
     input logic                  any_flush,
-    input logic                  any_start,
+    input logic                  any_start,           // a burst with a region starts
+    input logic                  any_data,            // it is a DATA burst, and asks for a bank
+    input logic                  any_plain_end,       // a burst without a region ends
+    input logic                  any_rxc_done,        // the receive check finishes a burst
+    input logic                  any_feed_none,
     input logic                  any_offer,
     input logic                  any_ir_end,
     input logic                  any_feed_go,
     input logic                  any_done_in,
     input logic                  any_replay_end,
     input logic                  any_hold_valid,
-    input logic [   TAG_W-1:0] any_hold_cls,
-    input logic [   TAG_W-1:0] any_hold_seq,
-    input logic [   TAG_W-1:0] any_hold_class_seq,
+    input logic [     TAG_W-1:0] any_hold_cls,
+    input logic [     TAG_W-1:0] any_hold_seq,
+    input logic [     TAG_W-1:0] any_hold_class_seq,
     input logic                  any_patch_valid,
     input logic [HELD_IDX_W-1:0] any_patch_idx,
     input logic [PAY_BEAT_W-1:0] any_patch_beat,
@@ -59,8 +63,9 @@ module bnh_harq_rx_held_fv
 
   // KEPT STORE MODEL
   // Bank states as the kept store keeps them: a bank is given to a DATA burst at its start when
-  // free, or when it is filling and has no kept codeword yet; the burst's end leaves it waiting for
-  // IR, or free when nothing was kept; the IR end queues it and the replay frees it.
+  // free, or when it is filling and has no kept codeword yet; the next burst heard leaves it
+  // waiting for IR, or free when nothing was kept; the IR end queues it and the replay frees it.
+  // Both banks can be queued, and the one queued first is replayed first.
   bank_state_e [1:0] bank_q;
   logic        [1:0] kept_q;  // the bank has a kept codeword
   logic        [1:0] avail;
@@ -70,6 +75,8 @@ module bnh_harq_rx_held_fv
   logic              fill_bank;
   logic              queue_any;
   logic              queue_bank;
+  logic              queue_first_q;
+  logic              heard_next;
   logic              feed_any;
   logic              feed_start;
   logic              replay_end;
@@ -82,12 +89,14 @@ module bnh_harq_rx_held_fv
     end
   end
 
-  assign alloc_valid = any_start && (|avail) && !any_flush;
+  assign heard_next = any_start || any_plain_end;
+  assign alloc_valid = any_start && any_data && (|avail) && !any_flush;
   assign alloc_bank = !avail[0];
   assign fill_valid = (bank_q[0] == BANK_FILL) || (bank_q[1] == BANK_FILL);
   assign fill_bank = bank_q[0] != BANK_FILL;
   assign queue_any = (bank_q[0] == BANK_QUEUE) || (bank_q[1] == BANK_QUEUE);
-  assign queue_bank = bank_q[0] != BANK_QUEUE;
+  assign queue_bank = ((bank_q[0] == BANK_QUEUE) && (bank_q[1] == BANK_QUEUE)) ? queue_first_q :
+      (bank_q[0] != BANK_QUEUE);
   assign feed_any = (bank_q[0] == BANK_FEED) || (bank_q[1] == BANK_FEED);
   assign feed_start = any_feed_go && queue_any && !feed_any && !feed_hold && !any_flush;
   // The replay's end comes after its last done record has gone to the patch mapper
@@ -96,8 +105,9 @@ module bnh_harq_rx_held_fv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_q <= '{BANK_FREE, BANK_FREE};
-      kept_q <= '0;
+      bank_q        <= '{BANK_FREE, BANK_FREE};
+      kept_q        <= '0;
+      queue_first_q <= 1'b0;
     end else if (any_flush) begin
       bank_q <= '{BANK_FREE, BANK_FREE};
       kept_q <= '0;
@@ -106,10 +116,13 @@ module bnh_harq_rx_held_fv
         if (alloc_valid && (alloc_bank == 1'(b))) begin
           bank_q[b] <= BANK_FILL;
           kept_q[b] <= 1'b0;
-        end else if (any_start && (bank_q[b] == BANK_FILL)) begin
-          bank_q[b] <= kept_q[b] ? BANK_WAIT : BANK_FREE;
+        end else if (heard_next && (bank_q[b] == BANK_FILL)) begin
+          bank_q[b] <= (kept_q[b] || any_offer) ? BANK_WAIT : BANK_FREE;
         end else if (any_ir_end && (bank_q[b] == BANK_WAIT)) begin
           bank_q[b] <= BANK_QUEUE;
+          if (bank_q[1-b] != BANK_QUEUE) begin
+            queue_first_q <= 1'(b);
+          end
         end else if (feed_start && (queue_bank == 1'(b))) begin
           bank_q[b] <= BANK_FEED;
         end else if (replay_end && (bank_q[b] == BANK_FEED)) begin
@@ -117,6 +130,9 @@ module bnh_harq_rx_held_fv
         end
         if (any_offer && (bank_q[b] == BANK_FILL) && !(alloc_valid && (alloc_bank == 1'(b)))) begin
           kept_q[b] <= 1'b1;
+        end
+        if (replay_end && (bank_q[b] == BANK_FEED)) begin
+          kept_q[b] <= 1'b0;
         end
       end
     end
@@ -134,35 +150,39 @@ module bnh_harq_rx_held_fv
     any_hold.class_seq = SEQ_W'(any_hold_class_seq);
   end
 
-  logic                         hold_room;
-  logic                         hold_patch_valid;
-  logic                         hold_patch_bank;
-  logic        [HELD_IDX_W-1:0] hold_patch_idx;
-  logic        [BYTE_CNT_W-1:0] hold_patch_offset;
-  logic        [     LEN_W-1:0] hold_patch_len_m1;
-  logic                         clear_patch_valid;
-  logic                         clear_patch_bank;
-  logic                         start_patch_valid;
-  logic                         start_patch_bank;
-  logic                         ro_patch_ready;
-  logic                         done_patch_ready;
-  logic                         hold_crc_valid;
-  logic        [HELD_IDX_W-1:0] hold_crc_idx;
-  logic        [          31:0] hold_crc_crc;
-  logic        [          31:0] hold_crc_trailer;
-  logic                         query_valid;
-  logic        [HELD_IDX_W-1:0] query_idx;
-  logic                         patch_valid;
-  patch_addr_t                  patch_addr;
-  logic        [BEAT_BYTES-1:0] patch_mask;
-  logic        [    BEAT_W-1:0] patch_xor;
-  logic                         verdict_valid;
-  harq_verdict_t                verdict;
-  logic                         crc_valid;
-  logic        [HELD_IDX_W-1:0] crc_idx;
-  logic        [HELD_IDX_W-1:0] done_first;
-  logic        [HELD_IDX_W-1:0] done_last;
-  logic                         done_valid;
+  logic                           hold_room;
+  logic                           span_valid;
+  logic                           span_bank;
+  logic          [BYTE_CNT_W-1:0] span_offset;
+  logic          [     LEN_W-1:0] span_len_m1;
+  logic                           hold_patch_valid;
+  logic                           hold_patch_bank;
+  logic          [HELD_IDX_W-1:0] hold_patch_idx;
+  logic          [BYTE_CNT_W-1:0] hold_patch_offset;
+  logic          [     LEN_W-1:0] hold_patch_len_m1;
+  logic                           clear_patch_valid;
+  logic                           clear_patch_bank;
+  logic                           start_patch_valid;
+  logic                           start_patch_bank;
+  logic                           ro_patch_ready;
+  logic                           done_patch_ready;
+  logic                           hold_crc_valid;
+  logic          [HELD_IDX_W-1:0] hold_crc_idx;
+  logic          [          31:0] hold_crc_crc;
+  logic          [          31:0] hold_crc_trailer;
+  logic                           query_valid;
+  logic          [HELD_IDX_W-1:0] query_idx;
+  logic                           patch_valid;
+  patch_addr_t                    patch_addr;
+  logic          [BEAT_BYTES-1:0] patch_mask;
+  logic          [    BEAT_W-1:0] patch_xor;
+  logic                           verdict_valid;
+  harq_verdict_t                  verdict;
+  logic                           crc_valid;
+  logic          [HELD_IDX_W-1:0] crc_idx;
+  logic          [HELD_IDX_W-1:0] done_first;
+  logic          [HELD_IDX_W-1:0] done_last;
+  logic                           done_valid;
 
   bnh_harq_rx_held #(
       .BUF_BYTES(BUF_BYTES)
@@ -172,16 +192,23 @@ module bnh_harq_rx_held_fv
       .link_flush           (any_flush),
       .kept_held_alloc_valid(alloc_valid),
       .kept_held_alloc_bank (alloc_bank),
-      .kept_held_fill_valid (fill_valid),
-      .kept_held_fill_bank  (fill_bank),
       .kept_held_feed_start (feed_start),
       .kept_held_feed_bank  (queue_bank),
+      .kept_held_feed_none  (any_feed_none),
       .kept_held_replay_end (replay_end),
       .kept_held_done_taken (done_taken),
       .held_kept_feed_hold  (feed_hold),
+      .hrx_held_start       (any_start && !any_flush),
+      .hrx_held_end         (any_plain_end),
+      .hrx_held_end_region  (1'b0),
+      .rxc_held_done        (any_rxc_done),
       .rxc_hqr_hold_valid   (any_hold_valid),
       .rxc_hqr_hold         (any_hold),
       .hqr_rxc_hold_room    (hold_room),
+      .held_kept_span_valid (span_valid),
+      .held_kept_span_bank  (span_bank),
+      .held_kept_span_offset(span_offset),
+      .held_kept_span_len_m1(span_len_m1),
       .hold_patch_valid     (hold_patch_valid),
       .hold_patch_bank      (hold_patch_bank),
       .hold_patch_idx       (hold_patch_idx),
@@ -226,12 +253,12 @@ module bnh_harq_rx_held_fv
   // PATCH MAPPER MODEL
   // Done records leave in the order they came, with first and last records that never fall and
   // lie below the bank's record count
-  logic [  OWED_W-1:0] mapper_owed_q;
-  logic                done_go;
-  logic [ COUNT_W-1:0] bank_holds_q   [2];  // holds since the bank was given
-  logic                feed_bank_q;
-  logic [  KEEP_W-1:0] first_floor_q;
-  logic [  KEEP_W-1:0] last_floor_q;
+  logic [ OWED_W-1:0] mapper_owed_q;
+  logic               done_go;
+  logic [COUNT_W-1:0] bank_holds_q  [2];  // holds since the bank was given
+  logic               feed_bank_q;
+  logic [ KEEP_W-1:0] first_floor_q;
+  logic [ KEEP_W-1:0] last_floor_q;
 
   assign done_valid = any_done_valid && (mapper_owed_q != '0);
   assign done_first = HELD_IDX_W'({feed_bank_q, any_done_first});
@@ -281,21 +308,21 @@ module bnh_harq_rx_held_fv
 
   // SHADOW RECORDS
   // Each record is idle, live from its hold, or queried until its verdict is sent
-  rec_state_e [HELD-1:0]            rec_q;
-  hold_rec_t  [HELD-1:0]            rec_hold_q;
-  logic       [HELD-1:0][KEEP_W:0]  vq_q;  // queried records in verdict order
-  logic       [VQ_W-1:0]            vq_count_q;
-  logic                             hold_go;
-  logic                             query_go;
-  logic                             verdict_go;
-  logic       [KEEP_W:0]            hold_rec;
-  logic       [KEEP_W:0]            query_rec;
-  logic       [KEEP_W:0]            verdict_rec;
-  logic       [1:0]                 replay_run_q;  // from a replay's start until its records end
-  logic       [1:0]                 end_seen_q;
-  logic       [1:0]                 bank_idle;
-  logic                             feed_hold_q;
-  logic       [1:0]                 nokept_hold_q;  // a hold came before the bank's first offer
+  rec_state_e [HELD-1:0]           rec_q;
+  hold_rec_t  [HELD-1:0]           rec_hold_q;
+  logic       [HELD-1:0][KEEP_W:0] vq_q;  // queried records in verdict order
+  logic       [VQ_W-1:0]           vq_count_q;
+  logic                            hold_go;
+  logic                            query_go;
+  logic                            verdict_go;
+  logic       [KEEP_W:0]           hold_rec;
+  logic       [KEEP_W:0]           query_rec;
+  logic       [KEEP_W:0]           verdict_rec;
+  logic       [     1:0]           replay_run_q;  // from a replay's start until its records end
+  logic       [     1:0]           end_seen_q;
+  logic       [     1:0]           bank_idle;
+  logic                            feed_hold_q;
+  logic       [     1:0]           nokept_hold_q;  // a hold came before the bank's first offer
 
   assign hold_go = hold_patch_valid;
   assign query_go = query_valid && any_query_ready;
@@ -362,7 +389,7 @@ module bnh_harq_rx_held_fv
         if (alloc_valid && (alloc_bank == 1'(b))) begin
           bank_holds_q[b]  <= '0;
           nokept_hold_q[b] <= 1'b0;
-        end else if (hold_go && (fill_bank == 1'(b))) begin
+        end else if (hold_go && (hold_patch_bank == 1'(b))) begin
           bank_holds_q[b] <= bank_holds_q[b] + COUNT_W'(1);
           if (!kept_q[b] && !any_offer) begin
             nokept_hold_q[b] <= 1'b1;
@@ -377,6 +404,18 @@ module bnh_harq_rx_held_fv
   always_ff @(posedge clk) begin
     if (hold_go) begin
       rec_hold_q[hold_rec] <= any_hold;
+    end
+  end
+
+  // Bursts heard and not yet finished by the receive check
+  logic [2:0] heard_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heard_count_q <= '0;
+    end else begin
+      heard_count_q <= heard_count_q + 3'(any_start && !any_flush) + 3'(any_plain_end) -
+          3'(any_rxc_done);
     end
   end
 
@@ -400,9 +439,15 @@ module bnh_harq_rx_held_fv
     if (init_q && rst_n) begin
       // The receive check holds only with room
       assume (!any_hold_valid || hold_room);
-      // A held fragment lies over a kept codeword of its burst, so its bank has one by the next start
-      assume (!(any_start && fill_valid && !kept_q[fill_bank] &&
-                (nokept_hold_q[fill_bank] || any_hold_valid)));
+      // A held fragment lies over a kept codeword of its burst, which the decoder offers before the
+      // next burst is heard
+      assume (!(any_hold_valid && hold_room && (bank_q[hold_patch_bank] == BANK_FREE)));
+      assume (!(any_hold_valid && hold_room && !kept_q[hold_patch_bank] &&
+                ((bank_q[hold_patch_bank] != BANK_FILL) || heard_next)));
+      assume (!(heard_next && fill_valid && nokept_hold_q[fill_bank]));
+      // The receive check finishes the bursts heard in order, one done pulse each
+      assume (!(any_rxc_done && (heard_count_q == '0)));
+      assume (!(heard_next && (heard_count_q >= 3'd6)));
       // Done records name records of the bank replayed, never falling
       if (any_done_valid && any_done_hit) begin
         assume (any_done_first <= any_done_last);
@@ -421,9 +466,9 @@ module bnh_harq_rx_held_fv
       // Holds take an idle record of the filling bank, never one of a bank being resolved
       if (hold_go) begin
         assert (hold_patch_idx < HELD_IDX_W'(HELD));
-        assert (hold_patch_idx[KEEP_W] == fill_bank);
+        assert (hold_patch_idx[KEEP_W] == hold_patch_bank);
         assert (rec_q[hold_rec] == REC_IDLE);
-        assert (!replay_run_q[fill_bank]);
+        assert (!replay_run_q[hold_patch_bank]);
       end
       // Each record is queried once, while live
       if (query_go) begin
@@ -440,8 +485,8 @@ module bnh_harq_rx_held_fv
       // No verdict leaves in a flush cycle, which ends every record as flushed
       assert (!(verdict_valid && any_flush));
       // The next replay may start only once every record of the last one has ended
-      if (feed_hold_q && !feed_hold) begin
-        assert (bank_idle[feed_bank_q]);
+      if (feed_start) begin
+        assert (replay_run_q == '0);
       end
       // A bank is given to a new burst only with its records ended, or under its own replay
       if (alloc_valid) begin
@@ -456,7 +501,8 @@ module bnh_harq_rx_held_fv
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reuse_q <= 1'b0;
-    end else if (feed_hold_q && !feed_hold && (feed_bank_q == 1'b0) && !any_flush) begin
+    end else if (replay_run_q[0] && end_seen_q[0] && (mapper_owed_q == '0) && bank_idle[0] &&
+                 !any_flush) begin
       reuse_q <= 1'b1;
     end
   end
@@ -466,8 +512,8 @@ module bnh_harq_rx_held_fv
       cover (verdict_go && verdict.deliver);
       cover (verdict_go && !verdict.deliver && (vq_count_q == VQ_W'(2)));
       cover (any_flush && (bank_idle != '1));
-      cover (reuse_q && hold_go && (fill_bank == 1'b0) && (rec_q[1] == REC_IDLE));
-      cover (hold_go && (fill_bank == 1'b1) && replay_run_q[1'b0] && !bank_idle[0]);
+      cover (reuse_q && hold_go && (hold_patch_bank == 1'b0) && (rec_q[1] == REC_IDLE));
+      cover (hold_go && (hold_patch_bank == 1'b1) && replay_run_q[1'b0] && !bank_idle[0]);
     end
   end
 `endif

@@ -2,35 +2,35 @@
 module bnh_reorder_harq_fv
   import bnh_pkg::*;
 #(
-    parameter  int unsigned BUF_BYTES   = 2048,
-    parameter  int unsigned NUM_CLASSES = 1,
-    localparam int unsigned BLOCKS      = BUF_BYTES / BLOCK_BYTES,
-    localparam int unsigned BI_W        = $clog2(BLOCKS),
-    localparam int unsigned SADDR_W     = BI_W + 2,
-    localparam int unsigned WIN_W       = $clog2(BLOCKS),
-    localparam int unsigned TAG_W       = WIN_W + 1,  // class_seq values: two per slot
-    localparam int unsigned PBEAT_W     = LEN_W - BEAT_W_LOG
+    parameter int unsigned BUF_BYTES = 2048,
+    parameter int unsigned NUM_CLASSES = 1,
+    localparam int unsigned BLOCKS = BUF_BYTES / BLOCK_BYTES,
+    localparam int unsigned BI_W = $clog2(BLOCKS),
+    localparam int unsigned SADDR_W = BI_W + 2,
+    localparam int unsigned WIN_W = $clog2(BLOCKS),
+    localparam int unsigned TAG_W = WIN_W + 1,  // class_seq values: two per slot
+    localparam int unsigned PBEAT_W = LEN_W - BEAT_W_LOG
 ) (
     input logic clk,
     input logic rst_n,
 
     // Environment choices
-    input logic                                  any_flush,
-    input logic                                  any_hold_valid,
-    input logic [TAG_W-1:0]                      any_hold_seq,
-    input logic [LEN_W-1:0]                      any_hold_len_m1,
-    input logic [FRAG_BLKS_MAX-1:0][   BI_W-1:0] any_hold_blks,
-    input logic                                  any_skip_valid,
-    input logic [TAG_W-1:0]                      any_skip_seq,
-    input logic                                  any_late_valid,
-    input logic [TAG_W-1:0]                      any_late_seq,
-    input logic                                  any_late_deliver,
-    input logic                                  any_patch_valid,
-    input logic [TAG_W-1:0]                      any_patch_seq,
-    input logic [PBEAT_W-1:0]                    any_patch_beat,
-    input logic                                  any_free_ready,
-    input logic                                  any_rd_ready,
-    input logic                                  any_wr_ready
+    input logic                               any_flush,
+    input logic                               any_hold_valid,
+    input logic [        TAG_W-1:0]           any_hold_seq,
+    input logic [        LEN_W-1:0]           any_hold_len_m1,
+    input logic [FRAG_BLKS_MAX-1:0][BI_W-1:0] any_hold_blks,
+    input logic                               any_skip_valid,
+    input logic [        TAG_W-1:0]           any_skip_seq,
+    input logic                               any_late_valid,
+    input logic [        TAG_W-1:0]           any_late_seq,
+    input logic                               any_late_deliver,
+    input logic                               any_patch_valid,
+    input logic [        TAG_W-1:0]           any_patch_seq,
+    input logic [      PBEAT_W-1:0]           any_patch_beat,
+    input logic                               any_free_ready,
+    input logic                               any_rd_ready,
+    input logic                               any_wr_ready
 );
 
   localparam int unsigned SLOTS = 1 << WIN_W;
@@ -67,7 +67,7 @@ module bnh_reorder_harq_fv
   // A fragment of class 0 over nblk blocks, first and last at the ends of its list
   hold_t                   hold;
   logic  [FRAG_BLKS_W-1:0] hold_nblk;
-  logic  [BLOCKS-1:0]      hold_mask;  // blocks of the hold
+  logic  [     BLOCKS-1:0] hold_mask;  // blocks of the hold
 
   assign hold_nblk = FRAG_BLKS_W'(any_hold_len_m1[LEN_W-1:$clog2(BLOCK_BYTES)]) + FRAG_BLKS_W'(1);
 
@@ -93,43 +93,43 @@ module bnh_reorder_harq_fv
   logic                                        late_ready;
   logic                                        patch_ready;
   logic                                        sl_wr_valid;
-  logic [    CLASS_W-1:0]                      sl_wr_cls;
-  logic [      SEQ_W-1:0]                      sl_wr_seq;
-  logic [     SLOT_W-1:0]                      sl_wr_slot;
+  logic          [      CLASS_W-1:0]           sl_wr_cls;
+  logic          [        SEQ_W-1:0]           sl_wr_seq;
+  logic          [       SLOT_W-1:0]           sl_wr_slot;
   logic                                        free_valid;
-  logic [    CLASS_W-1:0]                      free_cls;
-  logic [       BI_W-1:0]                      free_first;
-  logic [       BI_W-1:0]                      free_last;
-  logic [FRAG_BLKS_W-1:0]                      free_nblk;
-  logic [FRAG_BLKS_W-1:0]                      free_rel;
+  logic          [      CLASS_W-1:0]           free_cls;
+  logic          [         BI_W-1:0]           free_first;
+  logic          [         BI_W-1:0]           free_last;
+  logic          [  FRAG_BLKS_W-1:0]           free_nblk;
+  logic          [  FRAG_BLKS_W-1:0]           free_rel;
   logic                                        all_held_valid;
-  logic [    CLASS_W-1:0]                      all_cls;
+  logic          [      CLASS_W-1:0]           all_cls;
   logic                                        rd_valid;
-  logic [    SADDR_W-1:0]                      rd_addr;
+  logic          [      SADDR_W-1:0]           rd_addr;
   logic                                        wr_valid;
-  logic [    SADDR_W-1:0]                      wr_addr;
-  logic [     BEAT_W-1:0]                      wr_data;
+  logic          [      SADDR_W-1:0]           wr_addr;
+  logic          [       BEAT_W-1:0]           wr_data;
   logic                                        chk_init;
   logic                                        chk_pool_empty;
   logic                                        chk_end_valid;
   logic                                        chk_end_free;
-  logic [    CLASS_W-1:0]                      chk_end_cls;
-  logic [      SEQ_W-1:0]                      chk_end_seq;
-  logic [FRAG_BLKS_W-1:0]                      chk_end_nblk;
-  logic [FRAG_BLKS_MAX-1:0][BI_W-1:0]          chk_end_blks;
+  logic          [      CLASS_W-1:0]           chk_end_cls;
+  logic          [        SEQ_W-1:0]           chk_end_seq;
+  logic          [  FRAG_BLKS_W-1:0]           chk_end_nblk;
+  logic          [FRAG_BLKS_MAX-1:0][BI_W-1:0] chk_end_blks;
   logic                                        chk_late_miss;
   logic                                        chk_patch_drop;
-  logic [            4:0]                      chk_patch_cnt;
+  logic          [              4:0]           chk_patch_cnt;
   harq_verdict_t                               late;
   patch_addr_t                                 patch_addr;
 
   always_comb begin
-    late            = '0;
-    late.class_seq  = SEQ_W'(any_late_seq);
-    late.deliver    = any_late_deliver;
-    patch_addr      = '0;
+    late                 = '0;
+    late.class_seq       = SEQ_W'(any_late_seq);
+    late.deliver         = any_late_deliver;
+    patch_addr           = '0;
     patch_addr.class_seq = SEQ_W'(any_patch_seq);
-    patch_addr.beat = any_patch_beat;
+    patch_addr.beat      = any_patch_beat;
   end
 
   bnh_reorder_harq #(
@@ -193,29 +193,29 @@ module bnh_reorder_harq_fv
   // SHADOW SLOTS
   // A slot is held from its hold until its late verdict is taken. A verdict that releases the
   // fragment, or finds it skipped, owes one free of the slot's chain.
-  logic [SLOTS-1:0]                  held_q;
-  logic [SLOTS-1:0][TAG_W-1:0]       seq_q;
-  logic [SLOTS-1:0]                  skipped_q;
-  logic [SLOTS-1:0][BLOCKS-1:0]      mask_q;
-  logic [SLOTS-1:0][BI_W-1:0]        first_q;
-  logic [SLOTS-1:0][BI_W-1:0]        last_q;
+  logic [SLOTS-1:0] held_q;
+  logic [SLOTS-1:0][TAG_W-1:0] seq_q;
+  logic [SLOTS-1:0] skipped_q;
+  logic [SLOTS-1:0][BLOCKS-1:0] mask_q;
+  logic [SLOTS-1:0][BI_W-1:0] first_q;
+  logic [SLOTS-1:0][BI_W-1:0] last_q;
   logic [SLOTS-1:0][FRAG_BLKS_W-1:0] nblk_q;
-  logic [BLOCKS-1:0]                 held_blocks;  // blocks of held slots
-  logic [BLOCKS-1:0]                 owned_q;  // blocks of held slots and of frees not yet taken
-  logic                              owe_q;
-  logic [BLOCKS-1:0]                 owe_mask_q;
-  logic [BI_W-1:0]                   owe_first_q;
-  logic [BI_W-1:0]                   owe_last_q;
-  logic [FRAG_BLKS_W-1:0]            owe_nblk_q;
-  logic                              owe_skipped_q;
-  logic                              hold_go;
-  logic                              late_go;
-  logic                              free_go;
-  logic                              late_frees;
-  logic [WIN_W-1:0]                  hold_slot;
-  logic [WIN_W-1:0]                  late_slot;
-  logic [WIN_W-1:0]                  skip_slot;
-  logic [WIN_W-1:0]                  wr_slot;
+  logic [BLOCKS-1:0] held_blocks;  // blocks of held slots
+  logic [BLOCKS-1:0] owned_q;  // blocks of held slots and of frees not yet taken
+  logic owe_q;
+  logic [BLOCKS-1:0] owe_mask_q;
+  logic [BI_W-1:0] owe_first_q;
+  logic [BI_W-1:0] owe_last_q;
+  logic [FRAG_BLKS_W-1:0] owe_nblk_q;
+  logic owe_skipped_q;
+  logic hold_go;
+  logic late_go;
+  logic free_go;
+  logic late_frees;
+  logic [WIN_W-1:0] hold_slot;
+  logic [WIN_W-1:0] late_slot;
+  logic [WIN_W-1:0] skip_slot;
+  logic [WIN_W-1:0] wr_slot;
 
   assign hold_go = any_hold_valid && !any_flush;
   assign late_go = any_late_valid && late_ready;
@@ -284,10 +284,10 @@ module bnh_reorder_harq_fv
 
   always_ff @(posedge clk) begin
     if (late_frees) begin
-      owe_mask_q    <= mask_q[late_slot];
-      owe_first_q   <= first_q[late_slot];
-      owe_last_q    <= last_q[late_slot];
-      owe_nblk_q    <= nblk_q[late_slot];
+      owe_mask_q <= mask_q[late_slot];
+      owe_first_q <= first_q[late_slot];
+      owe_last_q <= last_q[late_slot];
+      owe_nblk_q <= nblk_q[late_slot];
       owe_skipped_q <= skipped_q[late_slot] ||
           (any_skip_valid && (skip_slot == late_slot) && (seq_q[late_slot] == any_skip_seq));
     end
@@ -305,7 +305,7 @@ module bnh_reorder_harq_fv
 
   // ASSUMPTIONS
   // Only the proof's first cycle has a known value
-  logic init_q = 1'b0;
+  logic                  init_q = 1'b0;
   logic                  flush_q;
   logic [1:0]            skip_past_q;  // SKIPs and late verdicts of the last two cycles
   logic [1:0][WIN_W-1:0] skip_past_slot_q;
