@@ -216,11 +216,12 @@ spare records for verdicts in flight are not exercised. Holds right after a
 link-down are left out because the index pool is refilled then, and the bound
 checker asserts instead that a hold always finds an index.
 
-Both proofs are bounded. The held queue's task takes about 8 CPU seconds at 14
-cycles, enough to reach a recovered verdict at cycle 14 in the cover task;
-cycle 16 took the solver over 9 minutes. The reorder store's task spends its
-first 8 cycles clearing the index table and takes about 32 CPU seconds at 18
-cycles. Neither has an induction task. Closing them would need invariants that
+Both proofs are bounded. In one ``make formal`` run the held queue's bounded
+task took 9 CPU seconds at 14 cycles, enough to reach a recovered verdict at
+cycle 14 in the cover task, while cycle 16 alone took the solver over 7
+minutes. The reorder store's task spends its first 8 cycles clearing the index
+table and took 50 CPU seconds at 18 cycles. The two cover tasks took 23 and 16
+CPU seconds. Neither has an induction task. Closing them would need invariants that
 tie the record RAMs, the verdict queue and the lookup pipeline to the
 harness's shadow, which the harnesses do not state.
 
