@@ -76,30 +76,30 @@ module bnh_reorder_harq_book_chk
   // hold that own it, so a block of an ended hold no longer counts.
   /* verilator lint_off UNUSEDSIGNAL */
   // Length and frame fields of the hold are not checked here
-  hold_t                                    hold;
+  hold_t                   hold;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [    ENTRIES-1:0]                  held_q;
-  logic  [    ENTRIES-1:0]                  skipped_q;
-  logic  [    ENTRIES-1:0][      SEQ_W-1:0] seq_q;
-  logic  [    ENTRIES-1:0][      GEN_W-1:0] gen_q;
-  logic  [    ENTRIES-1:0][       BI_W-1:0] first_q;
-  logic  [    ENTRIES-1:0][       BI_W-1:0] last_q;
-  logic  [    ENTRIES-1:0][FRAG_BLKS_W-1:0] nblk_q;
-  logic  [     BLOCKS-1:0]                  blk_valid_q;
-  logic  [     BLOCKS-1:0][    EADDR_W-1:0] blk_slot_q;
-  logic  [     BLOCKS-1:0][      GEN_W-1:0] blk_gen_q;
-  logic                                     late_take;
-  logic                                     late_frees;
-  logic                                     free_take;
-  logic  [    EADDR_W-1:0]                  hold_slot;
-  logic  [    EADDR_W-1:0]                  late_slot;
-  logic  [    EADDR_W-1:0]                  skip_slot;
-  logic                                     skip_marks;
-  logic                                     owe_q;
-  logic  [    CLASS_W-1:0]                  owe_cls_q;
-  logic  [       BI_W-1:0]                  owe_first_q;
-  logic  [       BI_W-1:0]                  owe_last_q;
-  logic  [FRAG_BLKS_W-1:0]                  owe_nblk_q;
+  logic                    held_q      [ENTRIES];
+  logic                    skipped_q   [ENTRIES];
+  logic  [      SEQ_W-1:0] seq_q       [ENTRIES];
+  logic  [      GEN_W-1:0] gen_q       [ENTRIES];
+  logic  [       BI_W-1:0] first_q     [ENTRIES];
+  logic  [       BI_W-1:0] last_q      [ENTRIES];
+  logic  [FRAG_BLKS_W-1:0] nblk_q      [ENTRIES];
+  logic                    blk_valid_q [ BLOCKS];
+  logic  [    EADDR_W-1:0] blk_slot_q  [ BLOCKS];
+  logic  [      GEN_W-1:0] blk_gen_q   [ BLOCKS];
+  logic                    late_take;
+  logic                    late_frees;
+  logic                    free_take;
+  logic  [    EADDR_W-1:0] hold_slot;
+  logic  [    EADDR_W-1:0] late_slot;
+  logic  [    EADDR_W-1:0] skip_slot;
+  logic                    skip_marks;
+  logic                    owe_q;
+  logic  [    CLASS_W-1:0] owe_cls_q;
+  logic  [       BI_W-1:0] owe_first_q;
+  logic  [       BI_W-1:0] owe_last_q;
+  logic  [FRAG_BLKS_W-1:0] owe_nblk_q;
 
   assign hold = hold_t'(rx_hq_hold);
   assign hold_slot = slot_of(hold.cls, hold.class_seq);
@@ -125,15 +125,15 @@ module bnh_reorder_harq_book_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q      <= '0;
-      skipped_q   <= '0;
-      gen_q       <= '0;
-      blk_valid_q <= '0;
+      held_q      <= '{default: 1'b0};
+      skipped_q   <= '{default: 1'b0};
+      gen_q       <= '{default: '0};
+      blk_valid_q <= '{default: 1'b0};
       owe_q       <= 1'b0;
     end else if (flush) begin
-      held_q      <= '0;
-      skipped_q   <= '0;
-      blk_valid_q <= '0;
+      held_q      <= '{default: 1'b0};
+      skipped_q   <= '{default: 1'b0};
+      blk_valid_q <= '{default: 1'b0};
       owe_q       <= 1'b0;
     end else begin
       if (skip_marks) begin
