@@ -98,6 +98,19 @@ Weaknesses found in the design
   decoder starting the offer round of the region's last block no later than that pulse, which is
   taken from the offer round's timing, not from a measured bound. The request builder's bound
   checker fails any offer that reaches a sealed bank.
+- A hold in the cycle after a link-down's flush takes a stale record index in the reorder store's
+  held-slot part, because ``hq_rx_hold_ok`` does not wait for the index pool to be ready; the
+  bounded proof ``reorder_harq`` found it at step 17, where a SKIP of the first held slot then wrote
+  the slot while it was still held. It cannot happen while a link-up after a link-down takes a SETUP
+  exchange, the reorder checker asserts the pool is not empty at a hold, and the proof assumes it
+  away.
+- A SKIP and a hold of one slot in the same cycle are treated two ways by the reorder store's
+  held-slot part: with other records held the new record is marked skipped, and with none held the
+  SKIP goes to the slot map, so the slot becomes held over a SKIP already written. Whether the
+  receive side can produce this has not been checked, and the proof assumes it never happens.
+- The HARQ bookkeeping proofs are bounded only, at 14 cycles for the held queue (2 banks of 2
+  records) and 18 for the reorder store's held slots (one class, 8 blocks), and the latter does
+  not exercise more than ``HARQ_HELD + 1`` held slots (``make formal``).
 - The reorder store clears its held-slot table one entry a cycle after a reset of clk, so no
   fragment is held for ``NUM_CLASSES * WINDOW`` cycles (32,768 at 2 MiB), which the specification
   states. A link that comes up sooner loses HARQ for its first bursts.
