@@ -9,44 +9,38 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-No test of the regression lists is known to fail.
+No test of CI's list is known to fail. The full list was not run whole on the current RTL.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
-- The HARQ closure is not done: no proof of the held-record and kept-bank bookkeeping or of the
-  combined decode, no HARQ cover points in the test plan, and ``make synth`` and ``make gl`` were
-  not run on the current RTL. The adaptation target with HARQ on, and every target of the
-  requirements with HARQ on at both ends, were not measured. ``make pnr`` has rows for the HARQ
-  sender, the replay decoder and the HARQ receiver; it was run for these and for the changed units
-  but the decoder (README).
-- The synthesis and gate-level figures of the README are those of the release 1.0 RTL; ``make synth``
-  and ``make gl`` were not run on the current RTL. ``make pnr`` was run on the current RTL for the
-  HARQ sender, the replay decoder, the HARQ receiver, and the receive check, reorder store, transmit
-  store, burst unit, header front end, registers and encoder (rows in the README); the decoder's
-  row is that of the release 1.0 RTL.
-- CI is not shown to finish within 100 minutes on two cores. CI's regression list is now every test
-  once and every build at least once (95 rows, against 178 in the full list), but the coverage step
-  is unchanged. A run of ``.ci/run`` pinned to two cores (``taskset -c 0,1``, ``nproc`` 2, a clean
-  clone, an empty HOME, nothing else on the machine) was stopped after 40 minutes: lint (287 s
-  wall, 366 CPU seconds), elab (31 s, 9), the proofs (941 s, 425) and the planted faults (1,992 s,
-  986; they failed then on a table with 29 rows that had their line, since mended) had finished,
-  the four coverage models were built (391, 566, 1,473 and 1,697 s, the last two the top-level
-  ones) and their runs had begun, and the regression, at a lower priority, had finished 2 of its
-  95 rows. The coverage models' builds remain the largest cost, and the regression waits for the
-  cores they take.
+- The HARQ closure is not done. ``make synth`` and ``make gl`` were not run on the current RTL. The
+  adaptation target with HARQ on, and every target of the requirements with HARQ on at both ends
+  (the ACK latency also with the request section at its largest), were not measured at the top
+  level. The combined decode of one lane is not proved against the syndrome definition; the replay
+  decoder's testbench checks it against vectors from galois and reedsolo. The HARQ receiver, the
+  receive check and the burst unit changed after their layouts and were not laid out again. No
+  planted-fault rows were drawn on the RTL of this change.
+- The synthesis and gate-level figures of the README are those of the release 1.0 RTL. The layouts
+  of the README were made on the current RTL for the replay decoder, and on earlier HARQ RTL for the
+  other HARQ and changed units; the decoder's row is that of the release 1.0 RTL.
+- The run of ``.ci/run`` pinned to two cores (``taskset -c 0,1``, ``nproc`` 2, a clean clone, an
+  empty HOME) was made once, on an earlier tree of this change, while other jobs loaded the other
+  six cores. It finished in 3,902 s (65 minutes), within the 100, with 7,677 CPU seconds over its
+  steps, but two steps failed there: coverage, where the five HARQ rows crashed in Verilator on a
+  null reference in the testbench's HARQ model (since mended), and the planted faults, on m22 (since
+  listed as open). It was not repeated on the final tree, whose run on eight cores is in the README.
 - ``make pnr`` lays out every unit whole, the decoder ``bnh_irs_dec`` flat at ``IRS_DEPTH=8``, and
   every row passes. The top ``bnh_top`` holds only the packing and OR logic between the units and is
   not laid out on its own.
 - Mutant m32 is waived by reading the RTL (it changes only the latency count before the first burst is
   heard, when no ACK section is built), not by a proof.
-- One of the ten planted faults drawn on the HARQ units, m39, survives its unit testbench at both
-  builds and is neither proved equivalent nor waived (both waivers are taken), so the target of
-  every row killed with at most two waived is not met. ``make mutants`` reports it as open and
-  does not fail on it while it is listed under "Open planted faults" below. By our reading of the
-  RTL it cannot be seen at the ports, but its proof did not decide (k-induction ran out of time).
-  m38, the other survivor, is proved equivalent. The planted-fault section of the verification
-  notes gives the details.
+- Two planted faults, m39 on the HARQ sender and m22 on the reorder store's delivery, survive and
+  are neither proved equivalent nor waived (both waivers are taken), so the target of every row
+  killed with at most two waived is not met. ``make mutants`` reports them as open and does not
+  fail on them while they are listed under "Open planted faults" below. By our reading of the RTL
+  m39 cannot be seen at the ports, but its proof did not decide (k-induction ran out of time). m38
+  is proved equivalent. The planted-fault section of the verification notes gives the details.
 
 Open planted faults
 -------------------
