@@ -9,7 +9,16 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-No test of CI's list is known to fail. The full list was not run whole on the current RTL.
+- ``harq_rx`` (``PARAMS=min``, seed 2): the HARQ receiver's testbench at 64 KiB ends with its own
+  checks passed but with the request builder's bound assertion ``a_offer_before_seal`` failing
+  (215 to 348 times from time 46,101, "kept codeword offered after its bank was sealed"), which
+  came with the assertion added for the depth-16 block entry. It passes at 2 MiB (seed 1) and
+  passed at 64 KiB before that assertion. Not analysed: either the testbench offers a burst's kept
+  codewords later after its done pulse than the decoder can, or a done pulse seals a bank other than
+  its own burst's. A done pulse of a burst heard as its header alone pops the next burst's entry
+  in the request builder's burst queue when that burst has already started (that burst has no start
+  of its own), but queueing an entry for such a burst did not remove the failure. The full list was
+  not run whole on the current RTL.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
