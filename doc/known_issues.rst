@@ -17,8 +17,10 @@ Failing tests
   codewords later after its done pulse than the decoder can, or a done pulse seals a bank other than
   its own burst's. A done pulse of a burst heard as its header alone pops the next burst's entry
   in the request builder's burst queue when that burst has already started (that burst has no start
-  of its own), but queueing an entry for such a burst did not remove the failure. The full list was
-  not run whole on the current RTL.
+  of its own). Queueing an entry for such a burst took the first failure from 31,437 to 46,101 in a
+  trial, not kept, and the rest remained: there the done pulse of burst 280 comes two cycles after
+  the start of burst 281, and 281's first offer, 26 cycles later, finds its bank sealed. The full
+  list was not run whole on the current RTL.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
