@@ -358,8 +358,9 @@ is. The table fixes the connections that the units on either side rely on.
        ACK section, from the held bitmap in ``[base, end)`` and the kept codewords of that burst.
    * - ``rxc_hqr_ack_hdr_ok``
      - With ``rxc_hqr_ack_done``: the burst's header decoded, so the burst had its
-       ``hrx_hqr_start``. Only such a done pulse is paired with the oldest burst started. It is read
-       only while HARQ is active.
+       ``hrx_hqr_start`` or, without a region, a header decision with ``hrx_hqr_hdr_ok``. Only such
+       a done pulse is paired with the oldest burst in the order queue. It is read only while HARQ is
+       active.
    * - ``hqr_bst_req_valid``, ``hqr_bst_req_len``, ``bst_hqr_req_rd_*``, ``hqr_bst_req_rd_data``,
        ``bst_hqr_req_taken``
      - The request section, with the rules of the ACK section's port: ``valid`` falls with each
@@ -1259,7 +1260,10 @@ after the done pulse. The unit is split into a bank module (``bnh_harq_rx_req_ba
 bank), the held bitmap scan (``bnh_harq_rx_req_scan``) and the CRC (``bnh_harq_rx_req_crc``).
 
 Every burst with a region (``hrx_hqr_start``) joins a four-entry order queue with its burst_num and
-mode, and takes one of two banks when HARQ is active and a bank is neither filling nor waiting for
+mode, and so does a burst heard as its header alone, without a bank, a cycle after its header
+decision (``hrx_hqr_hdr_valid`` and ``hrx_hqr_hdr_ok`` without a start the cycle before), so that
+its done pulse pops its own entry and not that of a burst started since. A burst with a region
+takes one of two banks when HARQ is active and a bank is neither filling nor waiting for
 its build. Offers from the decoder go to the bank of the newest start, as in the kept store. Holds
 belong to the oldest burst in the queue. A done pulse with ``rxc_hqr_ack_hdr_ok`` pops that burst,
 and one without it, from a burst whose header failed, leaves the queue alone and asks for a section
@@ -1394,9 +1398,10 @@ It also asserts that no kept codeword is offered to a bank after its seal.
 
 These limits are known and not handled:
 
-- The pairing of done pulses with bursts started relies on ``rxc_hqr_ack_hdr_ok`` being high
-  exactly for the bursts that had an ``hrx_hqr_start``. A burst whose header decoded but whose
-  region never reached the decoder would break it.
+- The pairing of done pulses with the order queue relies on ``rxc_hqr_ack_hdr_ok`` being high
+  exactly for the bursts that queued an entry, and on a header alone never sharing a cycle with
+  the next start (asserted). A burst whose header decoded but whose region never reached the decoder
+  would break it.
 - The seal's two waits are taken from the decoder's offer round (one lane a cycle) and rely on the
   last block's round starting no later than the done pulse. They are not taken from a measured
   bound, but the bound checker fails any offer that comes after the seal.

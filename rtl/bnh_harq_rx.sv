@@ -361,6 +361,8 @@ module bnh_harq_rx
       .bst_all_harq        (bst_all_harq),
       .bst_all_linkdown    (bst_all_linkdown),
       .hrx_hqr_start       (hrx_hqr_start),
+      .hrx_hqr_hdr_valid   (hrx_hqr_hdr_valid),
+      .hrx_hqr_hdr_ok      (hrx_hqr_hdr_ok),
       .hrx_hqr_hdr         (hrx_hqr_hdr),
       .dec_hqr_valid       (dec_hqr_valid),
       .dec_hqr_cw          (dec_hqr_cw),

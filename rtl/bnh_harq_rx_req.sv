@@ -14,6 +14,8 @@ module bnh_harq_rx_req
 
     // Bursts heard, kept codewords and held fragments
     input logic       hrx_hqr_start,
+    input logic       hrx_hqr_hdr_valid,   // header decision of every burst, a cycle after start
+    input logic       hrx_hqr_hdr_ok,
     /* verilator lint_off UNUSEDSIGNAL */
     input burst_hdr_t hrx_hqr_hdr,         // burst_num and mode only
     input logic       dec_hqr_valid,
@@ -147,6 +149,23 @@ module bnh_harq_rx_req
     end
   end
 
+  // A burst whose header decoded without a region has no start, but its done pulse comes with the
+  // header flag, so it queues an entry without a bank to keep the queue in burst order
+  logic start_q;
+  logic hdr_alone;
+  logic order_in;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= hrx_hqr_start;
+    end
+  end
+
+  assign hdr_alone            = hrx_hqr_hdr_valid && hrx_hqr_hdr_ok && !start_q;
+  assign order_in             = hrx_hqr_start || hdr_alone;
+
   assign order_push.has_bank  = alloc_ok;
   assign order_push.bank      = alloc_bank;
   assign order_push.mode      = hrx_hqr_hdr.mode;
@@ -169,7 +188,7 @@ module bnh_harq_rx_req
       .clk       (clk),
       .rst_n     (rst_n),
       .clr       (linkdown),
-      .push      (hrx_hqr_start),
+      .push      (order_in),
       .push_data (order_push),
       .push_ready(order_ready),
       .pop       (order_pop),

@@ -22,6 +22,7 @@ module bnh_harq_rx_req_chk
     input req_head_t        sec_head,              // burst_num is the model's to check
     /* verilator lint_on UNUSEDSIGNAL */
     input logic             order_ready,
+    input logic             order_hdr_alone,       // entry of a burst heard as its header alone
     input logic             req_ready,
     input logic             scan_valid,
     input logic             scan_taking,
@@ -170,6 +171,15 @@ module bnh_harq_rx_req_chk
   assert property (@(posedge clk) disable iff (in_reset) hrx_hqr_start |-> order_ready)
   else $error("bnh_harq_rx_req: more than four bursts started without their ack_done");
 
+  // Bursts are a preamble apart, so a header alone and the next start never share a cycle
+  a_order_one_push :
+  assert property (@(posedge clk) disable iff (in_reset) !(hrx_hqr_start && order_hdr_alone))
+  else $error("bnh_harq_rx_req: a header alone and a start in the same cycle");
+
+  a_order_room_hdr_alone :
+  assert property (@(posedge clk) disable iff (in_reset) order_hdr_alone |-> order_ready)
+  else $error("bnh_harq_rx_req: burst order queue full at a header alone");
+
   a_request_room :
   assert property (@(posedge clk) disable iff (in_reset) rxc_hqr_ack_done |-> req_ready)
   else $error("bnh_harq_rx_req: a third ack_done while two builds wait");
@@ -196,6 +206,7 @@ bind bnh_harq_rx_req bnh_harq_rx_req_chk #(
     .bst_hqr_req_taken   (bst_hqr_req_taken),
     .sec_head            (sec_head_q),
     .order_ready         (order_ready),
+    .order_hdr_alone     (hdr_alone),
     .req_ready           (req_ready),
     .scan_valid          (scan_valid),
     .scan_taking         (phase_q == PH_SCAN),

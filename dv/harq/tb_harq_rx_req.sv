@@ -57,6 +57,13 @@ module tb_harq_rx_req;
   logic       [BEAT_W-1:0] hqr_bst_req_rd_data;
   logic                    bst_hqr_req_taken;
 
+  // Every burst of this bench has a region, so its header decision follows its start
+  logic hdr_valid_q;
+
+  always @(posedge clk) begin
+    hdr_valid_q <= hrx_hqr_start;
+  end
+
   bnh_harq_rx_req #(
       .BUF_BYTES(BUF_BYTES),
       .IRS_DEPTH(IRS_DEPTH)
@@ -66,6 +73,8 @@ module tb_harq_rx_req;
       .bst_all_harq        (bst_all_harq),
       .bst_all_linkdown    (bst_all_linkdown),
       .hrx_hqr_start       (hrx_hqr_start),
+      .hrx_hqr_hdr_valid   (hdr_valid_q),
+      .hrx_hqr_hdr_ok      (1'b1),
       .hrx_hqr_hdr         (hrx_hqr_hdr),
       .dec_hqr_valid       (dec_hqr_valid),
       .dec_hqr_cw          (dec_hqr_cw),
