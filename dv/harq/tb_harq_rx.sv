@@ -1006,10 +1006,22 @@ module tb_harq_rx;
     repeat (500) @(negedge clk);
   endtask
 
+  // The burst open at the link-down still ends, and the receive check gives the done pulses of the
+  // bursts ended before it soon after, with the header flag low because HARQ is then inactive
   task automatic link_down();
+    end_burst();
     bst_all_linkdown = 1'b1;
     @(negedge clk);
     bst_all_linkdown = 1'b0;
+    repeat (2) @(negedge clk);
+    while (pending_done != 0) begin
+      rxc_hqr_ack_done = 1'b1;
+      rxc_hqr_ack_hdr_ok = 1'b0;
+      pending_done--;
+      @(negedge clk);
+      rxc_hqr_ack_done = 1'b0;
+      repeat (2) @(negedge clk);
+    end
     flushed_records += live.size();
     live.delete();
     seq_of.delete();
