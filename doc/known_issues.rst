@@ -9,18 +9,7 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-- ``harq_rx`` (``PARAMS=min``, seed 2): the HARQ receiver's testbench at 64 KiB ends with its own
-  checks passed but with the request builder's bound assertion ``a_offer_before_seal`` failing
-  (215 to 348 times from time 46,101, "kept codeword offered after its bank was sealed"), which
-  came with the assertion added for the depth-16 block entry. It passes at 2 MiB (seed 1) and
-  passed at 64 KiB before that assertion. Not analysed: either the testbench offers a burst's kept
-  codewords later after its done pulse than the decoder can, or a done pulse seals a bank other than
-  its own burst's. A done pulse of a burst heard as its header alone pops the next burst's entry
-  in the request builder's burst queue when that burst has already started (that burst has no start
-  of its own). Queueing an entry for such a burst took the first failure from 31,437 to 46,101 in a
-  trial, not kept, and the rest remained: there the done pulse of burst 280 comes two cycles after
-  the start of burst 281, and 281's first offer, 26 cycles later, finds its bank sealed. The full
-  list was not run whole on the current RTL.
+No test of CI's list is known to fail. The full list was not run whole on the current RTL.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
@@ -144,9 +133,10 @@ Weaknesses found in the design
   fragments of the cut burst that arrive then, and any early ones of the burst after it, are
   dropped and sent again as without HARQ. A bank's replay also waits for its burst's done pulse, so
   a cut burst followed by a continuous region replays late.
-- The request builder pops its burst queue on any done pulse with ``rxc_hqr_ack_hdr_ok``, which
-  the receive check also raises for a burst with a decoded header and no region, which has no
-  ``hrx_hqr_start``. Whether such a done pulse can pop a started burst has not been checked.
+- The request builder queues an entry for every burst heard with a decoded header, one for a burst
+  heard as its header alone a cycle after its header decision. A header alone and the start of the
+  next burst in the same cycle would lose one entry. Bursts are a preamble apart, so this is not
+  expected, and the request builder's checker asserts that it does not happen.
 
 
 - The peer-held list of the largest requests is in place later than the transmit store's scan is

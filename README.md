@@ -140,8 +140,8 @@ decoder, were measured on the release 1.0 RTL; the decoder has since gained its 
 | Proofs | every task decided and passing | every task passes, with the HARQ held queue (14 cycles) and the reorder store's held slots (18 cycles) as bounded tasks with cover tasks; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
 | HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 106.68 Gbps at seed 1 (HARQ off 55.14 Gbps) and 106.52 at seed 2 (HARQ off 62.42); at seed 1 3,409 fragments held and all recovered, no fragment sent again | `make test TEST=harq_goodput_5e4` (seeds 1 and 2) |
 | HARQ recovery, BER 1e-3, RS(255,239) fixed | at least 99 % of failed codewords recovered, resends at most 10 % of HARQ off, goodput not below HARQ off | 100 % (18 of 18 failed codewords recovered), 0 fragments sent again against 81 with HARQ off, 108.81 Gbps against 103.89 | `make test TEST=harq_recovery_1e3` |
-| HARQ replay rate, patch writes and CRC updates included, receive stream running | one kept codeword per 36 cycles or better at t = 3 and 8, per 52 at t = 16 | replay decoder alone 32.00, 33.00 and 49.00 cycles per codeword at t = 3, 8 and 16 with the patch side always ready, up to 34.53 at t = 8 with it ready half the time; the HARQ receiver with patch writes and CRC updates and the patch port ready in half the cycles 29.78 to 31.93, 33.00 to 33.79 and 48.94 to 49.73 (worst of each run, seeds 1 to 3, both builds); met, but only while the reorder store takes a patch in about a third of the cycles or more (known issues) | `make test TEST=harq_replay`, `make harq-rx SEED=1` (2, 3) |
-| Regression | no unexpected failure | CI's list, 130 rows, no unexpected failure, one listed failing row (`harq_rx` at `min`, known issues); the full list was not run whole on the current RTL | `make test`, `make test LIST=full` |
+| HARQ replay rate, patch writes and CRC updates included, receive stream running | one kept codeword per 36 cycles or better at t = 3 and 8, per 52 at t = 16 | replay decoder alone 32.00, 33.00 and 49.00 cycles per codeword at t = 3, 8 and 16 with the patch side always ready, up to 34.53 at t = 8 with it ready half the time; the HARQ receiver with patch writes and CRC updates and the patch port ready in half the cycles 30.27 to 31.13, 32.79 to 33.40 and 48.40 to 49.00 (worst of each build, seeds 1 to 3, both builds); met, but only while the reorder store takes a patch in about a third of the cycles or more (known issues) | `make test TEST=harq_replay`, `make harq-rx SEED=1` (2, 3) |
+| Regression | no unexpected failure | CI's list, 130 rows, no unexpected failure and no listed failing row; the full list was not run whole on the current RTL | `make test`, `make test LIST=full` |
 
 ## Release
 
