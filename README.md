@@ -81,14 +81,14 @@ faults mended since (known issues).
 
 | Step | 8 cores (`bash .ci/run`, `nproc` 8): wall, CPU seconds | 2 cores (`taskset -c 0,1 bash .ci/run`, `nproc` 2): wall, CPU seconds |
 |---|---|---|
-| `make lint` (five builds and the HARQ units) | LINT8 | 386, 475 |
-| `make elab` | ELAB8 | 50, 15 |
-| `make formal` (beside lint and elab) | FORMAL8 | 529, 317 |
-| `make mutants` | MUT8 | 2,059, 1,520 (failed: m22, since listed as open) |
-| `make coverage` | COV8 | 1,981, 1,960 (failed: the HARQ rows crashed in Verilator, since mended) |
-| `make test` | TEST8 | 3,516, 3,390 (127 rows, no unexpected failure) |
-| cover points merged | CP8 | 0, 0 |
-| whole run | WHOLE8 | 3,902 s (65 minutes), 7,677 CPU seconds, failed on the two steps above |
+| `make lint` (five builds and the HARQ units) | 187, 510 | 386, 475 |
+| `make elab` | 20, 20 | 50, 15 |
+| `make formal` (beside lint and elab) | 202, 363 | 529, 317 |
+| `make mutants` | 618, 1,499 | 2,059, 1,520 (failed: m22, since listed as open) |
+| `make coverage` | 790, 2,301 | 1,981, 1,960 (failed: the HARQ rows crashed in Verilator, since mended) |
+| `make test` | 1,141, 4,502 (130 rows, no unexpected failure) | 3,516, 3,390 (127 rows, no unexpected failure) |
+| cover points merged | 0, 0 (every point hit) | 0, 0 |
+| whole run | 1,328 s (22 minutes), 9,195 CPU seconds, passed | 3,902 s (65 minutes), 7,677 CPU seconds, failed on the two steps above |
 
 ## Features that work
 
@@ -135,7 +135,7 @@ decoder, were measured on the release 1.0 RTL; the decoder has since gained its 
 | Layouts of the HARQ units and of the units HARQ changed, sign-off build, both corners, equivalence | every unit passes | 10 pass every check: encoder 194,897 cells (+538.2 ps), HARQ receiver 257,253 cells and 32 macros (+178.5 ps at WC), HARQ sender 59,783 and 2 (+317.3 ps), replay decoder with the eight-slot Chien search 57,613 (+864.4 ps, current RTL), reorder store 212,610 and 20 (+93.8 ps), burst unit 74,420 and 8 (+114.9 ps), receive check 74,393 and 22 (+326.0 ps), transmit store 47,492 and 13 (+556.2 ps), header front end 31,072 (+481.8 ps), registers 25,098 (+306.3 ps); the HARQ receiver, receive check and burst unit have changed since their layouts and were not laid out again | `make pnr-harq_rx` and the other rows of `make pnr` |
 | Unit layouts at the sign-off build, both corners, equivalence (release 1.0 RTL) | every unit passes | 17 layouts pass every check, every unit laid out whole, the decoder flat at `IRS_DEPTH=8` (334,960 cells and 16 macros); the tightest at WC are burst (+95.8 ps) and ingress (+147.8 ps) | `make pnr` |
 | Gate level, sign-off netlist (release 1.0 RTL) | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
-| Line and branch coverage of the RTL, the HARQ units included | at least 90 % of each, every cover point of the test plan | 92.2 % of lines (4,015 of 4,357) and 94.1 % of branches (2,470 of 2,626), the HARQ units alone 92.4 % and 95.1 % (`dv/coverage/notes.rst`), one top-level model at `min` and the decoder's testbench at depth 8; every cover point of the test plan hit over the coverage runs, the regression and the proofs (CI's last step) | `make coverage` |
+| Line and branch coverage of the RTL, the HARQ units included | at least 90 % of each, every cover point of the test plan | 92.2 % of lines (4,016 of 4,358) and 94.1 % of branches (2,472 of 2,628), the HARQ units alone 92.4 % and 95.1 % (`dv/coverage/notes.rst`), one top-level model at `min` and the decoder's testbench at depth 8; every cover point of the test plan hit over the coverage runs, the regression and the proofs (CI's last step) | `make coverage` |
 | Planted faults | every row killed, at most two waived | 46 rows drawn, 38 with their line: 30 killed, 4 proved equivalent (m08, m17, m38, m46), 2 waived (m09, m32), 2 open and listed (m39 on the HARQ sender, m22 on the reorder store's delivery), missed | `make mutants` |
 | Proofs | every task decided and passing | every task passes, with the HARQ held queue (14 cycles) and the reorder store's held slots (18 cycles) as bounded tasks with cover tasks; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
 | HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 106.68 Gbps at seed 1 (HARQ off 55.14 Gbps) and 106.52 at seed 2 (HARQ off 62.42); at seed 1 3,409 fragments held and all recovered, no fragment sent again | `make test TEST=harq_goodput_5e4` (seeds 1 and 2) |
