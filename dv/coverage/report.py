@@ -38,19 +38,24 @@ def read_points(path):
 
 
 def is_known(name, params):
-    """A failing run listed in the known issues, as the regression runner reads them: a line that
-    names builds (PARAMS=set) or simulators (SIM=name) covers only those"""
+    """A failing run listed in the known issues' "Failing tests" section, as the regression runner
+    reads it: a line that names builds (PARAMS=set) or simulators (SIM=name) covers only those"""
     if not os.path.exists(KNOWN_ISSUES):
         return False
     with open(KNOWN_ISSUES) as handle:
-        for raw in handle:
-            if not raw.startswith(f"- ``{name}``"):
-                continue
-            if "PARAMS=" in raw and not re.search(rf"PARAMS={params}\b", raw):
-                continue
-            if "SIM=" in raw and not re.search(r"SIM=verilator\b", raw):
-                continue
-            return True
+        lines = handle.read().split("\n")
+    section = ""
+    for index, raw in enumerate(lines):
+        if index + 1 < len(lines) and raw and re.fullmatch(r"-{3,}", lines[index + 1]):
+            section = raw
+            continue
+        if section != "Failing tests" or not raw.startswith(f"- ``{name}``"):
+            continue
+        if "PARAMS=" in raw and not re.search(rf"PARAMS={params}\b", raw):
+            continue
+        if "SIM=" in raw and not re.search(r"SIM=verilator\b", raw):
+            continue
+        return True
     return False
 
 

@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Runs mutants of dv/mutants/mutants.tsv, each on its own copy: dv/mutants/run.sh [--record] [--ci | ID ...]
 # --ci takes every row. It fails on a row that is not killed, not proved equivalent and not waived in
-# dv/mutants/waivers.tsv nor listed as open in doc/known_issues.rst (an entry starting with the row's
-# id), on more than two waivers, and when fewer than MUT_LIVE_MIN (30) rows still
+# dv/mutants/waivers.tsv nor listed as open in doc/known_issues.rst (an entry of its "Open planted
+# faults" section starting with the row's id), on more than two waivers, and when fewer than MUT_LIVE_MIN (30) rows still
 # have their line. A row recorded as line-gone counts as gone only while its line is missing.
 # dv/mutants/tests.tsv gives the runs of a row (test, seed, error rate, build, cycle cap), tried in
 # order until one fails; a row without one runs its table test at every regression entry. A survivor
@@ -237,7 +237,8 @@ while read -r id verdict detail; do
     if [ "$verdict" != killed ] && [ "$verdict" != equivalent ]; then
       if [ "$verdict" = survived ] && [ -n "$waiver" ]; then
         line="$line (waived: $waiver)"
-      elif [ "$verdict" = survived ] && grep -q "^- \`\`$id\`\`" doc/known_issues.rst 2> /dev/null; then
+      elif [ "$verdict" = survived ] && awk -v section="Open planted faults" -f dv/scripts/known_section.awk \
+        doc/known_issues.rst 2> /dev/null | grep -q "^- \`\`$id\`\`"; then
         # A survivor still open, listed as a known issue like a failing test; not a waiver
         line="$line (open, listed in doc/known_issues.rst)"
         open=$((open + 1))

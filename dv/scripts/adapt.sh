@@ -2,7 +2,8 @@
 # Adaptive goodput against every fixed mode at each BER, run side by side, printed as one table.
 # Settings: PARAMS, SIM, SEED, BURSTS (A's bursts measured after its first), JOBS, TABLE_ONLY, and
 # RUN_BERS and RUN_MODES to rerun some cells only and keep the others' earlier results.
-# A miss fails unless doc/known_issues.rst lists it as "- ``adapt`` ... BER x".
+# A miss fails unless doc/known_issues.rst lists it as "- ``adapt`` ... BER x" under "Targets and
+# checks not yet met or not yet run".
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -68,7 +69,8 @@ for ber in $BERS; do
     ratio=$(awk -v a="${row[4]}" -v b="$best" 'BEGIN { printf "%.1f", (b > 0 ? 100 * a / b : 0) }')
     if awk -v r="$ratio" 'BEGIN { exit !(r >= 95.0) }'; then
       result="met"
-    elif grep -qE "^- \`\`adapt\`\` .*BER $ber\b" doc/known_issues.rst 2>/dev/null; then
+    elif awk -v section="Targets and checks not yet met or not yet run" -f dv/scripts/known_section.awk \
+      doc/known_issues.rst 2>/dev/null | grep -qE "^- \`\`adapt\`\` .*BER $ber\b"; then
       result="missed (listed known issue)"
     else
       result="missed"

@@ -112,8 +112,8 @@ baseline_of() {
 export -f run_one is_toplevel baseline_of unit_bench unit_bench_sizes
 export out
 
-# Known failing tests: lines "- ``name`` ..." of the known-issues list. A line that names builds
-# or simulators as ``PARAMS=set`` or ``SIM=name`` covers only those runs.
+# Known failing tests: lines "- ``name`` ..." of the known-issues list's "Failing tests" section.
+# A line that names builds or simulators as ``PARAMS=set`` or ``SIM=name`` covers only those runs.
 is_known() {
   local line
   while read -r line; do
@@ -124,7 +124,8 @@ is_known() {
       continue
     fi
     return 0
-  done < <(grep -E "^- \`\`$1\`\`" "$known" 2>/dev/null)
+  done < <(awk -v section="Failing tests" -f dv/scripts/known_section.awk "$known" 2>/dev/null |
+    grep -E "^- \`\`$1\`\`")
   return 1
 }
 
