@@ -68,7 +68,7 @@ resets are active low and asynchronous. Vectors marked ``[C]`` have one element 
      - in
      - 1
      -
-     - APB clock, asynchronous to clk, up to 200 MHz
+     - APB clock, asynchronous to clk, up to 200 MHz, and may stop between accesses
    * - ``presetn``
      - in
      - 1
@@ -277,7 +277,8 @@ first copy that is good.
      - mode the peer must use for its next burst
    * - 33:30
      - req_frag
-     - fragment length the peer must use for new fragments, in 256 B units minus one
+     - fragment length the peer must use for new fragments, in 256 B units minus one (``FRAG`` when
+       ``FEC.ADAPTIVE`` is clear)
    * - 49:34
      - ack_len
      - bytes of the ACK section, a multiple of four
@@ -352,7 +353,9 @@ Class byte stream
 Each class's frames are packed back to back, each preceded by a 4-byte delimiter: bits 15:0 are the
 frame length in bytes and bit 16 is set when the client marked the frame bad (tuser on its last beat)
 or the frame is longer than ``MAX_FRAME``. The other bits are zero. Fragment payloads are cut from
-this stream at the fragment length, or shorter when the class is flushed. A frame over ``MAX_FRAME``
+this stream at the fragment length, or shorter when the class is flushed: after ``FLUSH_IDLE``
+cycles without input, and at the class's first cycle without an input beat after a burst that may
+carry fragments is prepared. A frame over ``MAX_FRAME``
 is cut at ``MAX_FRAME`` bytes and the rest of it is discarded.
 
 ACK section
@@ -419,9 +422,12 @@ initiator's SETUP.
 The response timer starts at our own ``bb_tx_last`` and is held from ``bb_rx_first`` to the end of
 every burst heard. A burst ends at ``bb_rx_last``, or when ``RX_HOLD_MAX`` cycles have passed since its
 ``bb_rx_first``, or when a new ``bb_rx_first`` arrives. A burst cut off this way is ended internally:
-its unfinished IRS block counts as failed, and what its fragments lack is dropped. An ACK section
-that arrived whole is still used, and is judged by the type and epoch of its own burst header, not
-by those of the header that cut the burst off. A burst whose header beat carries ``bb_rx_last`` has
+its unfinished IRS block counts as ``IRS_DEPTH`` failed codewords (counter 5), also when the cut falls
+on a block boundary or before the first region beat (the block that never started), and what its
+fragments lack is dropped. An ACK section that arrived whole in finished IRS blocks is still
+used, and is judged by the type and epoch of its own burst header, not by those of the header that
+cut the burst off. Any other ACK section of a cut-off coded burst counts as failed (counter 13,
+interrupt bit 7). A burst whose header beat carries ``bb_rx_last`` has
 no region. It counts as cut off, and it adds no codeword, fragment or ACK section to any counter. A
 burst that starts before the turnaround has passed is heard in full first, so a block answers
 ``TURNAROUND`` cycles after the end of the last burst it heard, never during a reception. The initiator
@@ -454,7 +460,8 @@ everything it holds, including in-order data not yet delivered, counted per clas
 on an egress port ends with tuser set. Unsent fragments stay queued until they expire or the next
 link-up. Sequence numbers, class sequence numbers and credit counters restart at zero on each
 link-up, and the first fragment of every class after link-up carries the break flag. Clearing
-``CTRL.LINK_EN`` takes the link down at once.
+``CTRL.LINK_EN`` takes the link down once the burst on air, or one already decided after the
+turnaround, is completed, and at once otherwise.
 
 Sequence numbers and credit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -493,8 +500,8 @@ largest ACK section, the largest slot and END (5,232 bytes), or a picked fragmen
 back every new fragment. With HARQ active it also counts the request section and the IR section.
 A request section is never longer than the largest slot (see Request section), so the ACK section,
 the request section and END always fit, and the IR entries and fragments share the room that is
-left. Fragments use the fragment
-length requested by the peer's last good burst header when ``FEC.ADAPTIVE`` is set, else ``FRAG``. The
+left. Fragments use ``FRAG`` until the first request after link-up, then, when ``FEC.ADAPTIVE`` is
+set, the fragment length requested by the peer's last good DATA or ACK_REQ header. The
 coded region is sent in the mode the peer requested (``FEC.ADAPTIVE``, ``FEC`` bits 5:4 until the
 first request after link-up) or in the fixed mode, except that a burst without fragments always uses
 RS(255,223).
@@ -541,13 +548,15 @@ On every accepted peer ACK (CRC good, DATA or ACK_REQ of the current epoch while
   check. Candidates are taken only after that scan is complete, and each is checked again at the
   take, so a fragment freed by a newer ACK is never sent.
 
-A section that fails its CRC is ignored, and nothing is retransmitted on its account.
+A section that fails its CRC is ignored, and nothing is retransmitted on its account. A section also
+fails when any of its bytes came from a codeword the decoder could not correct.
 
 Expiry
 ~~~~~~
 
-Lifetime counts in microseconds (``US_PRESCALE`` cycles each) from a fragment's creation. An unsent
-fragment is checked at the head of its class queue, and never while one of its delimiters is still
+Lifetime counts in microseconds (``US_PRESCALE`` cycles each) from the cycle the fragment is opened,
+its first byte packed. Each check compares with ``LIFETIME_US`` and ``US_PRESCALE`` as they stand.
+An unsent fragment is checked at the head of its class queue, and never while one of its delimiters is still
 open. A sent fragment is checked when the planner reads it as a candidate. A sent fragment that
 expires frees its data blocks at once and keeps its seq as SKIP pending until the peer's ACK covers
 it.
@@ -601,9 +610,9 @@ A burst received with FEC off has no codewords, so its figures come from elsewhe
 A burst with FEC off that is cut off before its END header counts one failure, which is also one
 fragment checked: a failed fragment header (counter 8) when the cut falls before a fragment header
 has arrived whole, or a failed fragment (counter 9) when it falls inside a fragment whose header
-decoded. This is the counterpart of the unfinished IRS block that a cut-off coded burst counts as a
-failed codeword. An ACK-section failure counts for the burst that carried the section, also when
-the burst was cut off right after it, or ended on the section's last beat, and the section's check
+decoded. This is the counterpart of the unfinished IRS block that a cut-off coded burst counts as
+``IRS_DEPTH`` failed codewords. An ACK-section failure counts for the burst that carried the
+section, also when the burst was cut off right after it, or ended on the section's last beat, and the section's check
 ends after the burst.
 
 The smoothed sums of errors and codewords are zero at link-up, and each burst updates both as
@@ -619,8 +628,8 @@ after ``hold_bursts`` bursts in a row each left the smoothed metric below the cu
 ``leave_below`` and asked for a row below the current one. A burst that asks for the current row
 restarts that count, so a burst never moves the row below the row it asked for.
 
-Every burst heard with a good burst header is evaluated once, in the order heard, however closely
-bursts follow one another. A burst whose burst header failed, or whose header beat carried
+Every burst heard with a good burst header (of any epoch) is evaluated once, in the order heard,
+however closely bursts follow one another. A burst whose burst header failed, or whose header beat carried
 ``bb_rx_last``, is dropped whole here too: it carries
 no figures, moves no row and does not count toward ``hold_bursts``. A burst ends for adaptation when
 the receive check reports it done, and anything that arrives in that cycle counts toward the next
@@ -687,8 +696,8 @@ active on the link from link-up to link-down when both ends saw ``harq`` set in 
 them up, which ``STATUS.HARQ`` shows. A write of ``FEC.HARQ`` while linked takes effect at the next
 link-up. With HARQ inactive the block behaves exactly as without this feature: ``req_len`` and
 ``ir_count`` are sent as zero, and a DATA or ACK_REQ header that carries either field non-zero fails
-like a header with a spare bit set. The ``harq`` field is ignored in DATA and ACK_REQ headers and must
-be zero there.
+like a header with a spare bit set. A DATA or ACK_REQ header with ``harq`` set fails like one with a
+spare bit set.
 
 Region with HARQ
 ~~~~~~~~~~~~~~~~
@@ -702,6 +711,7 @@ Request section
 
 A receiver builds one request section for the last burst it heard, and sends it in its next burst
 right after the ACK section. It is empty (``req_len = 0``) when HARQ is inactive or nothing is held.
+After a burst whose header failed, N is zero and the section has range entries only.
 All fields are little-endian.
 
 .. list-table::
@@ -816,10 +826,12 @@ is ``c(alpha^(2t + j))`` of the codeword named.
 
 An entry is accepted when both blocks decode good with their spare bits zero, the first has
 ``half = 0`` and the second ``half = 1``, both name the same burst_num, block, lane and mode, the
-burst_num is that of the kept codewords waiting for IR, and the codeword named is kept and has had
+burst_num is that of the kept codewords waiting for IR and the mode is the mode of N, and the
+codeword named is kept and has had
 no entry yet. Any other entry is rejected and counted, and the codeword it names gets nothing from
-it. The header code corrects three bit errors in every 24, whatever the Reed-Solomon decoder did
-with the codeword around the entry, so an entry is lost only with its own code block.
+it. An entry cut off by the end of its burst is rejected and counted, and entries that never
+started are not. The header code corrects three bit errors in every 24, whatever the Reed-Solomon
+decoder did with the codeword around the entry, so an entry is lost only with its own code block.
 
 Keep
 ~~~~
@@ -855,8 +867,8 @@ a fragment of N from one of the next burst, so it takes neither. The rules:
 
 A fragment over a failed codeword is never delivered on its first reception, even if its CRC
 passes. A fragment that is neither held nor good is dropped as before and counted as a failed
-fragment (counter 9). A held fragment's payload is
-written to the reorder store as received, its slot stays a hole for delivery, and its credit stays
+fragment (counter 9). A held fragment counts in counter 9 as well. A held fragment's payload
+is written to the reorder store as received, its slot stays a hole for delivery, and its credit stays
 reserved. The held record keeps its class, seq, class_seq, the region offset of its payload, its
 length, its CRC field as received and the CRC-32 of its payload as received. A held seq is
 unresolved in the ACK section, and a fragment with a held seq is dropped as a duplicate.
@@ -900,8 +912,10 @@ byte of its CRC field. Such a codeword is dropped when the wait for IR ends, wit
 without replay time, even if an entry came for it, and it is not counted as failed again. No held
 fragment depends on it.
 
-When the last codeword under a held fragment is done, and the last patch write into its payload
-has been written, its verdict follows. It is recovered when
+The codewords that decide a held fragment's verdict are the kept codewords that hold bytes of its
+payload or CRC field, and for a fragment shorter than a beat also the other kept lanes of its beats.
+When the last of them is done, and the last patch write into its payload has been written, its
+verdict follows. It is recovered when
 none of those codewords failed again and the updated CRC equals the updated CRC field: its bitmap
 bit is set as for a good fragment and the reorder store delivers it in order. Otherwise it is
 released: its slot stays a hole, its blocks are freed, and it is sent again after the next ACK.
@@ -925,10 +939,11 @@ carries the mode of N.
 
 No late verdict takes effect between the end of a burst heard and the moment our burst answering
 it has taken its ACK section and its request section, so both sections show the same state of every
-held seq. The held fragments of N released at a burst without IR for N are therefore still listed
-as held in the request section that answers that burst, and unresolved in its ACK section. The
-sender keeps them back once more and sends them again one exchange later, after the sections of
-our next burst.
+held seq. The held fragments of N released at a burst without IR for N are released at one record
+a cycle from the end of that burst's sections, before the burst ends and before our answer takes its
+sections. The request section of the answer therefore no longer lists them, and its ACK section
+shows them missing, so the sender queues them again at that ACK section and sends them in its next
+burst.
 
 A kept-store bank, and the held records of its burst, are reused only once the replay of that burst
 has ended. A SKIP for a held seq resolves it as skipped, but its slot keeps its blocks and delivery
@@ -995,10 +1010,13 @@ Concurrent requests
      - Takes effect in the next cycle. ``RX_CAP`` is sent only at SETUP and SETUP_ACK, so the
        capacities in use (sent and enforced by the reorder store) follow it only while the link is
        down. A change made while linked takes effect at the next link-up, and one made during setup
-       at the link-up after the next link-down. A read returns the value last written. ``FRAG`` applies to the next fragment started, ``FEC`` to the next
-       burst, and timers to the next time they start.
+       at the link-up after the next link-down. A read returns the value last written. ``FRAG``
+       applies to the next fragment started, ``FEC`` to the next burst, and timers to the next time
+       they start. A write of ``BURST_MAX`` or ``FEC`` that lands while a burst is being planned
+       applies to that burst or to the next.
    * - ``CTRL`` write of ``LINK_EN = 0`` during a burst
-     - The burst on air is completed, then the link goes down.
+     - The burst on air, or one already decided after the turnaround, is completed, then the link
+       goes down.
    * - A SETUP crossing a DATA burst
      - Cannot happen on a half-duplex link that follows the exchange rules. A SETUP heard while linked
        follows the restart rule above.
@@ -1061,7 +1079,7 @@ ignore writes. Every access completes without error, except while clk is in rese
      - 0x032E0000
      - 1:0 link state (0 down, 1 setup, 2 up), 15:8 epoch, 17:16 TX mode of the next data burst,
        19:18 mode of the last good burst header heard (RS(255,223) before any), 21:20 mode requested
-       from the peer, 27:24 TX fragment units minus one, 28 HARQ active on the link. The reset value is read with every other
+       from the peer, 27:24 TX fragment units minus one (0 while setting up), 28 HARQ active on the link. The reset value is read with every other
        register at its reset value.
    * - 0x010
      - BURST_MAX
@@ -1082,7 +1100,9 @@ ignore writes. Every access completes without error, except while clk is in rese
      - CLASSES
      - RW
      - built classes
-     - 3:0 active classes; the reset value has a bit for each class of the build (0xF with four)
+     - 3:0 active classes, the same at both ends. An inactive class takes no ingress beat and sends
+       nothing, and fragments received for it are dropped and stay missing. The reset value has a
+       bit for each class of the build (0xF with four)
    * - 0x020 + 4c
      - DRR_QUANTUM[c]
      - RW
@@ -1142,7 +1162,8 @@ ignore writes. Every access completes without error, except while clk is in rese
      - FLUSH_IDLE
      - RW
      - 3840
-     - cycles without input before an open fragment is closed
+     - cycles without input before an open fragment is closed (see Class byte stream for the other
+       flush)
    * - 0x074
      - MAX_FRAME
      - RW
@@ -1227,7 +1248,7 @@ released (a skipped or flushed record counts in neither), 41 IR entries sent, 42
 accepted, 43 IR entries rejected, 44 kept codewords asked for that failed again at the replay.
 
 Interrupt sources (bit): 0 link up, 1 link down, 2 timeout, 3 burst header failed, 4 fragment
-failed, 5 mode change, 6 fragment expired, 7 ACK section failed, 8 receive drop. ``irq`` is the OR
+failed (counter 9), 5 mode change, 6 fragment expired, 7 ACK section failed, 8 receive drop. ``irq`` is the OR
 of ``IRQ_STATUS & IRQ_ENABLE``.
 
 Counter and interrupt events
