@@ -15,6 +15,9 @@ The full list was not run whole on the current RTL. These tests of CI's list fai
   of a class that the build lacks reads 4,096 after reset, where the per-class registers of such a
   class reset to zero.
 - ``regs`` (``PARAMS=min``): the same reset value, read by the register test.
+- ``link_en_bounce``: ``LINK_EN`` cleared during the initiator's own DATA burst and set again before
+  its last beat is lost. The next burst is DATA of the same epoch, and neither end counts a
+  link-down.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
