@@ -18,6 +18,14 @@ The full list was not run whole on the current RTL. These tests of CI's list fai
 - ``link_en_bounce``: ``LINK_EN`` cleared during the initiator's own DATA burst and set again before
   its last beat is lost. The next burst is DATA of the same epoch, and neither end counts a
   link-down.
+- ``cut_ack_req``: a DATA burst cut off without ``bb_rx_last`` and ended by the peer's timeout
+  ACK_REQ. B's answer fires ``section_taken_when_valid``, ``a_taken_valid`` and
+  ``ap_req_taken_valid`` at a turnaround of 21 cycles, at the cuts after 37 and 38 region beats.
+- ``cut_ack_req_223``: the same at RS(255,223), with ``section_read_when_valid`` also firing.
+- ``apb_reset_mid_access``: ``rst_n`` falling in the last pclk cycle of an access, with ``pready``
+  already high, lets the access complete OKAY at the next pclk edge, where an access that the clk
+  reset cuts off in flight completes with PSLVERR. An access still waiting for the clk side when
+  ``rst_n`` falls is refused, as it should be. The pclk-reset sweep passes.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
