@@ -97,6 +97,9 @@
 
     lr_data_on_air(on_air, 4 * env.irs_depth + 8, rec);
     if (rec == null) return;
+    // Frames under way may be lost at the link-down, which can come at once
+    barrier(SIDE_A);
+    barrier(SIDE_B);
     next_a = env.ch.bursts[SIDE_A];
     env.apb[SIDE_A].write(REG_CTRL, 32'(ROLE_INITIATOR << 1));
     t_clear = bnh_log::cycle;
@@ -110,7 +113,7 @@
     bnh_log::info($sformatf("%s: burst %0d ended at cycle %0d with %0d beats", tag, rec.index, bnh_log::cycle,
                             rec.beats.size()));
     expect_true(!rec.cut, {tag, " burst"}, "completed up to bb_tx_last", "cut");
-    // Frames with bytes sent in the closing epoch may be lost at the link-down
+    // And so may frames with bytes sent since
     barrier(SIDE_A);
     barrier(SIDE_B);
 
@@ -150,6 +153,8 @@
     turnaround_ns = 200;
     env.keep_parsed = 1;
     bring_up(2);
+    // Small transmit shares, so that the backlog drains in a few bursts at the end
+    tx_limit_both(40);
     egress_ready(100);
     traffic(SIDE_A, 1000000, 64, 2000, 0, 0);
     traffic(SIDE_B, 1000000, 64, 2000, 0, 0);
@@ -264,8 +269,9 @@
 
   // Responder B, fixed mode (RS(255,239), RS(255,223) or off by the test's name, +FEC=m), 5,232-byte bursts of 1 KiB fragments
   // from A with back-to-back beats, B sending nothing but answers. The first cuts fall at the
-  // documented region beats (37 and 38 at RS(255,239), 39 at RS(255,223), 38 with FEC off) with a
-  // turnaround of 20 cycles, the others at random region beats and turnarounds of 4 to 96 cycles.
+  // documented region beats (37 and 38 at RS(255,239), 39 at RS(255,223)) with a turnaround of 21
+  // cycles; with FEC off at 38, and early in the burst (12, 9 and 6) with turnarounds of 32 to 54
+  // cycles. The others fall at random region beats with turnarounds of 4 to 96 cycles.
   task t_cut_ack_req(int default_mode);
     int mode;
     int cut_beats[$];
@@ -298,14 +304,25 @@
     for (int c = 0; c < num_classes; c++) env.apb[SIDE_A].write(REG_TX_LIMIT + 12'(4 * c), 32'd40);
     egress_ready(100);
     traffic(SIDE_A, 1000000, 1024, 9000, 0, 0);
+    // With FEC off, spoilt CRCs leave holes, so that B's sections carry a body to rebuild
+    env.ch.spoil_pct[SIDE_A] = (mode == 0) ? 30 : 0;
+    void'($value$plusargs("LR_SPOIL_PCT=%d", env.ch.spoil_pct[SIDE_A]));
     wait_data_bursts(SIDE_A, 2, 200000);
 
     case (mode)
-      2: cut_beats = '{37, 38};
-      3: cut_beats = '{39};
-      default: cut_beats = '{38};
+      2: begin
+        cut_beats = '{37, 38};
+        turnarounds = '{lr_turnaround_a, lr_turnaround_a};
+      end
+      3: begin
+        cut_beats = '{39};
+        turnarounds = '{lr_turnaround_a};
+      end
+      default: begin
+        cut_beats = '{38, 12, 9, 6};
+        turnarounds = '{lr_turnaround_a, 32, 54, 45};
+      end
     endcase
-    foreach (cut_beats[i]) turnarounds.push_back(lr_turnaround_a);
     total = (mode == 0) ? 68 : 3 * 4 * env.irs_depth;
     for (int i = 0; i < extra; i++) begin
       cut_beats.push_back($urandom_range(total - 2, 1));
