@@ -323,7 +323,13 @@
         turnarounds = '{lr_turnaround_a, 32, 54, 45};
       end
     endcase
-    total = (mode == 0) ? 68 : 3 * 4 * env.irs_depth;
+    // Region beats of A's last full DATA burst
+    total = 0;
+    for (int i = env.parsed_q[SIDE_A].size() - 1; i >= 0 && total == 0; i--)
+      if (env.parsed_q[SIDE_A][i].ok && env.parsed_q[SIDE_A][i].hdr.btype == BURST_DATA &&
+          env.parsed_q[SIDE_A][i].frags.size() >= 4)
+        total = env.parsed_q[SIDE_A][i].rec.beats.size() - 1;
+    expect_true(total > 2, "A's DATA bursts", "one of four 1 KiB fragments", "none");
     for (int i = 0; i < extra; i++) begin
       cut_beats.push_back($urandom_range(total - 2, 1));
       turnarounds.push_back($urandom_range(96, 4));
