@@ -141,12 +141,17 @@
     harq_expect("recovered fragments after the new link-up", env.harq.dir[1].cov_recovered, 2);
   endtask
 
-  // A's burst that carries IR entries: LINK_EN of A cleared once its fifth beat has gone. The
-  // burst is completed, then A's link goes down; B takes the IR, and the link comes back.
+  // A's burst that carries IR entries: LINK_EN of A cleared by a write issued at its third beat,
+  // which lands a few beats later. The burst is completed, then A's link goes down while the
+  // encoder may still drain the redundancy values of its last block; B takes the IR, and the link
+  // comes back.
   task t_harq_linkdown_tx();
     bnh_burst_rec rec;
     bnh_burst_rec ir_rec;
+    bnh_parsed pb;
+    longint parsed_b;
     longint t0;
+    int beat0;
     burst_max = 64 * 1024;
     link_stable = 0;
     exp_timeouts = '{-1, -1};
@@ -163,7 +168,7 @@
       bnh_burst_rec c;
       cycles(1);
       c = env.ch.cur[SIDE_A];
-      if (c != null && c != rec && c.beats.size() >= 5) begin
+      if (c != null && c != rec && c.beats.size() >= 3) begin
         bit [103:0] f;
         burst_hdr_t h;
         if (bnh_codec::hdr_decode_clean(c.beats[0][255:0], f)) begin
@@ -178,11 +183,19 @@
       return;
     end
     barrier(SIDE_A);
+    beat0 = ir_rec.beats.size();
+    t0 = bnh_log::cycle;
     env.apb[SIDE_A].write(REG_CTRL, 0);
-    bnh_log::info($sformatf("LINK_EN of A cleared in cycle %0d, at beat %0d of its burst %0d with IR entries",
-                            bnh_log::cycle, ir_rec.beats.size(), ir_rec.index));
+    bnh_log::info($sformatf("LINK_EN of A cleared by a write from cycle %0d to %0d, beats %0d to %0d of its burst %0d with IR entries",
+                            t0, bnh_log::cycle, beat0, ir_rec.beats.size(), ir_rec.index));
+    parsed_b = env.bursts_parsed[SIDE_B];
     while (env.ch.cur[SIDE_A] == ir_rec && !env.stop_requested) cycles(10);
     expect_true(!ir_rec.cut, "A's IR burst", "completed on air", "cut off");
+
+    // B's answer to the IR burst is followed. B's ACK_REQs after it, with A's link down, are not:
+    // the model takes their request sections as built after a burst heard.
+    wait_parsed(SIDE_B, parsed_b, 400000, pb);
+    env.harq.suspended = 1;
     relink(SIDE_A);
     harq_status(1);
     for (int round = 0; round < 2; round++) begin
@@ -194,12 +207,154 @@
     harq_expect("recovered fragments", env.harq.dir[0].cov_recovered, 2);
   endtask
 
+  // Redraws the armed errors of one codeword of the burst on air until the decoder with 2t
+  // syndromes surely finds them more than it can correct, so that the codeword fails and is not a
+  // wrong correction
+  function void edge_force_fail(int side, int key, int nerr, int t);
+    for (int tries = 0; tries < 100; tries++) begin
+      byte unsigned e[int];
+      byte unsigned ehat[int];
+      for (int slot = 1; slot < 256; slot++)
+        if (harq_hooks[side].map.exists(key * 256 + slot)) e[255-slot] = harq_hooks[side].map[key*256+slot];
+      if (e.size() == nerr && !bnh_rs_ref::decode(e, 2 * t, ehat)) return;
+      for (int slot = 1; slot < 256; slot++) harq_hooks[side].map.delete(key * 256 + slot);
+      for (int placed = 0; placed < nerr;) begin
+        int slot;
+        slot = $urandom_range(255, 1);
+        if (!harq_hooks[side].map.exists(key * 256 + slot)) begin
+          harq_hooks[side].place(key, slot, 0);
+          placed++;
+        end
+      end
+    end
+    bnh_log::error("failed codeword", $sformatf("an error pattern of key %0d that fails", key), "none in 100 draws");
+  endfunction
+
+  // Both ends reset, configured and linked as in harq_bring_up, with frames queued at A before
+  // the link comes up, so that A's first DATA burst carries fragments from its region's start
+  task edge_bring_up_queued(int fec_mode, int n, int min_len, int max_len);
+    env.harq = new(env.bb[0], env.bb[1], env.buf_bytes, env.irs_depth, env.num_classes);
+    env.harq.set_burst_max(burst_max);
+    env.harq.dir[0].arq = env.arq[0];
+    env.harq.dir[1].arq = env.arq[1];
+    for (int s = 0; s < 2; s++) begin
+      harq_hooks[s] = new(env.irs_depth);
+      env.ch.hook[s] = harq_hooks[s];
+    end
+    reset_all();
+    env.apb[SIDE_A].harq_offer = 1;
+    env.apb[SIDE_B].harq_offer = 1;
+    configure_both(fec_mode);
+    traffic(SIDE_A, n, min_len, max_len, 0, 0);
+    cycles(2000);
+  endtask
+
+  // RS(255,249) at min: A's first DATA burst carries a 4 KiB fragment over blocks 0 to 2. Every
+  // codeword of those blocks has three symbol errors (suspects, corrected right) but two lanes of
+  // block 1 with five (failed). The kept store takes blocks 0 and 1, HARQ_KEEP codewords, and has
+  // no room for block 2. Every failed codeword under the fragment was kept, so it is held; B asks
+  // for blocks 0 and 1, the replay mends it and its CRC passes, and A never sends it again.
+  task t_harq_kept_shared_beat();
+    bnh_burst_rec rec;
+    bnh_parsed pa;
+    bnh_parsed pb;
+    longint parsed_b;
+    longint c[45];
+    int failed_lanes[2];
+    int n0;
+    int seq;
+    bit listed;
+    burst_max = 64 * 1024;
+    frag = 4096;
+    if (env.buf_bytes / 4096 != 2 * env.irs_depth) begin
+      bnh_log::error("harq_kept_shared_beat build", "HARQ_KEEP of two blocks (min)",
+                     $sformatf("HARQ_KEEP %0d at depth %0d", env.buf_bytes / 4096, env.irs_depth));
+      return;
+    end
+    failed_lanes[0] = $urandom_range(3);
+    failed_lanes[1] = 4 + $urandom_range(3);
+    edge_bring_up_queued(1, 8, 8192, 9000);
+    harq_hooks[SIDE_A].clear();
+    harq_hooks[SIDE_A].want_mode = 1;
+    for (int b = 0; b < 3; b++)
+      for (int lane = 0; lane < env.irs_depth; lane++)
+        harq_hooks[SIDE_A].add(4, b * 16 + lane, (b == 1 && (lane == failed_lanes[0] || lane == failed_lanes[1])) ? 5 : 3);
+    n0 = harq_hooks[SIDE_A].applied;
+    harq_hooks[SIDE_A].armed = 1;
+    start_link(SIDE_B);
+    start_link(SIDE_A);
+
+    // The two failed codewords are drawn again, before block 1 goes out, if their errors would be
+    // corrected wrongly
+    while (harq_hooks[SIDE_A].applied == n0 && bnh_log::cycle < 400000 && !env.stop_requested) cycles(1);
+    if (harq_hooks[SIDE_A].applied == n0) begin
+      bnh_log::error("A's first DATA burst", "sent within 400,000 cycles", "none");
+      return;
+    end
+    rec = harq_hooks[SIDE_A].last_rec;
+    foreach (failed_lanes[i]) edge_force_fail(SIDE_A, 16 + failed_lanes[i], 5, 3);
+    expect_true(rec.beats.size() < 1 + 4 * env.irs_depth, "failed codewords", "drawn before block 1 went out",
+                $sformatf("at beat %0d", rec.beats.size()));
+    parsed_b = env.bursts_parsed[SIDE_B];
+    while (env.ch.cur[SIDE_A] == rec && !env.stop_requested) cycles(10);
+    pa = null;
+    for (int i = 0; i < 1000 && pa == null && !env.stop_requested; i++) begin
+      if (env.last_parsed[SIDE_A] != null && env.last_parsed[SIDE_A].rec == rec) pa = env.last_parsed[SIDE_A];
+      cycles(1);
+    end
+    wait_parsed(SIDE_B, parsed_b, 400000, pb);
+    harq_status(1);
+
+    // The burst as A sent it: its first fragment, a whole 4 KiB one over blocks 0 to 2
+    if (pa == null || !pa.ok || pa.frags.size() < 2 || pa.frags[0].h.ftype != FRAG_DATA ||
+        int'(pa.frags[0].h.len_m1) != 4095 || pa.frags[0].off + 32 >= 2 * pa.block_bytes ||
+        pa.frags[0].slot_end > 3 * pa.block_bytes || pa.mode != 1) begin
+      bnh_log::error("A's first DATA burst", "RS(255,249), a 4 KiB fragment first, over blocks 0 to 2",
+                     pa == null ? "not parsed" : $sformatf("mode %0d, %0d fragments, first at %0d, %0d bytes", pa.mode,
+                     pa.frags.size(), pa.frags.size() ? pa.frags[0].off : -1,
+                     pa.frags.size() ? int'(pa.frags[0].h.len_m1) + 1 : 0));
+      return;
+    end
+    seq = int'(pa.frags[0].h.seq);
+    bnh_log::info($sformatf("burst %0d of A: first fragment seq %0d at region offset %0d to %0d, blocks of %0d bytes, failed lanes %0d and %0d of block 1",
+                            rec.index, seq, pa.frags[0].off, pa.frags[0].slot_end, pa.block_bytes,
+                            failed_lanes[0], failed_lanes[1]));
+
+    // B's answer: the held fragment listed, blocks 0 and 1 asked for
+    for (int i = 36; i <= 38; i++) env.apb[SIDE_B].read_counter(i, c[i]);
+    env.apb[SIDE_B].read_counter(CNT_CRC_FAIL, c[CNT_CRC_FAIL]);
+    audit_eq("B counter 36 (codewords kept)", 2 * env.irs_depth, c[CNT_CW_KEPT]);
+    audit_eq("B counter 37 (failed codewords not kept)", 0, c[CNT_CW_NOT_KEPT]);
+    audit_eq("B counter 38 (fragments held)", 1, c[CNT_FRAG_HELD]);
+    audit_eq("B counter 9 (fragments failed)", 0, c[CNT_CRC_FAIL]);
+    if (pb == null || pb.req == null || !pb.req.ok) begin
+      bnh_log::error("B's answer", "a request section that passed", pb == null ? "no burst" : "none");
+    end else begin
+      bnh_log::info($sformatf("B's answer burst %0d: request %s", pb.rec.index, pb.req.describe()));
+      expect_true(pb.req.blk.size() == 2 && pb.req.blk[0] == 0 && pb.req.blk[1] == 1 &&
+                  pb.req.mask[0] == (1 << env.irs_depth) - 1 && pb.req.mask[1] == (1 << env.irs_depth) - 1,
+                  "B's request", "every lane of blocks 0 and 1", pb.req.describe());
+      listed = pb.req.lists(seq);
+      expect_true(listed, "B's request", $sformatf("seq %0d listed as held", seq), pb.req.describe());
+    end
+
+    // The IR burst and B's answer to it: recovered, never sent again
+    harq_bursts(SIDE_A, 2);
+    for (int i = 38; i <= 40; i++) env.apb[SIDE_B].read_counter(i, c[i]);
+    audit_eq("B counter 39 (held fragments recovered)", 1, c[CNT_HELD_RECOVERED]);
+    audit_eq("B counter 40 (held fragments released)", 0, c[CNT_HELD_RELEASED]);
+    harq_finish("fragment over a kept block and a block not kept");
+    audit_eq("A's fragments resent on air", 0, env.arq[0].resent);
+    harq_expect("recovered fragments", env.harq.dir[0].cov_recovered, 1);
+  endtask
+
   // Tests of this group, dispatched by name
   task run_harq_edge(output bit found);
     found = 1;
     case (name)
       "harq_linkdown_rx": t_harq_linkdown_rx();
       "harq_linkdown_tx": t_harq_linkdown_tx();
+      "harq_kept_shared_beat": t_harq_kept_shared_beat();
       default: found = 0;
     endcase
   endtask
