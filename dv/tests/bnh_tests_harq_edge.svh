@@ -20,6 +20,19 @@
     env.apb[SIDE_A].write(REG_IRQ_STATUS, 32'h1FF);
   endtask
 
+  // A new link after A's link-down. Frames of both sides may be lost up to B's own link-down,
+  // which its timeouts bring, because each side drops its sent fragments at its link-down.
+  task edge_relink();
+    bit ok;
+    wait_link(-1, SIDE_B, 2000000, ok);
+    expect_true(ok, "side 1 link-down", "link reported down", "still up");
+    barrier(SIDE_A);
+    barrier(SIDE_B);
+    quiet_both();
+    configure(SIDE_A, env.arq[0].fixed_mode >= 0 ? env.arq[0].fixed_mode : FEC_ADAPTIVE);
+    link_up_both();
+  endtask
+
   // Codewords of every lane of blocks first to last of the next DATA burst of a side, each with
   // nerr symbol errors
   function void edge_arm_blocks(int side, int first, int last, int nerr, int mode = 2);
@@ -129,7 +142,7 @@
                 $sformatf("%0d", kept1));
     edge_unwatch_down();
 
-    relink(SIDE_A);
+    edge_relink();
     harq_status(1);
     env.apb[SIDE_A].read_counter(CNT_CW_KEPT, kept0);
     expect_true(kept0 == kept1, "A counter 36 after the new link-up", $sformatf("%0d", kept1), $sformatf("%0d", kept0));
@@ -196,7 +209,7 @@
     // the model takes their request sections as built after a burst heard.
     wait_parsed(SIDE_B, parsed_b, 400000, pb);
     env.harq.suspended = 1;
-    relink(SIDE_A);
+    edge_relink();
     harq_status(1);
     for (int round = 0; round < 2; round++) begin
       harq_arm_slots(SIDE_A, t_of(2) + 2, 0, 2);
@@ -348,6 +361,202 @@
     harq_expect("recovered fragments", env.harq.dir[0].cov_recovered, 1);
   endtask
 
+  // Fragments and blocks for a cut at a block boundary: the first fragment size (1 KiB first) at
+  // which slot n of a region whose slots start at f0 ends 8 bytes before the end of block k, for
+  // some n of 2 or more, in a burst well inside burst_max
+  function void edge_boundary_plan(int f0, int slot_bytes, int blk, output int n, output int k);
+    n = -1;
+    k = -1;
+    for (int i = 2; i < 200; i++)
+      if ((f0 + slot_bytes * i + 8) % blk == 0 && f0 + slot_bytes * i + 8 + 2 * slot_bytes <= burst_max) begin
+        n = i;
+        k = (f0 + slot_bytes * i + 8) / blk;
+        return;
+      end
+  endfunction
+
+  // A's DATA burst in RS(255,223) reaches B cut without bb_rx_last exactly at the end of its k-th
+  // block, and RX_HOLD_MAX ends it. Its slots start at region offset 44 (the ACK section alone)
+  // and are all full, so the fragment of slot n - 1 ends 8 bytes before that boundary and the next
+  // fragment header is cut in two. Two lanes of block k - 1 carry t+1 to t+8 errors, so their
+  // codewords fail and are kept, one of them the codeword under the last CRC byte of the fragment
+  // before the cut. Every fragment with a payload or CRC byte in them, the last one
+  // before the cut included, is held, listed in B's request with block k - 1 asked for, recovered
+  // by the IR and never sent again. The model cannot follow a burst heard cut, so the counts and
+  // lists are checked here from the burst as sent.
+  task t_harq_cut_boundary_hold();
+    int fragments[5] = '{1024, 768, 2560, 512, 256};
+    int mode;
+    int blk;
+    int bpb;
+    int n;
+    int k;
+    int reached;
+    mode = 3;
+    bpb = 4 * env.irs_depth;
+    blk = block_bytes(mode);
+    burst_max = 64 * 1024;
+    frag = 0;
+    foreach (fragments[i])
+      if (frag == 0) begin
+        edge_boundary_plan(44, fragments[i] + 36, blk, n, k);
+        if (n > 0) frag = fragments[i];
+      end
+    if (frag == 0) begin
+      bnh_log::error("cut at a block boundary", "a fragment size whose slots reach one", "none");
+      return;
+    end
+    bnh_log::info($sformatf("blocks of %0d bytes, %0d-byte fragments: slot %0d ends 8 bytes before the end of block %0d",
+                            blk, frag, n - 1, k - 1));
+    exp_timeouts = '{-1, -1};
+    harq_bring_up(mode);
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    wait_data_bursts(SIDE_A, 3, 1000000);
+    reached = 0;
+    for (int attempt = 0; attempt < 12 && reached < 2 && !env.stop_requested; attempt++) begin
+      bnh_burst_rec rec;
+      bnh_parsed pa;
+      bnh_parsed pb;
+      bnh_parsed pn;
+      bit [103:0] f;
+      burst_hdr_t h;
+      int f0;
+      int lanes[2];
+      int mask;
+      int last;
+      int held[$];
+      bit failed[int];
+      longint c0[45];
+      longint c1[45];
+      longint parsed_a;
+      longint parsed_b;
+      string tag;
+      bit ok;
+      tag = $sformatf("cut at a block boundary, try %0d", attempt);
+      for (int i = CNT_FRAG_HELD; i <= CNT_HELD_RELEASED; i++) env.apb[SIDE_B].read_counter(i, c0[i]);
+
+      // A's next DATA burst, read from its header beat during the preamble
+      rec = env.ch.cur[SIDE_A];
+      while ((env.ch.cur[SIDE_A] == null || env.ch.cur[SIDE_A] == rec || env.ch.state[SIDE_A] != 1) &&
+             !env.stop_requested)
+        cycles(1);
+      rec = env.ch.cur[SIDE_A];
+      if (!bnh_codec::hdr_decode_clean(env.bb[SIDE_A].tx_data[255:0], f)) continue;
+      h = burst_hdr_t'(f);
+      f0 = int'(h.ack_len) + int'(h.req_len) + 64 * int'(h.ir_count);
+      if (h.btype != BURST_DATA || int'(h.mode) != mode) continue;
+      edge_boundary_plan(f0, frag + 36, blk, n, k);
+      if (n < 0) begin
+        bnh_log::info($sformatf("%s: burst %0d of A, slots from %0d reach no block boundary", tag, rec.index, f0));
+        harq_bursts(SIDE_A, 1);
+        continue;
+      end
+      rec.rx_beats = 1 + k * bpb;
+      rec.rx_last_early = 0;
+      // The lane under the last CRC byte of the fragment before the cut, and one other
+      begin
+        int key;
+        int beat;
+        int pos;
+        int slot;
+        bnh_harq_geom::locate(mode, k * blk - 9, key, beat, pos, slot);
+        lanes[0] = key % 16;
+        lanes[1] = (lanes[0] + $urandom_range(env.irs_depth - 1, 1)) % env.irs_depth;
+      end
+      harq_hooks[SIDE_A].clear();
+      harq_hooks[SIDE_A].want_mode = mode;
+      mask = 0;
+      foreach (lanes[i]) begin
+        harq_hooks[SIDE_A].add(4, (k - 1) * 16 + lanes[i], t_of(mode) + $urandom_range(8, 1));
+        failed[(k-1)*16+lanes[i]] = 1;
+        mask |= 1 << lanes[i];
+      end
+      harq_hooks[SIDE_A].armed = 1;
+      while (env.ch.cur[SIDE_A] == rec && !env.stop_requested) cycles(10);
+      harq_hooks[SIDE_A].armed = 0;
+      parsed_b = env.bursts_parsed[SIDE_B];
+      pa = null;
+      for (int i = 0; i < 1000 && pa == null && !env.stop_requested; i++) begin
+        if (env.last_parsed[SIDE_A] != null && env.last_parsed[SIDE_A].rec == rec) pa = env.last_parsed[SIDE_A];
+        cycles(1);
+      end
+
+      // The plan as sent: full slots up to the one that ends 8 bytes before the boundary
+      last = -1;
+      ok = pa != null && pa.ok && rec.beats.size() > 1 + (k + 1) * bpb && harq_hooks[SIDE_A].last_rec == rec;
+      if (ok)
+        foreach (pa.frags[i])
+          if (pa.frags[i].slot_end == k * blk - 8) last = i;
+      if (ok && last >= 1)
+        for (int i = 0; i <= last + 1 && i < pa.frags.size(); i++)
+          if (pa.frags[i].h.ftype != FRAG_DATA || pa.frags[i].off != f0 + i * (frag + 36)) ok = 0;
+      if (!ok || last < 1) begin
+        bnh_log::info($sformatf("%s: burst %0d of A not as planned (%0d beats, slot %0d ending at %0d)", tag, rec.index,
+                                rec.beats.size(), last, k * blk - 8));
+        harq_bursts(SIDE_A, 2);
+        continue;
+      end
+
+      // Fragments over the failed codewords
+      for (int i = 0; i <= last; i++) begin
+        bit keys[int];
+        bit over;
+        int len;
+        len = int'(pa.frags[i].h.len_m1) + 1;
+        for (int j = pa.frags[i].off + 32; j < pa.frags[i].off + 32 + ((len + 3) & ~3) + 4; j++) begin
+          int key;
+          int beat;
+          int pos;
+          int slot;
+          bnh_harq_geom::locate(mode, j, key, beat, pos, slot);
+          keys[key] = 1;
+        end
+        over = 0;
+        foreach (keys[key]) if (failed.exists(key)) over = 1;
+        if (over) held.push_back(int'(pa.frags[i].h.seq));
+      end
+      wait_parsed(SIDE_B, parsed_b, 400000, pb);
+      for (int i = CNT_FRAG_HELD; i <= CNT_HELD_RELEASED; i++) env.apb[SIDE_B].read_counter(i, c1[i]);
+      bnh_log::info($sformatf("%s: burst %0d of A heard through block %0d of %0d (%0d beats), slots from %0d, slot %0d (seq %0d) ends at %0d, lanes %0d and %0d of block %0d failed, seqs over them: %p; B's answer burst %0d, request %s",
+                              tag, rec.index, k - 1, (rec.beats.size() - 1) / bpb, rec.rx_beats, f0, last,
+                              pa.frags[last].h.seq, pa.frags[last].slot_end, lanes[0], lanes[1], k - 1, held,
+                              pb == null ? -1 : pb.rec.index, (pb == null || pb.req == null) ? "none" : pb.req.describe()));
+      expect_true(held.size() != 0 && held[held.size()-1] == int'(pa.frags[last].h.seq), {tag, " plan"},
+                  "the last fragment before the cut over a failed codeword", $sformatf("%p", held));
+      audit_eq({tag, " B fragments held (counter 38)"}, held.size(), c1[CNT_FRAG_HELD] - c0[CNT_FRAG_HELD]);
+      if (pb == null || pb.req == null || !pb.req.ok)
+        bnh_log::error({tag, " B's answer"}, "a request section that passed", pb == null ? "no burst" : "none");
+      else begin
+        foreach (held[i])
+          expect_true(pb.req.lists(held[i]), {tag, " B's request"}, $sformatf("seq %0d listed as held", held[i]),
+                      pb.req.describe());
+        expect_true(pb.req.blk.size() == 1 && pb.req.blk[0] == k - 1 && pb.req.mask[0] == mask, {tag, " B's request"},
+                    $sformatf("block %0d lanes %04h", k - 1, mask), pb.req.describe());
+      end
+
+      // The IR burst and B's answer to it
+      parsed_a = env.bursts_parsed[SIDE_A];
+      wait_parsed(SIDE_A, parsed_a, 400000, pn);
+      harq_bursts(SIDE_A, 1);
+      for (int i = CNT_FRAG_HELD; i <= CNT_HELD_RELEASED; i++) env.apb[SIDE_B].read_counter(i, c1[i]);
+      audit_eq({tag, " B held fragments recovered (counter 39)"}, held.size(),
+               c1[CNT_HELD_RECOVERED] - c0[CNT_HELD_RECOVERED]);
+      audit_eq({tag, " B held fragments released (counter 40)"}, 0, c1[CNT_HELD_RELEASED] - c0[CNT_HELD_RELEASED]);
+      if (pn != null)
+        foreach (pn.frags[i])
+          foreach (held[j])
+            if (pn.frags[i].h.ftype == FRAG_DATA && int'(pn.frags[i].h.seq) == held[j])
+              bnh_log::error({tag, " A's next burst"}, $sformatf("held seq %0d not sent again", held[j]),
+                             $sformatf("sent in burst %0d", pn.rec.index));
+      reached++;
+    end
+    // The model follows no burst heard cut, so it takes the IR that serves one as rejected and
+    // gives wrong lower bounds after it; the counts of each cut were checked above instead
+    for (int i = CNT_CW_KEPT; i <= CNT_CW_FAILED_AGAIN; i++) env.harq.dir[0].lo[i] = 0;
+    harq_finish("cut at a block boundary", 0);
+    expect_true(reached == 2, "cuts at a block boundary", "2 reached", $sformatf("%0d", reached));
+  endtask
+
   // Tests of this group, dispatched by name
   task run_harq_edge(output bit found);
     found = 1;
@@ -355,6 +564,7 @@
       "harq_linkdown_rx": t_harq_linkdown_rx();
       "harq_linkdown_tx": t_harq_linkdown_tx();
       "harq_kept_shared_beat": t_harq_kept_shared_beat();
+      "harq_cut_boundary_hold": t_harq_cut_boundary_hold();
       default: found = 0;
     endcase
   endtask
