@@ -557,6 +557,126 @@
     expect_true(reached == 2, "cuts at a block boundary", "2 reached", $sformatf("%0d", reached));
   endtask
 
+  // FEC OFF, CUT BEFORE END
+  // Region beats of a FEC-off burst whose slots start at f0, all 1060 bytes, for one kind of cut:
+  // 0 none (the header beat alone), 1 and 2 exactly 12 and 16 bytes before a payload's end, 3 more
+  // than 32 bytes before one, 4 inside a fragment header after the first. -1 when none fits.
+  function int edge_cut_beats(int kind, int f0);
+    int slot_bytes;
+    slot_bytes = frag + 36;
+    case (kind)
+      0: return 0;
+      1, 2: begin
+        int c;
+        c = kind == 1 ? 12 : 16;
+        for (int j = 0; j < 40; j++)
+          if ((f0 + slot_bytes * j + 32 + frag - c) % 64 == 0) return (f0 + slot_bytes * j + 32 + frag - c) / 64;
+      end
+      3: begin
+        int j;
+        int r;
+        j = $urandom_range(5);
+        r = (f0 + slot_bytes * j + 32) / 64 + 1 + $urandom_range(8);
+        if (64 * r < f0 + slot_bytes * j + 32 + frag - 32) return r;
+      end
+      default:
+        for (int j = 1; j < 40; j++) begin
+          int r;
+          r = (f0 + slot_bytes * j) / 64 + 1;
+          if (64 * r < f0 + slot_bytes * j + 32) return r;
+        end
+    endcase
+    return -1;
+  endfunction
+
+  // FEC off, 1 KiB fragments: A's DATA burst reaches B cut without bb_rx_last, and RX_HOLD_MAX
+  // ends it. Each cut counts one failure at B, a failed fragment header (counter 8) when it falls
+  // before a fragment header has arrived whole, a failed fragment (counter 9) when it falls
+  // inside a fragment whose header decoded, and the burst counts as cut off (counter 29).
+  task t_fecoff_cut_counts();
+    string names[5] = '{"header beat alone", "12 bytes before a payload's end", "16 bytes before a payload's end",
+                        "more than 32 bytes before a payload's end", "inside a fragment header"};
+    int done[5];
+    burst_max = 64 * 1024;
+    frag = 1024;
+    exp_timeouts = '{-1, -1};
+    bring_up(0);
+    traffic(SIDE_A, 1000000, 64, 9000, 0, 0);
+    wait_data_bursts(SIDE_A, 3, 1000000);
+    foreach (names[kind])
+      for (int attempt = 0; attempt < 4 && done[kind] == 0 && !env.stop_requested; attempt++) begin
+        bnh_burst_rec rec;
+        bnh_parsed pa;
+        bnh_parsed pb;
+        bit [103:0] f;
+        burst_hdr_t h;
+        longint c0[3];
+        longint c1[3];
+        int ids[3] = '{CNT_FHDR_FAIL, CNT_CRC_FAIL, CNT_TRUNC_RX};
+        int f0;
+        int r;
+        int whole;
+        longint parsed_b;
+        string tag;
+        bit ok;
+        tag = $sformatf("cut %s", names[kind]);
+
+        // A's next DATA burst, from its header beat during the preamble
+        rec = env.ch.cur[SIDE_A];
+        while ((env.ch.cur[SIDE_A] == null || env.ch.cur[SIDE_A] == rec || env.ch.state[SIDE_A] != 1) &&
+               !env.stop_requested)
+          cycles(1);
+        rec = env.ch.cur[SIDE_A];
+        if (!bnh_codec::hdr_decode_clean(env.bb[SIDE_A].tx_data[255:0], f)) continue;
+        h = burst_hdr_t'(f);
+        if (h.btype != BURST_DATA || h.mode != MODE_OFF) continue;
+        f0 = int'(h.ack_len);
+        r = edge_cut_beats(kind, f0);
+        if (r < 0) continue;
+        rec.rx_beats = 1 + r;
+        rec.rx_last_early = 0;
+        foreach (ids[i]) env.apb[SIDE_B].read_counter(ids[i], c0[i]);
+        expect_true(rec.beats.size() == 0, {tag, " counters"}, "read before the burst's header beat",
+                    $sformatf("at beat %0d", rec.beats.size()));
+        while (env.ch.cur[SIDE_A] == rec && !env.stop_requested) cycles(10);
+        parsed_b = env.bursts_parsed[SIDE_B];
+        pa = null;
+        for (int i = 0; i < 1000 && pa == null && !env.stop_requested; i++) begin
+          if (env.last_parsed[SIDE_A] != null && env.last_parsed[SIDE_A].rec == rec) pa = env.last_parsed[SIDE_A];
+          cycles(1);
+        end
+
+        // Every slot up to the cut full, and the burst going on past it
+        ok = pa != null && pa.ok && rec.beats.size() > r + 2 && !rec.cut;
+        whole = 0;
+        if (ok) begin
+          for (int i = 0; i < pa.frags.size() && pa.frags[i].off < 64 * r; i++) begin
+            if (pa.frags[i].h.ftype != FRAG_DATA || int'(pa.frags[i].h.len_m1) != frag - 1 ||
+                pa.frags[i].off != f0 + i * (frag + 36))
+              ok = 0;
+            if (pa.frags[i].slot_end <= 64 * r) whole++;
+          end
+          if (pa.frags.size() <= whole || pa.frags[whole].h.ftype != FRAG_DATA) ok = 0;
+        end
+        wait_parsed(SIDE_B, parsed_b, 400000, pb);
+        if (!ok) begin
+          bnh_log::info($sformatf("%s: burst %0d of A not as planned", tag, rec.index));
+          continue;
+        end
+        foreach (ids[i]) env.apb[SIDE_B].read_counter(ids[i], c1[i]);
+        bnh_log::info($sformatf("%s: burst %0d of A, section %0d bytes, %0d region beats heard (%0d bytes), %0d fragments whole before the cut; B counters: fragment headers failed +%0d, fragments failed +%0d, cut off +%0d",
+                                tag, rec.index, f0, r, 64 * r, whole, c1[0] - c0[0], c1[1] - c0[1], c1[2] - c0[2]));
+        audit_eq({tag, " B fragment headers failed (counter 8)"}, (kind == 0 || kind == 4) ? 1 : 0, c1[0] - c0[0]);
+        audit_eq({tag, " B fragments failed (counter 9)"}, (kind == 0 || kind == 4) ? 0 : 1, c1[1] - c0[1]);
+        audit_eq({tag, " B bursts cut off (counter 29)"}, 1, c1[2] - c0[2]);
+        done[kind] = 1;
+      end
+    foreach (names[kind]) expect_true(done[kind] == 1, {"cut ", names[kind]}, "reached", "not in 4 tries");
+    stop_traffic();
+    drain();
+    check_counters();
+  endtask
+
   // Tests of this group, dispatched by name
   task run_harq_edge(output bit found);
     found = 1;
@@ -565,6 +685,7 @@
       "harq_linkdown_tx": t_harq_linkdown_tx();
       "harq_kept_shared_beat": t_harq_kept_shared_beat();
       "harq_cut_boundary_hold": t_harq_cut_boundary_hold();
+      "fecoff_cut_counts": t_fecoff_cut_counts();
       default: found = 0;
     endcase
   endtask
