@@ -33,6 +33,22 @@
     link_up_both();
   endtask
 
+  // Frames queued at a side across a link-down go out after the new link, later than the drain
+  // waits for frames that may be lost, so traffic stops and the wait lasts until every frame is
+  // delivered or deliveries have stopped for 100,000 cycles
+  task edge_settle(longint limit = 3000000);
+    longint t0;
+    stop_traffic();
+    t0 = bnh_log::cycle;
+    while (bnh_log::cycle - t0 < limit && !env.stop_requested) begin
+      longint quiet_from;
+      quiet_from = (env.sb.last_delivery_cycle > t0) ? env.sb.last_delivery_cycle : t0;
+      if (!sources_busy() && env.sb.pending(SIDE_A) == 0 && env.sb.pending(SIDE_B) == 0) break;
+      if (bnh_log::cycle - quiet_from > 100000) break;
+      cycles(500);
+    end
+  endtask
+
   // Codewords of every lane of blocks first to last of the next DATA burst of a side, each with
   // nerr symbol errors
   function void edge_arm_blocks(int side, int first, int last, int nerr, int mode = 2);
@@ -149,6 +165,7 @@
     env.harq.dir[1].lo[CNT_CW_KEPT] += kept1;
     env.harq.dir[1].hi[CNT_CW_KEPT] += kept1;
     edge_after_relink(SIDE_B);
+    edge_settle();
     harq_finish("link-down while receiving");
     harq_expect("held fragments after the new link-up", env.harq.dir[1].cov_held, 2);
     harq_expect("recovered fragments after the new link-up", env.harq.dir[1].cov_recovered, 2);
@@ -204,6 +221,7 @@
     parsed_b = env.bursts_parsed[SIDE_B];
     while (env.ch.cur[SIDE_A] == ir_rec && !env.stop_requested) cycles(10);
     expect_true(!ir_rec.cut, "A's IR burst", "completed on air", "cut off");
+    barrier(SIDE_A);
 
     // B's answer to the IR burst is followed. B's ACK_REQs after it, with A's link down, are not:
     // the model takes their request sections as built after a burst heard.
@@ -216,6 +234,7 @@
       harq_hit(SIDE_A, 400000, rec);
       harq_bursts(SIDE_A, 2);
     end
+    edge_settle();
     harq_finish("link-down during an IR burst");
     harq_expect("recovered fragments", env.harq.dir[0].cov_recovered, 2);
   endtask
