@@ -1127,6 +1127,7 @@ class bnh_tests;
 `include "bnh_tests_harq.svh"
 `include "bnh_tests_harq_cover.svh"
 `include "bnh_tests_link_race.svh"
+`include "bnh_tests_harq_edge.svh"
 
   task run();
     bit found;
@@ -1157,6 +1158,7 @@ class bnh_tests;
     if (!found) run_harq(found);
     if (!found) run_harq_cover(found);
     if (!found) run_link_race(found);
+    if (!found) run_harq_edge(found);
     if (!found)
     case (name)
       "regs": t_regs();
