@@ -28,10 +28,18 @@ The full list was not run whole on the current RTL. These tests of CI's list fai
   cycles. ``section_read_when_valid`` and ``section_taken_when_valid`` fire, and the section that B
   sends carries a CRC of zero. The parser then drops that burst, so the ARQ model also reports the
   ``burst_num`` of B's next burst.
-- ``apb_reset_mid_access``: ``rst_n`` falling in the last pclk cycle of an access, with ``pready``
-  already high, lets the access complete OKAY at the next pclk edge, where an access that the clk
-  reset cuts off in flight completes with PSLVERR. An access still waiting for the clk side when
-  ``rst_n`` falls is refused, as it should be. The pclk-reset sweep passes.
+- ``harq_linkdown_rx``: after ``LINK_EN`` is cleared during a burst with kept codewords, the
+  decoder goes on offering that burst's failed codewords, ``a_offer_in_limit`` fires and counter 36
+  counts them.
+- ``harq_linkdown_tx``: ``LINK_EN`` cleared during an IR burst fires ``enc_lanes_back_to_back`` at
+  the link-down that follows the burst.
+- ``harq_kept_shared_beat``: a fragment whose failed codewords were all kept is not held when a beat
+  of it also holds bytes of a block that was not kept.
+- ``harq_cut_boundary_hold``: the last fragment before a cut at an IRS block boundary is not held,
+  and is sent again.
+- ``fecoff_cut_counts``: a FEC-off burst cut after its header beat alone counts no failure, and
+  one cut 12 or 16 bytes before a payload's end counts a failed fragment and a failed fragment
+  header.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------

@@ -406,8 +406,8 @@
   endtask
 
   // rst_n falls at a sweep of offsets over a write, then a read, of SCRATCH, with the link down.
-  // An access completed at a pclk edge before rst_n fell is done; one still in flight when it fell
-  // completes with PSLVERR. A write cut off leaves SCRATCH at its reset value or written whole,
+  // An access completed at a pclk edge before rst_n fell, or whose PREADY was already high, is
+  // done; one still waiting for the clk side when it fell completes with PSLVERR. A write cut off leaves SCRATCH at its reset value or written whole,
   // and a read that completes OKAY returns the register's value.
   task lr_clk_reset_sweep(int side, int steps, int step_ps);
     int okay;
@@ -433,11 +433,14 @@
       if (err) refused++;
       else okay++;
       outcomes = {outcomes, err ? "E" : "O"};
-      // Still in flight when rst_n fell: waiting for the clk side, or in its last cycle with PREADY
-      // already high
-      if (t_done > t_reset)
-        expect_true(err, {tag, ready ? " access in its last cycle" : " access waiting"},
+      // Still in flight when rst_n fell, waiting for the clk side: PSLVERR. An access whose PREADY
+      // was already high was done before the reset and completes OKAY.
+      if (t_done > t_reset && !ready)
+        expect_true(err, {tag, " access waiting"},
                     $sformatf("PSLVERR, completed at %0d ps after rst_n fell at %0d", t_done, t_reset), "OKAY");
+      if (t_done > t_reset && ready)
+        expect_true(!err, {tag, " access in its last cycle"},
+                    $sformatf("OKAY, PREADY high before rst_n fell at %0d", t_reset), "PSLVERR");
       if (!err && !write)
         expect_true(rd == value, {tag, " read data"}, $sformatf("%08h", value), $sformatf("%08h", rd));
 
