@@ -303,8 +303,9 @@ module tb_irs;
   } dec_exp_t;
 
   typedef struct {
-    int kept;
-    int notkept;
+    int   kept;
+    int   notkept;
+    logic loose;    // burst whose HARQ enable drops: nothing kept or counted after the drop
   } keep_inc_t;
 
   enc_exp_t   enc_exp         [$];
@@ -324,7 +325,7 @@ module tb_irs;
     int harq;
   } lat_burst_t;
 
-  lat_burst_t  lat_bursts         [$];
+  lat_burst_t  lat_bursts                                                                 [$];
   int unsigned enc_beats_checked;
   int unsigned dec_beats_checked;
   int unsigned stats_checked;
@@ -336,6 +337,12 @@ module tb_irs;
   int unsigned suspect_bytes_seen;
   int unsigned kept_inc_seen;
   int unsigned notkept_inc_seen;
+
+  // HARQ enable dropped in mid-burst, as at a link-down or restart
+  logic        en_drop;
+  logic        offer_loose;  // offers of the dropped burst are not matched to the vectors
+  int unsigned drop_cyc;  // first rising edge that sees the enable low
+  int unsigned loose_offers;
 
   always @(posedge clk) begin
     if (rst_n && bb_tx_valid && bb_tx_ready && enc_check) begin
@@ -412,7 +419,13 @@ module tb_irs;
           k = keep_inc_exp.pop_front();
           kept_inc_seen += dec_hqr_kept_inc;
           notkept_inc_seen += dec_hqr_notkept_inc;
-          if (dec_hqr_kept_inc !== 5'(k.kept) || dec_hqr_notkept_inc !== 5'(k.notkept)) begin
+          if (k.loose) begin
+            if (cyc > drop_cyc && (dec_hqr_kept_inc != '0 || dec_hqr_notkept_inc != '0)) begin
+              $error("tb_irs: kept count %0d, not kept %0d at cycle %0d after the enable dropped",
+                     dec_hqr_kept_inc, dec_hqr_notkept_inc, cyc);
+              errors++;
+            end
+          end else if (dec_hqr_kept_inc !== 5'(k.kept) || dec_hqr_notkept_inc !== 5'(k.notkept)) begin
             $error("tb_irs: kept count %0d/%0d, not kept %0d/%0d at cycle %0d", dec_hqr_kept_inc,
                    k.kept, dec_hqr_notkept_inc, k.notkept, cyc);
             errors++;
@@ -446,7 +459,14 @@ module tb_irs;
   end
 
   always @(posedge clk) begin
-    if (rst_n && dec_hqr_valid) begin
+    if (rst_n && dec_hqr_valid && offer_loose) begin
+      if (cyc > drop_cyc) begin
+        $error("tb_irs: kept-store offer, block %0d lane %0d at cycle %0d after the enable dropped",
+               dec_hqr_cw.block, dec_hqr_cw.lane, cyc);
+        errors++;
+      end
+      loose_offers++;
+    end else if (rst_n && dec_hqr_valid) begin
       if (offer_exp.size() == 0) begin
         $error("tb_irs: unexpected kept-store offer, block %0d lane %0d at cycle %0d",
                dec_hqr_cw.block, dec_hqr_cw.lane, cyc);
@@ -474,7 +494,7 @@ module tb_irs;
   end
 
   // Expected decoder beats of a vector burst, with latency marks on full-rate RS223 bursts
-  task automatic expect_vector_burst(burst_t bu, output int lat_base);
+  task automatic expect_vector_burst(burst_t bu, output int lat_base, input logic loose = 1'b0);
     int per_block;
     lat_base  = -1;
     per_block = IRS_DEPTH * int'(mode_k(fec_mode_e'(bu.mode)));
@@ -489,7 +509,7 @@ module tb_irs;
       e.fail    = v_fail[bu.out_off+i];
       e.suspect = v_suspect[bu.out_off+i];
       e.kept    = v_kept[bu.out_off+i];
-      e.marks   = 1'b1;
+      e.marks   = !loose;
       e.first   = i == 0;
       e.last   = i == bu.nout - 1;
       e.lat_id = -1;
@@ -506,11 +526,12 @@ module tb_irs;
       keep_inc_t k;
       k.kept = v_kept_inc[bu.stat_off+i];
       k.notkept = v_notkept_inc[bu.stat_off+i];
+      k.loose = loose;
       stat_exp.push_back(v_stat[bu.stat_off+i]);
       stat_cw_corr_exp.push_back(v_stat_cw_corr[bu.stat_off+i]);
       keep_inc_exp.push_back(k);
     end
-    for (int i = 0; i < bu.noffer; i++) begin
+    for (int i = 0; i < bu.noffer && !loose; i++) begin
       offer_exp_t o;
       o.cw = v_offer[bu.offer_off+i];
       o.syn_known = 1'b1;
@@ -661,7 +682,7 @@ module tb_irs;
   assign hrx_dec_last  = rt_sel ? rt_last : vec_last;
   assign hrx_dec_trunc = rt_sel ? 1'b0 : vec_trunc;
   assign hrx_dec_mode  = rt_sel ? rt_mode : vec_mode;
-  assign hqr_dec_en    = rt_sel ? rt_harq : vec_harq;
+  assign hqr_dec_en    = (rt_sel ? rt_harq : vec_harq) && !en_drop;
   assign hqr_dec_limit = rt_sel ? rt_limit : vec_limit;
 
   // Up to t errors in every lane codeword, slot 0 sometimes hit as well. Every codeword decodes, so
@@ -713,6 +734,7 @@ module tb_irs;
     end
     k.kept = rt_blk_keep ? flagged : 0;
     k.notkept = 0;
+    k.loose = 1'b0;
     keep_inc_exp.push_back(k);
   endtask
 
@@ -850,6 +872,17 @@ module tb_irs;
     end
   endtask
 
+  // HARQ goes from on to off only at a link-down, which drops the keeps still in the decoder, so a
+  // burst with HARQ off waits until everything of the bursts before it has come out
+  task automatic wait_keeps_out();
+    int unsigned start;
+    start = cyc;
+    while ((dec_exp.size() != 0 || offer_exp.size() != 0 || keep_inc_exp.size() != 0) &&
+           (cyc - start < 20000)) begin
+      @(negedge clk);
+    end
+  endtask
+
   // TEST SEQUENCE
   initial begin
     string       path;
@@ -859,6 +892,7 @@ module tb_irs;
     int          lat_base;
     int          lat_blocks;
     int          misc;
+    logic        rt_prev_harq;
 
     if (!$value$plusargs("VEC=%s", path)) begin
       path = $sformatf("dv/tests/cases/irs/d%0d.vec", IRS_DEPTH);
@@ -914,6 +948,10 @@ module tb_irs;
     stats_checked = 0;
     cw_failed_seen = 0;
     sym_corrected_seen = 0;
+    en_drop = 1'b0;
+    offer_loose = 1'b0;
+    drop_cyc = '1;
+    loose_offers = 0;
 
     load_vectors(path);
     $display("tb_irs: depth %0d, %0d vector bursts from %s, seed %0d", IRS_DEPTH, bursts.size(),
@@ -934,6 +972,9 @@ module tb_irs;
       end
       begin
         foreach (bursts[b]) begin
+          if (vec_harq && bursts[b].harq == 0) begin
+            wait_keeps_out();
+          end
           expect_vector_burst(bursts[b], lat_base);
           misc += bursts[b].miscorrected;
           dec_vector_burst(bursts[b], lat_base);
@@ -1006,6 +1047,7 @@ module tb_irs;
     // PHASE 2: ROUND TRIP WITH UP TO t ERRORS
     enc_check = 1'b0;
     rt_sel = 1'b1;
+    rt_prev_harq = 1'b0;
     for (int n = 0; n < 24; n++) begin
       fec_mode_e mode;
       int        beats;
@@ -1015,6 +1057,10 @@ module tb_irs;
       ready_full = (n % 4) == 3;
       harq.harq = rnd(2) == 0;
       harq.limit = (rnd(3) == 0) ? int'(rnd(4)) : int'(HARQ_KEEP_MAX);
+      if (rt_prev_harq && !harq.harq) begin
+        wait_keeps_out();
+      end
+      rt_prev_harq = harq.harq;
       rt_burst(mode, beats, n % 4 != 3, harq);
       repeat (int'(rnd(3))) @(negedge clk);
     end
@@ -1071,6 +1117,68 @@ module tb_irs;
     end
     $display("tb_irs: reset phase done, %0d decoder beats and %0d kept-store offers checked in all",
              dec_beats_checked, offers_checked);
+
+    // PHASE 4: HARQ ENABLE DROPPED IN MID-BURST
+    // The enable falls at a link-down and, at a restart, rises again a cycle later. The burst in
+    // progress then offers nothing and counts nothing kept or not kept, whatever it decided before;
+    // its data and failure marks are unchanged. A burst checked against its vectors follows each
+    // trial, to show that the decoder's keep state recovered.
+    begin
+      burst_t      bu;
+      int          dummy;
+      int unsigned cut_trials;
+      int unsigned offers_before;
+      bu = bursts[0];
+      foreach (bursts[b]) begin
+        if (bursts[b].harq != 0 && bursts[b].noffer > bu.noffer) bu = bursts[b];
+      end
+      cut_trials = 0;
+      offers_before = 0;
+      for (int trial = 0; trial < 8; trial++) begin
+        int   delay;
+        logic restart;
+        restart = trial % 2 == 1;
+        delay = BLOCK_BEATS / 2 + trial * (bu.nrx + LATENCY_MAX) / 8;
+        loose_offers = 0;
+        offer_loose = 1'b1;
+        drop_cyc = '1;
+        fork
+          begin
+            expect_vector_burst(bu, dummy, 1'b1);
+            dec_vector_burst(bu, -1);
+          end
+          begin
+            repeat (delay) @(negedge clk);
+            en_drop  = 1'b1;
+            drop_cyc = cyc;
+            if (restart) begin
+              @(negedge clk);
+              en_drop = 1'b0;
+            end
+          end
+        join
+        wait_drained("enable drop phase");
+        $display(
+            "tb_irs: enable dropped %0d cycles into a burst (%0s): %0d of %0d offers before it",
+            delay, restart ? "restart" : "link-down", loose_offers, bu.noffer);
+        offers_before += loose_offers;
+        cut_trials += 32'(loose_offers < bu.noffer);
+        en_drop = 1'b0;
+        offer_loose = 1'b0;
+        drop_cyc = '1;
+        expect_vector_burst(bu, dummy);
+        dec_vector_burst(bu, -1);
+        wait_drained("burst after an enable drop");
+      end
+      if (cut_trials == 0 || offers_before == 0) begin
+        $error("tb_irs: the enable drops cut no burst's offers (%0d cut, %0d offers before a drop)",
+               cut_trials, offers_before);
+        errors++;
+      end
+      $display(
+          "tb_irs: enable drop phase: %0d of 8 trials cut the offers, %0d offers checked in all",
+          cut_trials, offers_checked);
+    end
 
     if (errors != 0) begin
       $fatal(1, "tb_irs: FAILED with %0d errors", errors);
