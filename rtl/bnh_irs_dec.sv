@@ -13,7 +13,7 @@ module bnh_irs_dec
     input logic hrx_dec_last,
     input logic hrx_dec_trunc,
     input fec_mode_e hrx_dec_mode,
-    input logic hqr_dec_en,  // taken with each burst's first beat
+    input logic hqr_dec_en,  // taken with each burst's first beat, low drops the burst's keeps
     input logic [KEEP_CNT_W-1:0] hqr_dec_limit,  // taken with each burst's first beat
     output logic dec_rxc_valid,
     output logic [BEAT_W-1:0] dec_rxc_data,
@@ -95,6 +95,8 @@ module bnh_irs_dec
       if (hrx_dec_valid && hrx_dec_first) begin
         in_harq_q  <= hqr_dec_en;
         in_limit_q <= hqr_dec_limit;
+      end else if (!hqr_dec_en) begin
+        in_harq_q <= 1'b0;
       end
     end
   end
@@ -400,6 +402,13 @@ module bnh_irs_dec
   logic                   head_valid;
   logic                   pop;
 
+  // The HARQ enable falls at a link-down, which clears the kept store, so every block then queued
+  // loses its keep. Its harq field still marks the syndromes it put in the store.
+  logic  [DESC_DEPTH-1:0] desc_live_q;
+  logic                   head_live;
+
+  assign head_live = desc_live_q[desc_rd_q] && hqr_dec_en;
+
   assign head = desc_q[desc_rd_q];
   assign head_valid = desc_cnt_q != '0;
 
@@ -425,6 +434,16 @@ module bnh_irs_dec
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_live_q <= '0;
+    end else if (!hqr_dec_en) begin
+      desc_live_q <= '0;
+    end else if (blk_end) begin
+      desc_live_q[desc_wr_q] <= in_harq_q;
+    end
+  end
+
   // KEEP DECISION
   // A block's failed and suspect codewords are kept all or none, while the region's count stays
   // within its limit
@@ -436,7 +455,7 @@ module bnh_irs_dec
   logic [  KEEP_CNT_W:0] keep_sum;
   logic [KEEP_CNT_W-1:0] keep_total_q;
 
-  assign head_harq = head.harq && head.coded;
+  assign head_harq = head.harq && head.coded && head_live;
 
   always_comb begin
     head_flagged = '0;
@@ -514,7 +533,6 @@ module bnh_irs_dec
       cur_fail_q    <= '0;
       cur_q         <= '0;
       cur_suspect_q <= '0;
-      cur_keep_q    <= 1'b0;
       cur_drop_q    <= 1'b0;
       cur_stored_q  <= 1'b0;
       cur_capture_q <= 1'b0;
@@ -524,14 +542,23 @@ module bnh_irs_dec
       cur_q         <= head;
       cur_fail_q    <= !head.coded ? '0 : head.trunc ? '1 : ready_fail_q;
       cur_suspect_q <= head_suspect;
-      cur_keep_q    <= head_keep;
       cur_drop_q    <= head_harq && !head_keep && (head_flagged != '0);
-      cur_stored_q  <= head_harq && !head.trunc;
+      cur_stored_q  <= head.harq && head.coded && !head.trunc;
       cur_capture_q <= head_keep && (head_suspect != '0);
     end else if (issue_last) begin
       act_q <= 1'b0;
     end else if (act_q) begin
       ob_q <= ob_q + BIDX_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_keep_q <= 1'b0;
+    end else if (pop) begin
+      cur_keep_q <= head_keep;
+    end else if (!hqr_dec_en) begin
+      cur_keep_q <= 1'b0;
     end
   end
 
@@ -666,7 +693,7 @@ module bnh_irs_dec
           correct: cur_q.coded,
           fail: cur_fail_q,
           suspect: cur_suspect_q,
-          keep: cur_keep_q,
+          keep: cur_keep_q && hqr_dec_en,
           drop: cur_drop_q,
           chien: act_q,
           first: ob_q == '0,
@@ -679,6 +706,10 @@ module bnh_irs_dec
       };
       tag_q[1] <= tag_q[0];
       tag_q[2] <= tag_q[1];
+      if (!hqr_dec_en) begin
+        tag_q[1].keep <= 1'b0;
+        tag_q[2].keep <= 1'b0;
+      end
     end
   end
 
@@ -731,6 +762,7 @@ module bnh_irs_dec
   ) u_keep (
       .clk          (clk),
       .rst_n        (rst_n),
+      .flush        (!hqr_dec_en),
       .snap_en      (bm_store_q),
       .snap_syn     (syn_all),
       .beat_valid   (tag_q[2].chien),
@@ -739,7 +771,7 @@ module bnh_irs_dec
       .beat_index   (tag_q[2].beat),
       .beat_err     (lane_err),
       .blk_stored   (tag_q[2].stored),
-      .blk_keep     (tag_q[2].keep),
+      .blk_keep     (tag_q[2].keep && hqr_dec_en),
       .blk_capture  (tag_q[2].capture),
       .blk_fail     (tag_q[2].fail),
       .blk_suspect  (tag_q[2].suspect),

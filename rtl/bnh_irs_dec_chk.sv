@@ -31,6 +31,7 @@ module bnh_irs_dec_chk
     input logic [4:0] stat_failed,
 
     // kept codewords
+    input logic                       harq_en,             // low at a link-down
     input logic                       head_harq,
     input logic                       head_trunc,
     input fec_mode_e                  head_mode,
@@ -131,7 +132,8 @@ module bnh_irs_dec_chk
       (dec_hqr_kept_inc <= stat_codewords) && (dec_hqr_notkept_inc <= stat_failed))
   else $error("bnh_irs_dec: kept and not-kept counts out of range");
 
-  // Kept and not-kept marks stay the same over the data beats of a block
+  // Kept and not-kept marks stay the same over the data beats of a block, except that a link-down
+  // clears the kept mark
   logic tag_keep_q;
   logic tag_drop_q;
 
@@ -139,9 +141,13 @@ module bnh_irs_dec_chk
     if (!rst_n) begin
       tag_keep_q <= 1'b0;
       tag_drop_q <= 1'b0;
-    end else if (tag_valid) begin
-      tag_keep_q <= tag_keep;
-      tag_drop_q <= tag_drop;
+    end else begin
+      if (tag_valid || !harq_en) begin
+        tag_keep_q <= tag_keep && harq_en;
+      end
+      if (tag_valid) begin
+        tag_drop_q <= tag_drop;
+      end
     end
   end
 
@@ -198,7 +204,8 @@ module bnh_irs_dec_chk
   assert property (@(posedge clk) disable iff (!rst_n) round_start |-> !round_act_q)
   else $error("bnh_irs_dec: offer round started over a running one");
 
-  // Offers follow the kept decisions, each kept block with exactly its failed and suspect codewords
+  // Offers follow the kept decisions, each kept block with exactly its failed and suspect codewords.
+  // A link-down drops the kept blocks still waiting for their offers.
   localparam int unsigned KEPT_DEPTH = 4;
 
   logic      [KEPT_DEPTH-1:0][IRS_BLK_W-1:0] kept_index_q;
@@ -218,6 +225,8 @@ module bnh_irs_dec_chk
       kept_left_q  <= '0;
       kept_mode_q  <= '{default: MODE_OFF};
       kept_cnt_q   <= '0;
+    end else if (!harq_en) begin
+      kept_cnt_q <= '0;
     end else begin
       if (dec_hqr_valid && (kept_cnt_q != '0)) begin
         kept_left_q[0] <= kept_left_q[0] - 5'd1;
@@ -241,7 +250,7 @@ module bnh_irs_dec_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kept_started_q <= 1'b0;
-    end else if (kept_pop) begin
+    end else if (kept_pop || !harq_en) begin
       kept_started_q <= 1'b0;
     end else if (dec_hqr_valid) begin
       kept_started_q <= 1'b1;
@@ -299,6 +308,7 @@ bind bnh_irs_dec bnh_irs_dec_chk #(
     .dec_la_stat_valid(dec_la_stat_valid),
     .stat_codewords(dec_la_stat.codewords),
     .stat_failed(dec_la_stat.failed),
+    .harq_en(hqr_dec_en),
     .head_harq(head_harq),
     .head_trunc(head.trunc),
     .head_mode(head.mode),
@@ -318,7 +328,7 @@ bind bnh_irs_dec bnh_irs_dec_chk #(
     .snap_slot(3'(u_keep.snap_slot_q)),
     .slot_free(u_keep.beat_valid && u_keep.beat_last && u_keep.blk_stored && !u_keep.blk_keep),
     .free_slot(3'(u_keep.rd_slot_q)),
-    .round_end(u_keep.round_act_q && (u_keep.round_lane_q == '1)),
+    .round_end(u_keep.round_act_q && ((u_keep.round_lane_q == '1) || u_keep.flush)),
     .round_slot(3'(u_keep.bank_slot_q)),
     .round_start(u_keep.round_start),
     .round_act_q(u_keep.round_act_q),

@@ -11,6 +11,7 @@ module bnh_irs_dec_keep
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
+    input  logic                                  flush,          // link-down
     input  logic                                  snap_en,        // BM start, stored block
     input  logic      [         D-1:0][SYN_W-1:0] snap_syn,
     input  logic                                  beat_valid,     // Chien beat at stage 3
@@ -123,7 +124,9 @@ module bnh_irs_dec_keep
   end
 
   // OFFER ROUND
-  // A kept block offers its failed and suspect lanes, one lane a cycle, once its read-out is over
+  // A kept block offers its failed and suspect lanes, one lane a cycle, once its read-out is over.
+  // A link-down ends the round and drops the offers on their way out, because the kept store has
+  // been cleared.
   logic                      round_start;
   logic                      round_act_q;
   logic      [  LANE_AW-1:0] round_lane_q;
@@ -149,6 +152,8 @@ module bnh_irs_dec_keep
       if (round_start) begin
         round_act_q  <= 1'b1;
         round_lane_q <= '0;
+      end else if (flush) begin
+        round_act_q <= 1'b0;
       end else if (round_act_q) begin
         round_lane_q <= round_lane_q + LANE_AW'(1);
         if (round_lane_q == LANE_AW'(D - 1)) begin
@@ -183,7 +188,7 @@ module bnh_irs_dec_keep
       offer_valid_q <= 1'b0;
       offer_lane_q  <= '0;
     end else begin
-      offer_valid_q <= rd_en;
+      offer_valid_q <= rd_en && !flush;
       if (rd_en) begin
         offer_lane_q <= round_lane_q;
       end
@@ -203,7 +208,7 @@ module bnh_irs_dec_keep
     if (!rst_n) begin
       dec_hqr_valid <= 1'b0;
     end else begin
-      dec_hqr_valid <= offer_valid_q;
+      dec_hqr_valid <= offer_valid_q && !flush;
     end
   end
 
