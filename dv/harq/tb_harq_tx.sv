@@ -315,8 +315,12 @@ module tb_harq_tx;
     bst_all_epoch = EPOCH_W'(m_epoch);
   endtask
 
-  // Our burst: announced with its header, then the encoder's values block by block
-  task automatic send_burst(fec_mode_e mode, int nblocks);
+  // Our burst: announced with its header, then the encoder's values block by block. With cut_lane
+  // set, the link goes down after the burst's last beat, which stops the drain of the last block
+  // at that lane.
+  int unsigned stat_cut_drains;
+
+  task automatic send_burst(fec_mode_e mode, int nblocks, int cut_lane = -1);
     int num;
     num = burst_num;
     burst_num = (burst_num + 1) % 65536;
@@ -339,6 +343,22 @@ module tb_harq_tx;
     for (int b = 0; b < nblocks; b++) begin
       for (int l = 0; l < IRS_DEPTH; l++) begin
         values_t v;
+        if ((b == nblocks - 1) && (l == cut_lane)) begin
+          enc_hqt_valid = 1'b0;
+          bst_hqt_en = 1'b0;
+          harq_on = 1'b0;
+          bst_all_linkdown = 1'b1;
+          model_clear();
+          @(negedge clk);
+          bst_all_linkdown = 1'b0;
+          repeat (2 + int'(rnd(10))) @(negedge clk);
+          bst_hqt_en = 1'b1;
+          harq_on = 1'b1;
+          m_epoch = (m_epoch + 1) % 256;
+          bst_all_epoch = EPOCH_W'(m_epoch);
+          stat_cut_drains++;
+          return;
+        end
         v = rnd_values();
         enc_hqt_valid = 1'b1;
         enc_hqt_values.first = (b == 0) && (l == 0);
@@ -1090,6 +1110,22 @@ module tb_harq_tx;
         join
         burst_ready = 1'b1;
       end
+    end
+
+    // DRAIN CUT BY A LINK-DOWN RIGHT AFTER OUR BURST'S LAST BEAT, THEN A BURST SERVED
+    stat_cut_drains = 0;
+    for (int r = 0; r < 4; r++) begin
+      send_burst(fec_mode_e'(1 + rnd(3)), 1 + int'(rnd(4)), 1 + int'(rnd(IRS_DEPTH - 1)));
+      check_count("after a drain cut by link-down");
+      send_burst(fec_mode_e'(1 + rnd(3)), 1 + int'(rnd(6)));
+      check_count("after the burst that follows a cut drain");
+      peer_burst(REQ_GOOD, 1'b0);
+      take_and_check(int'(hqt_bst_ir_count), 1'b0);
+    end
+    $display("tb_harq_tx: %0d drains cut by a link-down", stat_cut_drains);
+    if (stat_cut_drains != 4) begin
+      $error("tb_harq_tx: a drain was not cut");
+      errors++;
     end
 
     $display("tb_harq_tx: requests by kind:");
