@@ -73,15 +73,31 @@ module bnh_harq_tx_chk
 
   // ENCODER VALUES
   // One codeword a cycle, lanes of a block back to back in order, and a
-  // burst's first codeword only after the burst was announced
+  // burst's first codeword only after the burst was announced. HARQ becomes
+  // inactive only at a link-down, which clears both banks, so a drain may stop
+  // there. A drain never resumes: it always starts at lane 0.
   enc_lanes_back_to_back :
   assert property (@(posedge clk) disable iff (in_reset)
       enc_hqt_valid && (enc_hqt_values.lane != LANE_IDX_W'(IRS_DEPTH - 1)) |=>
-      enc_hqt_valid && (enc_hqt_values.lane == $past(
+      !bst_hqt_en || (enc_hqt_valid && (enc_hqt_values.lane == $past(
       enc_hqt_values.lane
   ) + LANE_IDX_W'(1)) && (enc_hqt_values.block == $past(
       enc_hqt_values.block
-  )) && !enc_hqt_values.first);
+  )) && !enc_hqt_values.first));
+
+  logic enc_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_valid_q <= 1'b0;
+    end else begin
+      enc_valid_q <= enc_hqt_valid;
+    end
+  end
+
+  enc_drain_from_lane_zero :
+  assert property (@(posedge clk) disable iff (in_reset)
+      enc_hqt_valid && !enc_valid_q |-> enc_hqt_values.lane == '0);
 
   enc_lane_in_depth :
   assert property (@(posedge clk) disable iff (in_reset)
