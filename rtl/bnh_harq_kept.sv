@@ -27,8 +27,9 @@ module bnh_harq_kept
     input logic hdr_hqr_end_region, // with end: the burst sent a region to the decoder
 
     // Failed and suspect codewords offered by the decoder
-    input logic     dec_hqr_valid,
-    input keep_cw_t dec_hqr_cw,
+    input  logic     dec_hqr_valid,
+    input  keep_cw_t dec_hqr_cw,
+    output logic     hqr_cnt_cw_kept,
 
     // Held fragments, by the bank of their burst
     input logic                  hld_hqr_span_valid,
@@ -424,6 +425,10 @@ module bnh_harq_kept
       fill_lanes_q <= fill_map.lanes;
     end
   end
+
+  // An offer counts as kept only where the filling bank counts it
+  assign hqr_cnt_cw_kept = dec_hqr_valid && !ctl_hqr_linkdown &&
+      (bank_state_q[fill_bank] == BANK_FILL) && !(alloc_ok && (alloc_bank == fill_bank));
 
   // IR ENTRY DECODE
   localparam int unsigned BLOCK_W = CODE_BLOCK_BYTES * 8;

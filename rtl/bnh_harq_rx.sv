@@ -28,7 +28,10 @@ module bnh_harq_rx
     output logic     [  KEEP_CNT_W-1:0] hqr_dec_limit,
     input  logic                        dec_hqr_valid,
     input  keep_cw_t                    dec_hqr_cw,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Counter 36 counts what the kept store takes, which a link-down can cut short
     input  logic     [BLK_CW_CNT_W-1:0] dec_hqr_kept_inc,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [BLK_CW_CNT_W-1:0] dec_hqr_notkept_inc,
 
     // Receive check: holds, IR entries, ACK section built, held bitmap
@@ -95,12 +98,13 @@ module bnh_harq_rx
   logic      [      LEN_W-1:0] held_kept_span_len_m1;
   logic                        kept_done_taken;
   fec_mode_e                   kept_patch_mode;
+  logic                        kept_cnt_cw_kept;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [BURST_NUM_W-1:0] kept_replay_burst_num;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign hqr_dec_en = bst_all_harq;
+  assign hqr_dec_en = bst_all_harq && !bst_all_linkdown;
 
   bnh_harq_kept #(
       .BUF_BYTES(BUF_BYTES),
@@ -121,6 +125,7 @@ module bnh_harq_rx
       .hqr_dec_limit           (hqr_dec_limit),
       .dec_hqr_valid           (dec_hqr_valid),
       .dec_hqr_cw              (dec_hqr_cw),
+      .hqr_cnt_cw_kept         (kept_cnt_cw_kept),
       .hld_hqr_span_valid      (held_kept_span_valid),
       .hld_hqr_span_bank       (held_kept_span_bank),
       .hld_hqr_span_offset     (held_kept_span_offset),
@@ -390,7 +395,7 @@ module bnh_harq_rx
       hqr_csr_cnt <= '0;
     end else begin
       hqr_csr_cnt                      <= '0;
-      hqr_csr_cnt[CNT_CW_KEPT]         <= CNT_INC_W'(dec_hqr_kept_inc);
+      hqr_csr_cnt[CNT_CW_KEPT]         <= CNT_INC_W'(kept_cnt_cw_kept);
       hqr_csr_cnt[CNT_CW_NOT_KEPT]     <= CNT_INC_W'(dec_hqr_notkept_inc);
       hqr_csr_cnt[CNT_IR_ACCEPTED]     <= CNT_INC_W'(kept_ir_accept && !bst_all_linkdown);
       hqr_csr_cnt[CNT_IR_REJECTED]     <= CNT_INC_W'(kept_ir_reject && !bst_all_linkdown);

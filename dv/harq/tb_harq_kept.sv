@@ -45,6 +45,7 @@ module tb_harq_kept;
   logic      [IR_ENTRY_BYTES*8-1:0] rxc_hqr_ir_entry;
   logic                             rxc_hqr_ir_end;
   logic                             hqr_cnt_ir_accept;
+  logic                             hqr_cnt_cw_kept;
   logic                             hqr_cnt_ir_reject;
   logic                             hqr_ptc_valid;
   logic                             ptc_hqr_ready;
@@ -76,6 +77,7 @@ module tb_harq_kept;
       .hqr_dec_limit           (hqr_dec_limit),
       .dec_hqr_valid           (dec_hqr_valid),
       .dec_hqr_cw              (dec_hqr_cw),
+      .hqr_cnt_cw_kept         (hqr_cnt_cw_kept),
       .hld_hqr_span_valid      (hld_hqr_span_valid),
       .hld_hqr_span_bank       (u_dut.fill_bank),
       .hld_hqr_span_offset     (hld_hqr_span_offset),
@@ -268,6 +270,9 @@ module tb_harq_kept;
   int owner_q[$];  // bursts that hold a bank, oldest first
   int limit_exp;
   int unsigned accepts_seen;
+  int unsigned offers_sent;  // offers to a filling bank outside a link-down
+  int unsigned kept_seen;
+  int unsigned linkdown_offers;
   int unsigned rejects_seen;
   int unsigned accepts_exp;
   int unsigned rejects_exp;
@@ -341,6 +346,9 @@ module tb_harq_kept;
         )) begin
       $error("tb_harq_kept: unknown value on a control output at cycle %0d", cyc);
       errors++;
+    end
+    if (rst_n) begin
+      kept_seen += hqr_cnt_cw_kept ? 1 : 0;
     end
     if (rst_n && !ctl_hqr_linkdown) begin
       accepts_seen += hqr_cnt_ir_accept ? 1 : 0;
@@ -522,6 +530,7 @@ module tb_harq_kept;
       cw.lane = LANE_IDX_W'(b.kept[k].lane);
       dec_hqr_valid = 1'b1;
       dec_hqr_cw = cw;
+      offers_sent++;
       @(negedge clk);
       dec_hqr_valid = 1'b0;
       if (rnd(4) == 0) repeat (rnd(5)) @(negedge clk);
@@ -724,10 +733,16 @@ module tb_harq_kept;
     end
   endtask
 
+  // An offer in the link-down cycle is dropped and not counted as kept
   task automatic link_down();
     ctl_hqr_linkdown = 1'b1;
+    if (rnd(2) == 0) begin
+      dec_hqr_valid = 1'b1;
+      linkdown_offers++;
+    end
     @(negedge clk);
     ctl_hqr_linkdown = 1'b0;
+    dec_hqr_valid = 1'b0;
     exp_q.delete();
     exp_end_q.delete();
     owner_q.delete();
@@ -752,6 +767,9 @@ module tb_harq_kept;
     errors = 0;
     cyc = 0;
     accepts_seen = 0;
+    offers_sent = 0;
+    kept_seen = 0;
+    linkdown_offers = 0;
     rejects_seen = 0;
     accepts_exp = 0;
     rejects_exp = 0;
@@ -866,6 +884,12 @@ module tb_harq_kept;
         limit_zero_seen);
     if (accepts_seen != accepts_exp || rejects_seen != rejects_exp) begin
       $error("tb_harq_kept: entry counts differ from the model");
+      errors++;
+    end
+    $display("tb_harq_kept: %0d codewords counted kept of %0d offered, %0d offers at a link-down",
+             kept_seen, offers_sent, linkdown_offers);
+    if (kept_seen != offers_sent || offers_sent == 0 || linkdown_offers == 0) begin
+      $error("tb_harq_kept: kept count differs from the offers taken");
       errors++;
     end
     if (fixes_checked == 0 || noentry_checked == 0 || dup_sent == 0 || corrupt_sent == 0 ||

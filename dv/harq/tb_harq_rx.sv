@@ -943,7 +943,7 @@ module tb_harq_rx;
           offer_burst(b);
           dec_hqr_kept_inc = BLK_CW_CNT_W'(b.kept.size() % (1 << BLK_CW_CNT_W));
           dec_hqr_notkept_inc = BLK_CW_CNT_W'(rnd(3));
-          kept_inc_sum += int'(dec_hqr_kept_inc);
+          kept_inc_sum += b.kept.size();
           notkept_inc_sum += int'(dec_hqr_notkept_inc);
           @(negedge clk);
           dec_hqr_kept_inc = '0;
@@ -1015,7 +1015,7 @@ module tb_harq_rx;
     bst_all_linkdown = 1'b0;
     repeat (2) @(negedge clk);
     while (pending_done != 0) begin
-      rxc_hqr_ack_done = 1'b1;
+      rxc_hqr_ack_done   = 1'b1;
       rxc_hqr_ack_hdr_ok = 1'b0;
       pending_done--;
       @(negedge clk);
@@ -1333,7 +1333,7 @@ module tb_harq_rx;
       errors++;
     end
     if (kept_cnt_seen != kept_inc_sum || notkept_cnt_seen != notkept_inc_sum) begin
-      $error("tb_harq_rx: kept counters differ from the decoder's increments");
+      $error("tb_harq_rx: kept counters differ from the offers and the decoder's increments");
       errors++;
     end
     for (int mode = 1; mode <= 3; mode++) begin
