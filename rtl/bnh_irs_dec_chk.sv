@@ -132,6 +132,12 @@ module bnh_irs_dec_chk
       (dec_hqr_kept_inc <= stat_codewords) && (dec_hqr_notkept_inc <= stat_failed))
   else $error("bnh_irs_dec: kept and not-kept counts out of range");
 
+  // Nothing is offered or counted once the enable has fallen at a link-down
+  a_quiet_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !harq_en |=> !dec_hqr_valid && (dec_hqr_kept_inc == '0) && (dec_hqr_notkept_inc == '0))
+  else $error("bnh_irs_dec: codeword offered or counted after the HARQ enable fell");
+
   // Kept and not-kept marks stay the same over the data beats of a block, except that a link-down
   // clears the kept mark
   logic tag_keep_q;
