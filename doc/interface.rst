@@ -959,8 +959,11 @@ Link-down, restart and resets
 
 A link-down or a restart clears the kept store, the held queue, the held bitmap, both redundancy
 banks and the peer-held list, and drops every pending patch write in the cycle of the reorder store's
-flush. Held records end as flushed. A reset of clk alone does the same, with every register. A reset
-of pclk alone changes nothing of HARQ.
+flush. Held records end as flushed. After a link-down or a restart no codeword of the burst in
+progress is offered to the kept store. Counter 36 counts a codeword when the kept store takes it, so
+codewords of that burst that had not reached the store count neither as kept nor as not kept. A
+reset of clk alone does the same, with every register. A reset of pclk alone changes nothing of
+HARQ.
 
 Redundancy store
 ~~~~~~~~~~~~~~~~

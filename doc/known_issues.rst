@@ -28,11 +28,6 @@ The full list was not run whole on the current RTL. These tests of CI's list fai
   cycles. ``section_read_when_valid`` and ``section_taken_when_valid`` fire, and the section that B
   sends carries a CRC of zero. The parser then drops that burst, so the ARQ model also reports the
   ``burst_num`` of B's next burst.
-- ``harq_linkdown_rx``: after ``LINK_EN`` is cleared during a burst with kept codewords, the
-  decoder goes on offering that burst's failed codewords, ``a_offer_in_limit`` fires and counter 36
-  counts them.
-- ``harq_linkdown_tx``: ``LINK_EN`` cleared during an IR burst fires ``enc_lanes_back_to_back`` at
-  the link-down that follows the burst.
 - ``harq_kept_shared_beat``: a fragment whose failed codewords were all kept is not held when a beat
   of it also holds bytes of a block that was not kept.
 - ``harq_cut_boundary_hold``: the last fragment before a cut at an IRS block boundary is not held,
