@@ -217,6 +217,7 @@ module tb_rxchk_harq;
     bit        good;
     bit        eligible;
     bit        over_fail;  // held for a failed byte, else for suspect bytes
+    bit        shared;     // a failed byte in a beat that also holds bytes of an unkept block
     hold_rec_t rec;
   } exp_verdict_t;
 
@@ -245,7 +246,8 @@ module tb_rxchk_harq;
   int exp_skips;
   int rule_a_holds;
   int rule_b_holds;
-  int kept_fail_refused;  // over a failed byte, not held for lack of room or an unkept beat
+  int kept_fail_refused;  // over a failed byte, not held for lack of room or an unkept byte
+  int shared_holds;  // held with a failed byte in a beat shared with an unkept block
   int suspect_delivered;
 
   // HELD QUEUE
@@ -392,6 +394,7 @@ module tb_rxchk_harq;
       held[e.rec.seq] = 1'b1;
       if (e.over_fail) begin
         rule_a_holds++;
+        shared_holds += int'(e.shared);
       end else begin
         rule_b_holds++;
       end
@@ -433,6 +436,8 @@ module tb_rxchk_harq;
   byte unsigned region        [$];
   bit           region_fail   [$];
   bit           region_suspect[$];
+  bit           region_kept   [$];  // from a kept codeword
+  bit           region_drop   [$];  // from a block whose failed or suspect codewords were not kept
   bit           beat_kept     [$];
 
   function automatic void put_header(int unsigned off, frag_hdr_t f);
@@ -448,6 +453,8 @@ module tb_rxchk_harq;
       region.push_back(8'h00);
       region_fail.push_back(1'b0);
       region_suspect.push_back(1'b0);
+      region_kept.push_back(1'b0);
+      region_drop.push_back(1'b0);
     end
   endfunction
 
@@ -457,47 +464,75 @@ module tb_rxchk_harq;
     return (raw < SLOT_MIN_BYTES) ? SLOT_MIN_BYTES : raw;
   endfunction
 
-  // Damage of one fragment: scenario 0 none, 1 failed payload byte in a kept beat, 2 failed
-  // payload byte in an unkept beat, 3 failed CRC byte in a kept beat, 4 wrong suspect bytes in a
-  // kept beat, 5 right suspect bytes, 6 wrong suspect bytes in an unkept beat
+  // Damage of one fragment: scenario 0 none, 1 failed payload byte of a kept codeword, 2 failed
+  // payload byte of a block not kept, 3 failed CRC byte of a kept codeword, 4 wrong suspect bytes
+  // of a kept codeword, 5 right suspect bytes, 6 wrong suspect bytes of a block not kept, 7 failed
+  // payload byte of a kept codeword in a beat shared with a block not kept
   function automatic void damage(int unsigned pay, int unsigned len, int unsigned scenario);
     int unsigned at;
     int unsigned first;
+    int unsigned border;
+    int unsigned beat_end;
+    int unsigned crc_end;
     at = pay + rnd(len);
     case (scenario)
-      1, 2: begin
+      1, 2, 7: begin
         region[at] ^= 8'(1 + rnd(255));
         region_fail[at] = 1'b1;
-        mark_beat(at, scenario == 1);
+        mark_byte(at, scenario != 2);
       end
       3: begin
         at = pay + ((len + 3) / 4) * 4 + rnd(CRC32_BYTES);
         region[at] ^= 8'(1 + rnd(255));
         region_fail[at] = 1'b1;
-        mark_beat(at, 1'b1);
+        mark_byte(at, 1'b1);
       end
       4, 5, 6: begin
         first = (at > pay + 3) ? at - 3 : pay;
         for (int unsigned i = first; i < first + 8 && i < pay + len; i++) begin
           region_suspect[i] = 1'b1;
+          mark_byte(i, scenario != 6);
         end
         if (scenario != 5) begin
           region[at] ^= 8'(1 + rnd(255));
         end
-        mark_beat(at, scenario != 6);
       end
       default: ;
     endcase
+
+    // The other block of the shared beat starts after the failed byte, or ends before it when
+    // that byte closes the beat. Its bytes inside the payload and CRC field are suspect and not
+    // kept, those outside failed and not kept.
+    if (scenario == 7) begin
+      beat_end = (at / BEAT_BYTES + 1) * BEAT_BYTES;
+      crc_end  = pay + ((len + 3) / 4) * 4 + CRC32_BYTES;
+      grow(beat_end);
+      if (at + 1 < beat_end) begin
+        border = at + 1 + rnd(beat_end - at - 1);
+        first  = border;
+      end else begin
+        border = beat_end - BEAT_BYTES + rnd(BEAT_BYTES);
+        first = beat_end - BEAT_BYTES;
+        beat_end = border;
+        border = first;
+      end
+      for (int unsigned i = border; i < beat_end; i++) begin
+        if (i >= pay && i < crc_end) begin
+          region_suspect[i] = 1'b1;
+        end else begin
+          region_fail[i] = 1'b1;
+        end
+        mark_byte(i, 1'b0);
+      end
+    end
   endfunction
 
-  bit kept_set  [int];
-  bit kept_clear[int];
-
-  function automatic void mark_beat(int unsigned at, bit kept);
+  // A byte of a kept codeword, or of a block whose flagged codewords were not kept
+  function automatic void mark_byte(int unsigned at, bit kept);
     if (kept) begin
-      kept_set[at/BEAT_BYTES] = 1'b1;
+      region_kept[at] = 1'b1;
     end else begin
-      kept_clear[at/BEAT_BYTES] = 1'b1;
+      region_drop[at] = 1'b1;
     end
   endfunction
 
@@ -511,9 +546,9 @@ module tb_rxchk_harq;
     region.delete();
     region_fail.delete();
     region_suspect.delete();
+    region_kept.delete();
+    region_drop.delete();
     beat_kept.delete();
-    kept_set.delete();
-    kept_clear.delete();
 
     // sections before the slots
     grow(ack_len + req_len);
@@ -570,8 +605,18 @@ module tb_rxchk_harq;
     grow(off + CODE_BLOCK_BYTES);
     put_header(off, f);
     grow(((region.size() + BEAT_BYTES - 1) / BEAT_BYTES) * BEAT_BYTES);
+    // The decoder marks a beat kept when it holds bytes of a kept codeword and none of a block not
+    // kept
     for (int unsigned b = 0; b < region.size() / BEAT_BYTES; b++) begin
-      beat_kept.push_back(kept_set.exists(b) && !kept_clear.exists(b));
+      bit any_kept;
+      bit any_drop;
+      any_kept = 1'b0;
+      any_drop = 1'b0;
+      for (int unsigned i = b * BEAT_BYTES; i < (b + 1) * BEAT_BYTES; i++) begin
+        any_kept |= region_kept[i];
+        any_drop |= region_drop[i];
+      end
+      beat_kept.push_back(any_kept && !any_drop);
     end
 
     // expected outcome of each fragment, in region order
@@ -591,7 +636,8 @@ module tb_rxchk_harq;
     end
   endfunction
 
-  // Hold rule of the specification, byte by byte
+  // Hold rule of the specification, byte by byte: a failed or suspect byte counts as kept when its
+  // own codeword was kept
   function automatic void judge(int unsigned pay, frag_spec_t fs, bit with_harq, bit room);
     byte unsigned payload[$];
     bit [31:0] trailer;
@@ -602,6 +648,7 @@ module tb_rxchk_harq;
     bit suspect_unkept;
     bit crc_ok;
     bit hold_it;
+    bit shared;
     int unsigned crc_at;
     exp_verdict_t e;
     crc_at = pay + ((fs.len + 3) / 4) * 4;
@@ -609,6 +656,7 @@ module tb_rxchk_harq;
     fail_unkept = 0;
     any_suspect = 0;
     suspect_unkept = 0;
+    shared = 0;
     for (int unsigned i = pay; i < pay + fs.len; i++) begin
       payload.push_back(region[i]);
     end
@@ -616,9 +664,16 @@ module tb_rxchk_harq;
       int unsigned at;
       at = (i < fs.len) ? pay + i : crc_at + i - fs.len;
       any_fail |= region_fail[at];
-      fail_unkept |= region_fail[at] && !beat_kept[at/BEAT_BYTES];
+      fail_unkept |= region_fail[at] && !region_kept[at];
       any_suspect |= region_suspect[at];
-      suspect_unkept |= region_suspect[at] && !beat_kept[at/BEAT_BYTES];
+      suspect_unkept |= region_suspect[at] && !region_kept[at];
+      if (region_fail[at] && region_kept[at]) begin
+        int unsigned lo;
+        lo = at - at % BEAT_BYTES;
+        for (int unsigned i = lo; i < lo + BEAT_BYTES; i++) begin
+          shared |= region_drop[i];
+        end
+      end
     end
     for (int i = 0; i < CRC32_BYTES; i++) begin
       trailer[8*i+:8] = region[crc_at+i];
@@ -643,6 +698,7 @@ module tb_rxchk_harq;
     e.good = crc_ok && !any_fail;
     e.eligible = hold_it;
     e.over_fail = any_fail;
+    e.shared = shared;
     e.rec = '{
         cls: CLASS_W'(fs.cls),
         seq: SEQ_W'(fs.seq),
@@ -989,13 +1045,14 @@ module tb_rxchk_harq;
   endfunction
 
   // A burst of new fragments with random damage, at odd section offsets
-  task automatic random_burst(int unsigned frags, bit room, bit gaps, bit ends_first = 1'b0);
+  task automatic random_burst(int unsigned frags, bit room, bit gaps, bit ends_first = 1'b0,
+                              int scenario = -1);
     frag_spec_t specs[$];
     int unsigned ack_len;
     int unsigned req_len;
     int unsigned ir_count;
     for (int unsigned k = 0; k < frags; k++) begin
-      specs.push_back(data_frag(next_seq, rnd(7)));
+      specs.push_back(data_frag(next_seq, (scenario < 0) ? rnd(8) : scenario));
       next_seq++;
     end
     ack_len  = 4 * rnd(60);
@@ -1116,6 +1173,13 @@ module tb_rxchk_harq;
     check_events("holds");
     check_bitmaps(next_seq, "holds");
 
+    // Failed bytes of a kept block in a beat shared with a block not kept are held
+    for (int b = 0; b < 3; b++) begin
+      random_burst(4 + rnd(4), 1'b1, b == 1, 1'b0, 7);
+    end
+    check_events("beat shared with a block not kept");
+    check_bitmaps(next_seq, "beat shared with a block not kept");
+
     // A held queue that fills within a burst, the last record taken by either hold of a pair
     for (int b = 0; b < 8; b++) begin
       held_cap = held_used + 1 + rnd(5);
@@ -1215,13 +1279,15 @@ module tb_rxchk_harq;
     check_bitmaps(next_seq, "after link-down");
 
     // The run must have met every case it is meant to check
-    if (rule_a_holds == 0 || rule_b_holds == 0 || kept_fail_refused == 0 || store_refused == 0 ||
+    if (rule_a_holds == 0 || rule_b_holds == 0 || shared_holds == 0 || kept_fail_refused == 0 ||
+        store_refused == 0 ||
         full_refused == 0 || filled_refused == 0 || holds_paired == 0 ||
         suspect_delivered == 0 || got_cnt[CNT_DUP_DROP] == 0 || got_cnt[CNT_HELD_RECOVERED] == 0 ||
         got_cnt[CNT_HELD_RELEASED] == 0 || held_reads == 0) begin
       fail($sformatf(
-           "cases not met: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held, %0d not held for the reorder store, %0d not held for a full queue, %0d of them after the filling hold, %0d holds in consecutive cycles, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released",
+           "cases not met: %0d held over failed bytes, %0d of them in a beat shared with a block not kept, %0d over suspect bytes, %0d failed and not held, %0d not held for the reorder store, %0d not held for a full queue, %0d of them after the filling hold, %0d holds in consecutive cycles, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released",
            rule_a_holds,
+           shared_holds,
            rule_b_holds,
            kept_fail_refused,
            store_refused,
@@ -1235,9 +1301,9 @@ module tb_rxchk_harq;
            ));
     end
     $display(
-        "tb_rxchk_harq: %0d held over failed bytes, %0d over suspect bytes, %0d failed and not held (%0d for a full held queue, %0d of them in the cycle after the filling hold, %0d for the reorder store), %0d lost with room, %0d holds in consecutive cycles, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released, %0d IR ends",
-        rule_a_holds, rule_b_holds, kept_fail_refused, full_refused, filled_refused, store_refused,
-        room_lost, holds_paired, suspect_delivered, got_cnt[CNT_DUP_DROP],
+        "tb_rxchk_harq: %0d held over failed bytes (%0d in a beat shared with a block not kept), %0d over suspect bytes, %0d failed and not held (%0d for a full held queue, %0d of them in the cycle after the filling hold, %0d for the reorder store), %0d lost with room, %0d holds in consecutive cycles, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released, %0d IR ends",
+        rule_a_holds, shared_holds, rule_b_holds, kept_fail_refused, full_refused, filled_refused,
+        store_refused, room_lost, holds_paired, suspect_delivered, got_cnt[CNT_DUP_DROP],
         got_cnt[CNT_HELD_RECOVERED], got_cnt[CNT_HELD_RELEASED], got_ir_end);
     if (errors == 0) begin
       $display("PASS tb_rxchk_harq in %0d cycles", cyc);
