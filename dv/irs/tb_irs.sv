@@ -171,7 +171,7 @@ module tb_irs;
   dec_stat_t        v_stat        [$];
   int               v_stat_cw_corr[$];
   logic      [63:0] v_suspect     [$];
-  logic             v_kept        [$];
+  logic      [63:0] v_kept        [$];
   int               v_kept_inc    [$];
   int               v_notkept_inc [$];
   keep_cw_t         v_offer       [$];
@@ -239,13 +239,14 @@ module tb_irs;
       end
       for (int i = 0; i < bu.nout; i++) begin
         logic [63:0] smask;
-        if ($fscanf(fd, "%h %h %h %d", beat, mask, smask, a0) != 4) begin
+        logic [63:0] kmask;
+        if ($fscanf(fd, "%h %h %h %h", beat, mask, smask, kmask) != 4) begin
           $fatal(1, "tb_irs: short output beats");
         end
         v_out.push_back(beat);
         v_fail.push_back(mask);
         v_suspect.push_back(smask);
-        v_kept.push_back(a0 != 0);
+        v_kept.push_back(kmask);
       end
       for (int i = 0; i < bu.nstat; i++) begin
         dec_stat_t st;
@@ -295,7 +296,7 @@ module tb_irs;
     beat_t       data;
     logic [63:0] fail;
     logic [63:0] suspect;
-    logic        kept;
+    logic [63:0] kept;
     logic        marks;    // suspect and kept flags known
     logic        first;
     logic        last;
@@ -332,7 +333,7 @@ module tb_irs;
   int unsigned sym_corrected_seen;
   int unsigned offers_checked;
   int unsigned suspects_checked;
-  int unsigned kept_beats_seen;
+  int unsigned kept_bytes_seen;
   int unsigned suspect_bytes_seen;
   int unsigned kept_inc_seen;
   int unsigned notkept_inc_seen;
@@ -374,11 +375,11 @@ module tb_irs;
           errors++;
         end
         if (e.marks && (dec_rxc_suspect !== e.suspect || dec_rxc_kept !== e.kept)) begin
-          $error("tb_irs: decoder beat %0d marks at cycle %0d: suspect %h/%h kept %0b/%0b",
+          $error("tb_irs: decoder beat %0d marks at cycle %0d: suspect %h/%h kept %h/%h",
                  dec_beats_checked - 1, cyc, dec_rxc_suspect, e.suspect, dec_rxc_kept, e.kept);
           errors++;
         end
-        kept_beats_seen += 32'(dec_rxc_kept === 1'b1);
+        kept_bytes_seen += $countones(dec_rxc_kept);
         suspect_bytes_seen += $countones(dec_rxc_suspect);
         if (e.lat_id >= 0) begin
           lat_out_cyc[e.lat_id] = cyc;
@@ -810,7 +811,7 @@ module tb_irs;
       e.data    = (i < beats) ? region[i] : '0;
       e.fail    = '0;
       e.suspect = '0;
-      e.kept    = 1'b0;
+      e.kept    = '0;
       e.marks   = !harq.harq;
       e.first   = i == 0;
       e.last   = i == out_beats - 1;
@@ -898,7 +899,7 @@ module tb_irs;
     rt_suspects = 0;
     offers_checked = 0;
     suspects_checked = 0;
-    kept_beats_seen = 0;
+    kept_bytes_seen = 0;
     suspect_bytes_seen = 0;
     kept_inc_seen = 0;
     notkept_inc_seen = 0;
@@ -994,12 +995,12 @@ module tb_irs;
         "tb_irs: vector phase: %0d encoder beats, %0d decoder beats, %0d block statistics, %0d miscorrected codewords in the vectors",
         enc_beats_checked, dec_beats_checked, stats_checked, misc);
     $display(
-        "tb_irs: vector phase: %0d kept-store offers (%0d suspect), %0d kept beats, %0d suspect bytes, %0d codewords counted kept, %0d not kept",
-        offers_checked, suspects_checked, kept_beats_seen, suspect_bytes_seen, kept_inc_seen,
+        "tb_irs: vector phase: %0d kept-store offers (%0d suspect), %0d kept bytes, %0d suspect bytes, %0d codewords counted kept, %0d not kept",
+        offers_checked, suspects_checked, kept_bytes_seen, suspect_bytes_seen, kept_inc_seen,
         notkept_inc_seen);
-    if (offers_checked == 0 || suspects_checked == 0 || kept_beats_seen == 0 ||
+    if (offers_checked == 0 || suspects_checked == 0 || kept_bytes_seen == 0 ||
         suspect_bytes_seen == 0 || notkept_inc_seen == 0) begin
-      $error("tb_irs: the vectors exercised no offer, suspect, kept beat or not-kept count");
+      $error("tb_irs: the vectors exercised no offer, suspect, kept byte or not-kept count");
       errors++;
     end
 

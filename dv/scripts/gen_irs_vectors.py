@@ -94,6 +94,7 @@ class Burst:
         self.limit = 0
         self.fail_counts = set()  # error counts of the lanes made to fail
         self.wrong_suspects = 0
+        self.shared_beats = 0  # beats with kept bytes and bytes of a block not kept
         self.coded = self.encode()
 
     # slot positions that carry data, in stream order within a block
@@ -202,13 +203,14 @@ class Burst:
         return rx
 
     def expected(self):
-        """Output beats with fail masks, suspect masks and kept flags, per-block statistics
-        and the codewords offered to the kept store."""
+        """Output beats with fail, suspect and kept masks, per-block statistics and the
+        codewords offered to the kept store."""
         rx = self.received()
         if self.mode == "OFF":
             return [(bytes(b), 0, 0, 0) for b in rx], [], []
         nbeats = len(rx) if self.trunc_beats is None else self.trunc_beats
         out, fail, suspect, keep, drop, stats, offers = [], [], [], [], [], [], []
+        self.shared_beats = 0
         kept_total = 0
         bb = self.block_beats()
         for blk in range(self.nblk):
@@ -270,7 +272,7 @@ class Burst:
                 out.append(lanes[lane][s])
                 fail.append(0 if status[lane] else 1)
                 suspect.append(int(lane_suspect[lane]))
-                keep.append(int(kept))
+                keep.append(int(kept and (not status[lane] or lane_suspect[lane])))
                 drop.append(int(dropped))
             stats.append((self.depth, corrected, failed, cw_corrected,
                           flagged if kept else 0,
@@ -282,9 +284,11 @@ class Burst:
         for n in range(0, len(out), BEAT):
             mask = sum(f << i for i, f in enumerate(fail[n:n + BEAT]))
             smask = sum(f << i for i, f in enumerate(suspect[n:n + BEAT]))
-            # kept when the beat holds bytes of a kept block and none of a block not kept
-            kept_beat = int(any(keep[n:n + BEAT]) and not any(drop[n:n + BEAT]))
-            beats.append((bytes(out[n:n + BEAT]), mask, smask, kept_beat))
+            # a byte is kept when its own codeword was kept
+            kmask = sum(f << i for i, f in enumerate(keep[n:n + BEAT]))
+            if kmask and any(drop[n:n + BEAT]):
+                self.shared_beats += 1
+            beats.append((bytes(out[n:n + BEAT]), mask, smask, kmask))
         return beats, stats, offers
 
     def write(self, f):
@@ -303,7 +307,7 @@ class Burst:
         for b, i, v in errs:
             f.write("%d %d %02x\n" % (b, i, v))
         for data, mask, smask, kept in out:
-            f.write("%s %016x %016x %d\n" % (hexbeat(data), mask, smask, kept))
+            f.write("%s %016x %016x %016x\n" % (hexbeat(data), mask, smask, kept))
         for s in stats:
             f.write("%d %d %d %d %d %d\n" % s)
         for blk, lane, sus, fix, syn in offers:
@@ -502,8 +506,12 @@ def main():
                 sys.exit("%s: no failed codeword with some of t+1 to t+8 errors" % mode)
         mis = sum(b.miscorrected for b in bursts)
         wrong = sum(b.wrong_suspects for b in bursts)
+        shared = sum(b.shared_beats for b in bursts)
+        if shared == 0:
+            sys.exit("no beat with kept bytes and bytes of a block not kept")
         print("%s: %d bursts, %d miscorrected codewords, %d offered codewords (%d suspect), %d suspect"
-              " codewords corrected wrongly" % (path, len(bursts), mis, offers, suspects, wrong))
+              " codewords corrected wrongly, %d beats with kept bytes and bytes of a block not kept"
+              % (path, len(bursts), mis, offers, suspects, wrong, shared))
 
 
 if __name__ == "__main__":
