@@ -19,7 +19,7 @@ module bnh_irs_dec
     output logic [BEAT_W-1:0] dec_rxc_data,
     output logic [BEAT_BYTES-1:0] dec_rxc_fail,
     output logic [BEAT_BYTES-1:0] dec_rxc_suspect,
-    output logic dec_rxc_kept,
+    output logic [BEAT_BYTES-1:0] dec_rxc_kept,
     output logic dec_rxc_first,
     output logic dec_rxc_last,
     output logic dec_la_stat_valid,
@@ -475,7 +475,6 @@ module bnh_irs_dec
   logic       [     D-1:0] cur_fail_q;
   logic       [     D-1:0] cur_suspect_q;
   logic                    cur_keep_q;
-  logic                    cur_drop_q;  // failed or suspect codewords not kept
   logic                    cur_stored_q;  // syndromes in the store
   logic                    cur_capture_q;  // kept with a suspect codeword
   logic       [BIDX_W-1:0] cur_last_ob;
@@ -515,7 +514,6 @@ module bnh_irs_dec
       cur_q         <= '0;
       cur_suspect_q <= '0;
       cur_keep_q    <= 1'b0;
-      cur_drop_q    <= 1'b0;
       cur_stored_q  <= 1'b0;
       cur_capture_q <= 1'b0;
     end else if (pop) begin
@@ -525,7 +523,6 @@ module bnh_irs_dec
       cur_fail_q    <= !head.coded ? '0 : head.trunc ? '1 : ready_fail_q;
       cur_suspect_q <= head_suspect;
       cur_keep_q    <= head_keep;
-      cur_drop_q    <= head_harq && !head_keep && (head_flagged != '0);
       cur_stored_q  <= head_harq && !head.trunc;
       cur_capture_q <= head_keep && (head_suspect != '0);
     end else if (issue_last) begin
@@ -634,7 +631,6 @@ module bnh_irs_dec
     logic [D-1:0]         fail;
     logic [D-1:0]         suspect;
     logic                 keep;
-    logic                 drop;
     logic                 chien;    // any beat read, added parity beats included
     logic                 first;
     logic                 last;     // last beat read for the block
@@ -667,7 +663,6 @@ module bnh_irs_dec
           fail: cur_fail_q,
           suspect: cur_suspect_q,
           keep: cur_keep_q,
-          drop: cur_drop_q,
           chien: act_q,
           first: ob_q == '0,
           last: issue_last,
@@ -715,7 +710,6 @@ module bnh_irs_dec
       .in_fail    (byte_fail),
       .in_suspect (byte_suspect),
       .in_keep    (tag_q[2].keep),
-      .in_drop    (tag_q[2].drop),
       .out_valid  (dec_rxc_valid),
       .out_data   (dec_rxc_data),
       .out_fail   (dec_rxc_fail),

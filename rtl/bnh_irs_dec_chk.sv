@@ -43,25 +43,27 @@ module bnh_irs_dec_chk
     input logic                       tag_valid,
     input logic                       tag_first,
     input logic                       tag_keep,
-    input logic                       tag_drop,
     input logic                       tag_chien,
     input logic                       tag_capture,
     input logic                       snap_en,
     input logic      [           2:0] snap_slot,
-    input logic                       slot_free,           // read-out over, block not kept
+    input logic                       slot_free,            // read-out over, block not kept
     input logic      [           2:0] free_slot,
     input logic                       round_end,
     input logic      [           2:0] round_slot,
     input logic                       round_start,
     input logic                       round_act_q,
     input logic                       store_rd_en,
-    input logic                       store_rd_drain,      // read of the slot being written
+    input logic                       store_rd_drain,       // read of the slot being written
     input logic                       dec_hqr_valid,
     input logic      [ IRS_BLK_W-1:0] dec_hqr_block,
     input logic                       dec_hqr_suspect,
     input fec_mode_e                  dec_hqr_mode,
     input logic      [           4:0] dec_hqr_kept_inc,
-    input logic      [           4:0] dec_hqr_notkept_inc
+    input logic      [           4:0] dec_hqr_notkept_inc,
+    input logic      [BEAT_BYTES-1:0] dec_rxc_fail,
+    input logic      [BEAT_BYTES-1:0] dec_rxc_suspect,
+    input logic      [BEAT_BYTES-1:0] dec_rxc_kept
 );
 
   localparam int unsigned DESC_DEPTH = 8;
@@ -131,28 +133,27 @@ module bnh_irs_dec_chk
       (dec_hqr_kept_inc <= stat_codewords) && (dec_hqr_notkept_inc <= stat_failed))
   else $error("bnh_irs_dec: kept and not-kept counts out of range");
 
-  // Kept and not-kept marks stay the same over the data beats of a block
+  // The kept mark stays the same over the data beats of a block
   logic tag_keep_q;
-  logic tag_drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_keep_q <= 1'b0;
-      tag_drop_q <= 1'b0;
     end else if (tag_valid) begin
       tag_keep_q <= tag_keep;
-      tag_drop_q <= tag_drop;
     end
   end
 
   a_kept_flag_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tag_valid && !tag_first |-> (tag_keep == tag_keep_q) && (tag_drop == tag_drop_q))
+      tag_valid && !tag_first |-> tag_keep == tag_keep_q)
   else $error("bnh_irs_dec: kept flag changed within a block");
 
-  a_kept_or_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_chien |-> !(tag_keep && tag_drop))
-  else $error("bnh_irs_dec: block both kept and not kept");
+  // Only failed and suspect bytes can be kept
+  a_kept_bytes_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_rxc_valid |-> (dec_rxc_kept & ~(dec_rxc_fail | dec_rxc_suspect)) == '0)
+  else $error("bnh_irs_dec: kept mark on a byte neither failed nor suspect");
 
   a_parity_read_kept :
   assert property (@(posedge clk) disable iff (!rst_n) tag_chien && !tag_valid |-> tag_capture)
@@ -311,7 +312,6 @@ bind bnh_irs_dec bnh_irs_dec_chk #(
     .tag_valid(tag_q[2].valid),
     .tag_first(tag_q[2].first),
     .tag_keep(tag_q[2].keep),
-    .tag_drop(tag_q[2].drop),
     .tag_chien(tag_q[2].chien),
     .tag_capture(tag_q[2].capture),
     .snap_en(u_keep.snap_en),
@@ -329,6 +329,9 @@ bind bnh_irs_dec bnh_irs_dec_chk #(
     .dec_hqr_suspect(dec_hqr_cw.suspect),
     .dec_hqr_mode(dec_hqr_cw.mode),
     .dec_hqr_kept_inc(dec_hqr_kept_inc),
-    .dec_hqr_notkept_inc(dec_hqr_notkept_inc)
+    .dec_hqr_notkept_inc(dec_hqr_notkept_inc),
+    .dec_rxc_fail(dec_rxc_fail),
+    .dec_rxc_suspect(dec_rxc_suspect),
+    .dec_rxc_kept(dec_rxc_kept)
 );
 `endif

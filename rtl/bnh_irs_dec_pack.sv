@@ -15,12 +15,11 @@ module bnh_irs_dec_pack
     input  logic       [BEAT_BYTES-1:0] in_fail,
     input  logic       [BEAT_BYTES-1:0] in_suspect,
     input  logic                        in_keep,      // kept block
-    input  logic                        in_drop,      // block with codewords not kept
     output logic                        out_valid,
     output logic       [    BEAT_W-1:0] out_data,
     output logic       [BEAT_BYTES-1:0] out_fail,
     output logic       [BEAT_BYTES-1:0] out_suspect,
-    output logic                        out_kept,
+    output logic       [BEAT_BYTES-1:0] out_kept,
     output logic                        out_first,
     output logic                        out_last
 );
@@ -36,13 +35,11 @@ module bnh_irs_dec_pack
   typedef struct packed {
     logic [BEAT_BYTES-1:0] suspect;
     logic [BEAT_BYTES-1:0] keep;
-    logic [BEAT_BYTES-1:0] drop;
   } mark_t;
 
   typedef struct packed {
     logic [2*BEAT_BYTES-1:0] suspect;
     logic [2*BEAT_BYTES-1:0] keep;
-    logic [2*BEAT_BYTES-1:0] drop;
   } window_mark_t;
 
   // COMPACTION
@@ -50,7 +47,6 @@ module bnh_irs_dec_pack
   beat_t                  compact;
   logic  [BEAT_BYTES-1:0] compact_fail;
   logic  [BEAT_BYTES-1:0] compact_suspect;
-  logic  [BEAT_BYTES-1:0] compact_used;  // bytes that carry data
   mark_t                  compact_mark;
   logic  [     CNT_W-1:0] compact_bytes;
 
@@ -60,7 +56,6 @@ module bnh_irs_dec_pack
     compact = '0;
     compact_fail = '0;
     compact_suspect = '0;
-    compact_used = '0;
     case (in_type)
       SB_FIRST: begin
         compact_bytes = CNT_W'(BEAT_BYTES - IRS_DEPTH);
@@ -69,7 +64,6 @@ module bnh_irs_dec_pack
             compact[(P-1)*lane+j-1] = beat_in[P*lane+j];
             compact_fail[(P-1)*lane+j-1] = in_fail[P*lane+j];
             compact_suspect[(P-1)*lane+j-1] = in_suspect[P*lane+j];
-            compact_used[(P-1)*lane+j-1] = 1'b1;
           end
         end
       end
@@ -80,7 +74,6 @@ module bnh_irs_dec_pack
             compact[2*lane+j] = beat_in[P*lane+j];
             compact_fail[2*lane+j] = in_fail[P*lane+j];
             compact_suspect[2*lane+j] = in_suspect[P*lane+j];
-            compact_used[2*lane+j] = 1'b1;
           end
         end
       end
@@ -89,15 +82,14 @@ module bnh_irs_dec_pack
         compact = beat_in;
         compact_fail = in_fail;
         compact_suspect = in_suspect;
-        compact_used = '1;
       end
     endcase
   end
 
+  // A kept block's failed and suspect codewords are the kept ones
   assign compact_mark = '{
           suspect: compact_suspect,
-          keep: in_keep ? compact_used : '0,
-          drop: in_drop ? compact_used : '0
+          keep: in_keep ? (compact_fail | compact_suspect) : '0
       };
 
   logic                   pk_valid_q;
@@ -171,24 +163,15 @@ module bnh_irs_dec_pack
           hold_mark_q.keep
           } | (
           (2 * BEAT_BYTES)'(pk_mark_q.keep) << hold_bytes_q
-          ),
-          drop: {
-          (BEAT_BYTES)'(0)
-          ,
-          hold_mark_q.drop
-          } | (
-          (2 * BEAT_BYTES)'(pk_mark_q.drop) << hold_bytes_q
           )
       };
   assign window_mark_lo = '{
           suspect: window_mark.suspect[BEAT_BYTES-1:0],
-          keep: window_mark.keep[BEAT_BYTES-1:0],
-          drop: window_mark.drop[BEAT_BYTES-1:0]
+          keep: window_mark.keep[BEAT_BYTES-1:0]
       };
   assign window_mark_hi = '{
           suspect: window_mark.suspect[2*BEAT_BYTES-1:BEAT_BYTES],
-          keep: window_mark.keep[2*BEAT_BYTES-1:BEAT_BYTES],
-          drop: window_mark.drop[2*BEAT_BYTES-1:BEAT_BYTES]
+          keep: window_mark.keep[2*BEAT_BYTES-1:BEAT_BYTES]
       };
   assign total = TOTAL_W'(hold_bytes_q) + TOTAL_W'(pk_bytes_q);
   assign full_beat = total >= TOTAL_W'(BEAT_BYTES);
@@ -246,8 +229,6 @@ module bnh_irs_dec_pack
   end
 
   // OUTPUT REGISTER
-  // A beat is kept when it holds bytes of a kept block and none of a block whose failed or suspect
-  // codewords were not kept. A beat shared by two blocks is then never kept for one of them alone.
   mark_t out_mark;
 
   assign out_mark = spill_valid_q ? spill_mark_q : window_mark_lo;
@@ -279,7 +260,7 @@ module bnh_irs_dec_pack
     end
     if (spill_valid_q || emit) begin
       out_suspect <= out_mark.suspect;
-      out_kept    <= (out_mark.keep != '0) && (out_mark.drop == '0);
+      out_kept    <= out_mark.keep;
     end
   end
 

@@ -34,7 +34,7 @@ module bnh_rxchk
     input logic [    BEAT_W-1:0] dec_rxc_data,
     input logic [BEAT_BYTES-1:0] dec_rxc_fail,
     input logic [BEAT_BYTES-1:0] dec_rxc_suspect,
-    input logic                  dec_rxc_kept,
+    input logic [BEAT_BYTES-1:0] dec_rxc_kept,
     input logic                  dec_rxc_first,
     input logic                  dec_rxc_last,
 

@@ -16,7 +16,7 @@ module bnh_rxchk_data
     input logic [    BEAT_W-1:0] in_data,
     input logic [BEAT_BYTES-1:0] in_fail,
     input logic [BEAT_BYTES-1:0] in_suspect,
-    input logic                  in_kept,
+    input logic [BEAT_BYTES-1:0] in_kept,
     input logic                  in_first,
     input logic                  in_last,
     input logic [     ABS_W-1:0] in_abs,
@@ -56,7 +56,7 @@ module bnh_rxchk_data
 );
 
   localparam int unsigned WIN_AW = $clog2(WIN_DEPTH);
-  localparam int unsigned CELL_W = ABS_W + 1 + 2 * BEAT_BYTES + BEAT_W;
+  localparam int unsigned CELL_W = ABS_W + 3 * BEAT_BYTES + BEAT_W;
   localparam int unsigned DESC_AW = $clog2(DESC_DEPTH);
   localparam int unsigned PAY_W = ABS_W + 6;
 
@@ -96,16 +96,18 @@ module bnh_rxchk_data
   end
 
   // BEAT WINDOW, TWO READ COPIES
-  // Cell fields from the top: region start, kept, suspect bytes, failed bytes, data
+  // Cell fields from the top: region start, kept bytes, suspect bytes, failed bytes, data
   localparam int unsigned FAIL_LSB = BEAT_W;
   localparam int unsigned SUSPECT_LSB = FAIL_LSB + BEAT_BYTES;
-  localparam int unsigned KEPT_BIT = SUSPECT_LSB + BEAT_BYTES;
+  localparam int unsigned KEPT_LSB = SUSPECT_LSB + BEAT_BYTES;
 
   logic [    CELL_W-1:0] wr_cell;
   logic [BEAT_BYTES-1:0] in_suspect_harq;
+  logic [BEAT_BYTES-1:0] in_kept_harq;
 
   assign in_suspect_harq = harq ? in_suspect : '0;
-  assign wr_cell = {in_start, in_kept && harq, in_suspect_harq, in_fail, in_data};
+  assign in_kept_harq = harq ? in_kept : '0;
+  assign wr_cell = {in_start, in_kept_harq, in_suspect_harq, in_fail, in_data};
 
   logic [CELL_W-1:0] rd_cell0;
   logic [CELL_W-1:0] rd_cell1;
@@ -313,8 +315,8 @@ module bnh_rxchk_data
 
   assign s1_gone0 = s1_past0 || s1_stale0;
   assign s1_gone1 = s1_past1 || s1_stale1;
-  assign pair_kept[BEAT_BYTES-1:0] = {BEAT_BYTES{!s1_gone0 && rd_cell0[KEPT_BIT]}};
-  assign pair_kept[2*BEAT_BYTES-1:BEAT_BYTES] = {BEAT_BYTES{!s1_gone1 && rd_cell1[KEPT_BIT]}};
+  assign pair_kept[BEAT_BYTES-1:0] = s1_gone0 ? '0 : rd_cell0[KEPT_LSB+:BEAT_BYTES];
+  assign pair_kept[2*BEAT_BYTES-1:BEAT_BYTES] = s1_gone1 ? '0 : rd_cell1[KEPT_LSB+:BEAT_BYTES];
   assign pair_suspect[BEAT_BYTES-1:0] = s1_gone0 ? '0 : rd_cell0[SUSPECT_LSB+:BEAT_BYTES];
   assign pair_suspect[2*BEAT_BYTES-1:BEAT_BYTES] = s1_gone1 ? '0 :
                                                    rd_cell1[SUSPECT_LSB+:BEAT_BYTES];
@@ -350,8 +352,8 @@ module bnh_rxchk_data
   logic                      s2_fail_total;
   logic     [BYTE_CNT_W-1:0] s2_offset;
 
-  // HARQ marks of the step and of the CRC field: a failed byte outside a kept beat, a suspect
-  // byte, and a suspect byte outside a kept beat
+  // HARQ marks of the step and of the CRC field: a failed byte not kept, a suspect byte, and a
+  // suspect byte not kept
   typedef struct packed {
     logic unkept;
     logic suspect;

@@ -273,7 +273,7 @@ module bnh_top
   logic hqr_dec_en;
   logic [KEEP_CNT_W-1:0] hqr_dec_limit;
   logic [BEAT_BYTES-1:0] dec_rxc_suspect;
-  logic dec_rxc_kept;
+  logic [BEAT_BYTES-1:0] dec_rxc_kept;
   logic dec_hqr_valid;
   keep_cw_t dec_hqr_cw;
   logic [BLK_CW_CNT_W-1:0] dec_hqr_kept_inc;

@@ -53,7 +53,7 @@ module tb_rxchk_harq;
   logic          [          BEAT_W-1:0]                dec_data;
   logic          [      BEAT_BYTES-1:0]                dec_fail;
   logic          [      BEAT_BYTES-1:0]                dec_suspect;
-  logic                                                dec_kept;
+  logic          [      BEAT_BYTES-1:0]                dec_kept;
   logic                                                dec_first;
   logic                                                dec_last;
   logic                                                frag_valid;
@@ -438,7 +438,6 @@ module tb_rxchk_harq;
   bit           region_suspect[$];
   bit           region_kept   [$];  // from a kept codeword
   bit           region_drop   [$];  // from a block whose failed or suspect codewords were not kept
-  bit           beat_kept     [$];
 
   function automatic void put_header(int unsigned off, frag_hdr_t f);
     bit [255:0] blk;
@@ -548,7 +547,6 @@ module tb_rxchk_harq;
     region_suspect.delete();
     region_kept.delete();
     region_drop.delete();
-    beat_kept.delete();
 
     // sections before the slots
     grow(ack_len + req_len);
@@ -605,19 +603,6 @@ module tb_rxchk_harq;
     grow(off + CODE_BLOCK_BYTES);
     put_header(off, f);
     grow(((region.size() + BEAT_BYTES - 1) / BEAT_BYTES) * BEAT_BYTES);
-    // The decoder marks a beat kept when it holds bytes of a kept codeword and none of a block not
-    // kept
-    for (int unsigned b = 0; b < region.size() / BEAT_BYTES; b++) begin
-      bit any_kept;
-      bit any_drop;
-      any_kept = 1'b0;
-      any_drop = 1'b0;
-      for (int unsigned i = b * BEAT_BYTES; i < (b + 1) * BEAT_BYTES; i++) begin
-        any_kept |= region_kept[i];
-        any_drop |= region_drop[i];
-      end
-      beat_kept.push_back(any_kept && !any_drop);
-    end
 
     // expected outcome of each fragment, in region order
     foreach (frags[k]) begin
@@ -791,11 +776,11 @@ module tb_rxchk_harq;
       dec_valid    <= 1'b1;
       dec_first    <= b == 0;
       dec_last     <= b == beats - 1;
-      dec_kept     <= beat_kept[b];
       for (int i = 0; i < BEAT_BYTES; i++) begin
         dec_data[8*i+:8] <= region[b*BEAT_BYTES+i];
         dec_fail[i]      <= region_fail[b*BEAT_BYTES+i];
         dec_suspect[i]   <= region_suspect[b*BEAT_BYTES+i];
+        dec_kept[i]      <= region_kept[b*BEAT_BYTES+i];
       end
       if (b == sec_beat && slot >= 0) begin
         exp_ir_ends[slot].earliest = cyc;
@@ -806,7 +791,7 @@ module tb_rxchk_harq;
     dec_valid    <= 1'b0;
     dec_first    <= 1'b0;
     dec_last     <= 1'b0;
-    dec_kept     <= 1'b0;
+    dec_kept     <= '0;
     dec_fail     <= '0;
     dec_suspect  <= '0;
     region_valid <= 1'b0;
@@ -1128,7 +1113,7 @@ module tb_rxchk_harq;
     dec_data          = '0;
     dec_fail          = '0;
     dec_suspect       = '0;
-    dec_kept          = 1'b0;
+    dec_kept          = '0;
     dec_first         = 1'b0;
     dec_last          = 1'b0;
     late_ready        = 1'b1;

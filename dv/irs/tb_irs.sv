@@ -56,7 +56,7 @@ module tb_irs;
   logic                       hqr_dec_en;
   logic      [KEEP_CNT_W-1:0] hqr_dec_limit;
   logic      [          63:0] dec_rxc_suspect;
-  logic                       dec_rxc_kept;
+  logic      [          63:0] dec_rxc_kept;
   logic                       dec_hqr_valid;
   keep_cw_t                   dec_hqr_cw;
   logic      [           4:0] dec_hqr_kept_inc;
