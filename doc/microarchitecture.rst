@@ -267,8 +267,8 @@ is. The table fixes the connections that the units on either side rely on.
        The decoder counts the burst's kept codewords from the burst's first beat and keeps a
        block's failed and suspect codewords all or none.
    * - ``dec_rxc_kept``, ``dec_rxc_suspect``
-     - With each output beat: the failed and suspect codewords of its block were kept, and which
-       bytes belong to a suspect codeword. Both are zero with HARQ inactive.
+     - With each output beat, one bit per byte: the byte belongs to a failed or suspect codeword
+       that was kept, and the byte belongs to a suspect codeword. Both are zero with HARQ inactive.
    * - ``rxc_hqr_hold`` (``hold_rec_t``)
      - A fragment held by the receive check, with its CRC field and the CRC-32 of its payload as
        received.
@@ -657,9 +657,10 @@ the burst's limit. Its offers leave one a cycle after the block's output beats, 
 ``D + 5`` cycles after its last beat. A truncated block is never kept, because its syndromes are
 incomplete. At depth 16 and RS(255,249), a kept block with a suspect reads one more beat (slots
 252 to 255) through Chien and Forney, so that corrections in parity slots are captured. The packer
-carries ``dec_rxc_suspect`` per byte, set for a suspect's bytes whether or not its block was kept,
-and ``dec_rxc_kept`` per beat, set when the beat holds bytes of a kept block and none of a block
-whose codewords were not kept.
+carries ``dec_rxc_suspect`` and ``dec_rxc_kept`` per byte beside the failure flags. A suspect's
+bytes are marked suspect whether or not its block was kept, and the bytes of a kept block's failed
+and suspect codewords are marked kept. A beat shared by two blocks therefore carries the marks of
+each.
 
 bnh_rxchk and bnh_ack
 ~~~~~~~~~~~~~~~~~~~~~
@@ -752,11 +753,10 @@ select and sent on ``rxc_hqr_ir_*`` in the next cycle. An entry that starts on a
 taken from the newer beat alone. A region that ends early ends the walk, and the entries it did not
 complete are never sent.
 
-The window cells also carry the decoder's kept flag of the beat and its suspect flag of each byte,
-both forced to zero while HARQ is inactive, which widens a cell to 657 bits. The payload walk spreads
-the kept flag to the bytes of each beat, shifts it with the failure flags, and gathers three more
-flags over the payload and the CRC field: a failed byte in a beat that was not kept, a suspect byte,
-and a suspect byte in a beat that was not kept. The hold rule is then decided with the CRC compare,
+The window cells also carry the decoder's kept and suspect flags of each byte, both forced to zero
+while HARQ is inactive, which widens a cell to 720 bits. The payload walk shifts them with the
+failure flags and gathers three more flags over the payload and the CRC field: a failed byte that
+was not kept, a suspect byte, and a suspect byte that was not kept. The hold rule is then decided with the CRC compare,
 and the record is registered. The hold goes out in the next cycle, and only if
 ``hqr_rxc_hold_room`` and ``ror_rxc_hold_ok`` are high in that cycle. The verdicts to bnh_reorder
 and to the bitmap follow a cycle later, with ``rxc_ror_verdict_hold`` set exactly when the hold went
@@ -770,8 +770,8 @@ took the last one. The room reaches the hold event and the held queue's take thr
 this unit, and the hold verdict to bnh_reorder stays registered. The unit testbench models the held
 queue's room as a record count against a capacity, fills the queue within bursts of long and short
 damaged fragments, and fails on any fragment refused while the queue had room (``make test
-TEST=rxchk_harq PARAMS=min SEED=n``). With seeds 1 to 5 it saw 6, 5, 3, 2 and 4 holds in the cycle
-after a hold, and 2, 4, 2, 4 and 2 fragments refused in the cycle after the hold that filled the
+TEST=rxchk_harq PARAMS=min SEED=n``). With seeds 1 to 5 it saw 3, 7, 6, 8 and 6 holds in the cycle
+after a hold, and 1, 3, 1, 2 and 3 fragments refused in the cycle after the hold that filled the
 queue.
 
 The held bitmap is a second 1R1W RAM beside the receive bitmap with the same word layout, read in
