@@ -358,7 +358,8 @@
     audit_eq("B counter 36 (codewords kept)", 2 * env.irs_depth, c[CNT_CW_KEPT]);
     audit_eq("B counter 37 (failed codewords not kept)", 0, c[CNT_CW_NOT_KEPT]);
     audit_eq("B counter 38 (fragments held)", 1, c[CNT_FRAG_HELD]);
-    audit_eq("B counter 9 (fragments failed)", 0, c[CNT_CRC_FAIL]);
+    // A held fragment counts as failed as well (interface specification, Hold)
+    audit_eq("B counter 9 (fragments failed)", 1, c[CNT_CRC_FAIL]);
     if (pb == null || pb.req == null || !pb.req.ok) begin
       bnh_log::error("B's answer", "a request section that passed", pb == null ? "no burst" : "none");
     end else begin
