@@ -1126,6 +1126,7 @@ class bnh_tests;
 `include "bnh_tests_harq_perf.svh"
 `include "bnh_tests_harq.svh"
 `include "bnh_tests_harq_cover.svh"
+`include "bnh_tests_burst_race.svh"
 
   task run();
     bit found;
@@ -1155,6 +1156,7 @@ class bnh_tests;
     if (!found) run_harq_perf(found);
     if (!found) run_harq(found);
     if (!found) run_harq_cover(found);
+    if (!found) run_burst_race(found);
     if (!found)
     case (name)
       "regs": t_regs();
