@@ -11,6 +11,13 @@
     link_stable = 0;
     exp_timeouts = '{-1, -1};
     env.keep_parsed = 1;
+    // Each link-down drops what is in flight, so delivery is checked as after a link loss
+    for (int d = 0; d < 2; d++) begin
+      env.arq[d].link_track = 1;
+      env.arq[d].sb = env.sb;
+      env.sb.lossy[d] = 1;
+    end
+    env.sb.defer = 1;
     bring_up(2);
     traffic(SIDE_A, 1000000, 4000, 9000, 0, 0);
     wait_data_bursts(SIDE_A, 2, 1000000);
