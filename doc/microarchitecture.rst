@@ -528,7 +528,11 @@ after the start of the peer burst it answered, 351 cycles later than an answer t
 These figures were taken while the answer was still decided before the end of the turnaround.
 
 The state machine raises one link-down event for every passage from up to down: the last of
-``TRIES`` timeouts in a row while linked, ``CTRL.LINK_EN`` cleared while linked, or a restart. That
+``TRIES`` timeouts in a row while linked, ``CTRL.LINK_EN`` cleared while linked, or a restart. A clear
+of ``CTRL.LINK_EN`` is kept in a flop until the link has gone down, so a clear undone during our
+burst still takes the link down once the burst has ended, and the state machine reads the enable as
+clear meanwhile. The initiator's SETUP then waits for the peer's answer to that burst or for its own
+response timeout, so the ends still alternate. That
 event both sets ``bst_all_linkdown`` in the next cycle and counts a link-down, so the counter and the
 pulse never disagree. A SETUP epoch given up while setting up drops no sent state, so it is neither.
 The timeout counter takes every expiry, the last of ``TRIES`` included, but only the first

@@ -76,6 +76,7 @@ module bnh_burst_fsm
   logic                          linkup_q;
   logic                          linkdown_q;
   logic                          rx_tail_q;  // burst over at the input, its end not yet reported
+  logic                          down_pend_q;  // LINK_EN cleared, link not yet taken down
 
   logic                          heard_setup_q;  // last burst header heard was a good SETUP
   logic                          peer_harq_q;  // harq bit of the last good SETUP or SETUP_ACK heard
@@ -112,7 +113,8 @@ module bnh_burst_fsm
   logic                          ev_tries_down;
   logic                          ev_down;
 
-  assign link_en = cfg.link_en;
+  // A clear of LINK_EN holds until the link is down, even if LINK_EN is set again meanwhile
+  assign link_en = cfg.link_en && !down_pend_q;
   assign responder = cfg.role_responder;
   assign hdr_good = hrx_hdr_valid && hrx_hdr_ok;
   assign hdr_current = (hrx_epoch == epoch_q);
@@ -368,7 +370,9 @@ module bnh_burst_fsm
       if (ev_disable || ev_tries_down || ev_rx_end || ev_send || !link_en) begin
         send_q <= 1'b0;
       end else if (ev_init) begin
-        send_q      <= 1'b1;
+        // A link-down kept until our own burst ended still owes the peer its answer, so the
+        // SETUP then waits for that answer or for our timeout
+        send_q      <= !timer_armed_q;
         send_type_q <= BURST_SETUP;
       end else if (ev_timeout) begin
         send_q      <= 1'b1;
@@ -389,6 +393,17 @@ module bnh_burst_fsm
     end
   end
 
+  // LINK ENABLE CLEARED
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_pend_q <= 1'b0;
+    end else if (ev_disable) begin
+      down_pend_q <= 1'b0;
+    end else if (!cfg.link_en && (state_q != LINK_DOWN)) begin
+      down_pend_q <= 1'b1;
+    end
+  end
+
   // RECEPTION
   // The end of a burst is reported a few cycles after its last beat, and a
   // cut-off end arrives while the next burst is already active.
@@ -404,7 +419,8 @@ module bnh_burst_fsm
 
   // RESPONSE TIMER
   // Runs from the end of our own burst, held while a burst is heard, and
-  // stopped while an answer is pending or a burst is on its way out.
+  // stopped while an answer is pending or a burst is on its way out. It keeps
+  // running through the initiator's link-down at the end of its own burst.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timer_armed_q <= 1'b0;
@@ -413,7 +429,7 @@ module bnh_burst_fsm
       if (tx_end) begin
         timer_armed_q <= 1'b1;
         timer_q       <= '0;
-      end else if (tx_start || ev_timeout || ev_disable || !link_en) begin
+      end else if (tx_start || ev_timeout || (ev_disable && responder) || !cfg.link_en) begin
         timer_armed_q <= 1'b0;
         timer_q       <= '0;
       end else if (timer_armed_q && !hrx_rx_active && !answer_q && (timer_q != '1)) begin
