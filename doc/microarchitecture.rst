@@ -233,6 +233,9 @@ bnh_rxchk, bnh_reorder and bnh_ack
        after the last link-up. Bursts are reported in the order heard.
    * - ``ack_bst_sec_*``, ``bst_ack_sec_*``
      - The built section: length in bytes, read by beat, and a pulse when the planner has copied it.
+       ``current`` is high while the section on offer was built after the last ``hrx_rx_end``.
+       ``hold`` is high from the cycle after a burst is decided until its section is taken, and no
+       new build starts meanwhile.
    * - ``ack_bst_peer_*``
      - The peer's section just parsed: done pulse, CRC result, freed counts and capacities.
    * - ``ack_buf_peer_*``, ``buf_ack_pbm_*``, ``buf_ack_scan_busy``
@@ -368,6 +371,8 @@ is. The table fixes the connections that the units on either side rely on.
        nothing is held). After reset and link-down the empty section is on offer. The planner reads
        it by beat (byte 0 in byte 0 of beat 0) after its ACK section, and ``taken`` pulses when it has
        copied both. The planner waits for both sections before it decides a burst, SETUP included.
+       While ``bst_hqr_req_hold`` is high (from the cycle after the decision until ``taken``) the
+       section stays on offer unchanged: a done pulse withdraws it only once the hold ends.
    * - ``hqr_rxc_verdict_valid``, ``hqr_rxc_verdict`` (``harq_verdict_t``), ``rxc_hqr_verdict_ready``
      - The late verdict on a held seq, valid/ready, recovered (``deliver``) or released, exactly one for
        every held record that the flush does not end, and only after every patch write of its
@@ -481,7 +486,13 @@ counts as heard from ``hrx_rx_active`` until its ``hrx_rx_end``, which comes a f
 last beat. A peer section result (credit, freed counts, SETUP and SETUP_ACK) is applied with the type
 and epoch that bnh_ack hands on with it, because the section of a burst cut off by the next header
 is checked only after that header is heard. The answer alone follows the last header heard, so a
-responder does not answer when that header was a SETUP whose section failed. The answer is decided only once the turnaround has passed and no burst is heard. A
+responder does not answer when that header was a SETUP whose section failed. The answer is decided only once the turnaround has passed and no burst is heard. It also
+waits for an ACK section built after the last burst end. bnh_ack counts the burst ends against the
+done pulses that start its builds, which follow the ends one for one and in order, and marks its
+section current only when no end waits for its pulse and no build is pending. A burst cut off by the
+next header can have its build start after that header's burst has ended, so a fall and rise of
+valid alone does not show the build of the last burst. The request section falls with every done
+pulse and rises only with its newest build, which ends before the ACK section is current again. A
 cut-off burst therefore gets no answer of its own when the next burst follows at once: the answer
 covers both. The region is built from the decision on, starting with the ACK section, so deciding at
 the end of the turnaround lets a burst that starts within it (a repeated burst, or the peer's
@@ -492,7 +503,10 @@ is RS(255,223) for a burst without fragments. With HARQ the sections and IR entr
 those 96 beats before the planner has decided on its first slot, so the header also waits until the
 planner has taken a slot or has ended the slot list. A burst whose end is reported
 after the decision and before our header has gone out still restarts the turnaround, so we never
-transmit during a reception, but that answer carries the older section. The planner takes its first
+transmit during a reception, but that answer carries the older section. From the cycle after the
+decision until each section is taken, bnh_burst holds it (``bst_ack_sec_hold``,
+``bst_hqr_req_hold``), so a build asked for meanwhile starts only after the section has been read.
+The planner takes its first
 fragment when the answer is decided, takes retransmissions first and then new fragments under
 per-class credit, the window and ``BURST_MAX``, at most one take every two cycles, and queues slot
 headers for the assembler. When the answer waits only for the turnaround and would be a DATA burst,
@@ -1278,7 +1292,9 @@ Valid falls with every done pulse. A build that ends while a newer request waits
 because the newer section replaces it, so valid rises only with the section of the newest done
 pulse and the section never changes while offered. A bank that holds the section on offer can be
 taken by a new burst, and the section is then withdrawn (valid falls), because a newer done pulse
-will replace it. After reset and link-down the empty section is on offer, as the ACK builder offers
+will replace it. While the section is being sent (``bst_hqr_req_hold``) no build starts, no new
+burst takes its bank, and valid stays high. A done pulse seen meanwhile waits in the request queue,
+which withdraws the section once the hold ends. After reset and link-down the empty section is on offer, as the ACK builder offers
 its own, because the planner waits for both sections before any burst.
 
 We keep a bank's block entries in three steps:

@@ -40,6 +40,7 @@ module bnh_ack
 
     // Our section
     output logic              ack_bst_sec_valid,
+    output logic              ack_bst_sec_current,  // built after the last burst end
     output logic [      15:0] ack_bst_sec_len,
     input  logic              bst_ack_sec_rd_en,
     input  logic [       4:0] bst_ack_sec_rd_addr,
@@ -47,6 +48,7 @@ module bnh_ack
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic              bst_ack_sec_taken,    // watched by the checker
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              bst_ack_sec_hold,     // from the decision until taken
 
     // Peer section
     output logic                                             ack_bst_peer_done,
@@ -86,7 +88,9 @@ module bnh_ack
       .clk        (clk),
       .rst_n      (rst_n),
       .restart    (restart),
+      .burst_end  (hrx_ack_rx_end),
       .start      (rxc_ack_done),
+      .hold       (bst_ack_sec_hold),
       .base       (rxc_ack_base),
       .end_seq    (rxc_ack_end),
       .freed      (ror_ack_freed),
@@ -96,6 +100,7 @@ module bnh_ack
       .bm_rd_gnt  (rxc_ack_bm_rd_gnt),
       .bm_rd_data (rxc_ack_bm_rd_data),
       .sec_valid  (ack_bst_sec_valid),
+      .sec_current(ack_bst_sec_current),
       .sec_len    (ack_bst_sec_len),
       .sec_rd_en  (bst_ack_sec_rd_en),
       .sec_rd_addr(bst_ack_sec_rd_addr),

@@ -8,7 +8,9 @@ module bnh_ack_build
     input logic clk,
     input logic rst_n,
     input logic restart,  // link-up or link-down: base = end = 0
+    input logic burst_end,  // a burst heard has ended, its start follows
     input logic start,
+    input logic hold,  // the section is being sent
 
     input logic [          SEQ_W-1:0]                base,
     input logic [          SEQ_W-1:0]                end_seq,
@@ -23,6 +25,7 @@ module bnh_ack_build
 
     // Section buffer
     output logic              sec_valid,
+    output logic              sec_current,  // built after the last burst end
     output logic [      15:0] sec_len,
     input  logic              sec_rd_en,
     input  logic [       4:0] sec_rd_addr,
@@ -90,8 +93,23 @@ module bnh_ack_build
   logic      [               15:0]                ranges_bytes;
 
   assign span = end_seq - base;
-  assign begin_build = (start || start_pend) && ((phase == PH_READY) || (phase == PH_FRESH)) &&
-                       !restart;
+
+  // A section on offer is kept until the burst reading it has taken it
+  assign begin_build = (start || start_pend) &&
+                       (((phase == PH_READY) && !hold) || (phase == PH_FRESH)) && !restart;
+
+  // ENDS WAITING FOR THEIR START
+  // Every burst end is followed by exactly one start, in order, so the section is current only
+  // once no end waits and no start is pending
+  logic [2:0] ends_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ends_open <= '0;
+    end else begin
+      ends_open <= ends_open + 3'(burst_end) - 3'(start);
+    end
+  end
 
   // SCAN READS
   // A read that loses the bitmap port to the receive side is asked again in
@@ -539,6 +557,7 @@ module bnh_ack_build
 
   assign sec_rd_data = rd_beat;
   assign sec_valid   = (phase == PH_READY);
+  assign sec_current = (phase == PH_READY) && !start_pend && (ends_open == '0);
   assign sec_len     = sec_bytes + 16'(CRC32_BYTES);
 
 endmodule

@@ -11,6 +11,7 @@ module bnh_ack_chk
     input logic            sec_rd_en,
     input logic     [ 4:0] sec_rd_addr,
     input logic            sec_taken,
+    input logic            sec_hold,
     input logic            peer_done,
     input logic            peer_ok,
     input logic            peer_valid,
@@ -50,6 +51,13 @@ module bnh_ack_chk
 
   section_taken_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sec_taken |-> sec_valid);
+
+  // The section being sent stays on offer, at its length, until it is taken
+  section_kept_while_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sec_hold && sec_valid |=> sec_valid && $stable(
+      sec_len
+  ));
 
   section_length :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -152,6 +160,7 @@ bind bnh_ack bnh_ack_chk #(
     .sec_rd_en    (bst_ack_sec_rd_en),
     .sec_rd_addr  (bst_ack_sec_rd_addr),
     .sec_taken    (bst_ack_sec_taken),
+    .sec_hold     (bst_ack_sec_hold),
     .peer_done    (ack_bst_peer_done),
     .peer_ok      (ack_bst_peer_ok),
     .peer_valid   (ack_buf_peer_valid),

@@ -56,11 +56,13 @@ module bnh_burst
 
     // ACK sections
     input  logic                                             ack_bst_sec_valid,
+    input  logic                                             ack_bst_sec_current,
     input  logic        [               15:0]                ack_bst_sec_len,
     output logic                                             bst_ack_sec_rd_en,
     output logic        [                4:0]                bst_ack_sec_rd_addr,
     input  logic        [         BEAT_W-1:0]                ack_bst_sec_rd_data,
     output logic                                             bst_ack_sec_taken,
+    output logic                                             bst_ack_sec_hold,
     input  logic                                             ack_bst_peer_done,
     input  logic                                             ack_bst_peer_ok,
     input  burst_type_e                                      ack_bst_peer_type,
@@ -75,6 +77,7 @@ module bnh_burst
     output logic [       6:0] bst_hqr_req_rd_addr,
     input  logic [BEAT_W-1:0] hqr_bst_req_rd_data,
     output logic              bst_hqr_req_taken,
+    output logic              bst_hqr_req_hold,
 
     // HARQ sender
     output logic                   bst_hqt_burst_sent,
@@ -172,6 +175,7 @@ module bnh_burst
       .ack_peer_type (ack_bst_peer_type),
       .ack_peer_epoch(ack_bst_peer_epoch),
       .ack_sec_valid (sec_valid),
+      .ack_sec_newest(ack_bst_sec_current),
       .tx_start      (tx_start),
       .tx_type       (tx_type),
       .tx_frags      (tx_frags),
@@ -319,6 +323,34 @@ module bnh_burst
       .enc_mode      (bst_enc_mode),
       .hdr_go        (hdr_go)
   );
+
+  // SECTIONS IN USE
+  // Each section is held from the decision until the assembler has taken it, so that
+  // no rebuild starts under the read. The decision itself waits for a section that
+  // no build is about to replace.
+  logic ack_hold_q;
+  logic req_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_hold_q <= 1'b0;
+      req_hold_q <= 1'b0;
+    end else begin
+      if (tx_start) begin
+        ack_hold_q <= 1'b1;
+      end else if (bst_ack_sec_taken || enc_bst_tx_end) begin
+        ack_hold_q <= 1'b0;
+      end
+      if (tx_start) begin
+        req_hold_q <= 1'b1;
+      end else if (bst_hqr_req_taken || enc_bst_tx_end) begin
+        req_hold_q <= 1'b0;
+      end
+    end
+  end
+
+  assign bst_ack_sec_hold   = ack_hold_q;
+  assign bst_hqr_req_hold   = req_hold_q;
 
   // STATUS
   assign bst_csr_link_state = link_state;

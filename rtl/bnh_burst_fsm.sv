@@ -22,6 +22,7 @@ module bnh_burst_fsm
     input burst_type_e               ack_peer_type,   // header of the section's own burst
     input logic        [EPOCH_W-1:0] ack_peer_epoch,
     input logic                      ack_sec_valid,
+    input logic                      ack_sec_newest,  // ACK section built after the last end
 
     // Transmit control
     output logic        tx_start,
@@ -65,7 +66,6 @@ module bnh_burst_fsm
   logic                          turn_need_q;
   logic                          tx_busy_q;
   logic                          answer_q;  // a heard burst waits for its answer
-  logic                          sec_low_q;  // section rebuild seen since the burst ended
   logic        [            1:0] settle_q;
   logic                          send_q;  // timeout or setup send waiting for the ACK section
   burst_type_e                   send_type_q;
@@ -149,14 +149,18 @@ module bnh_burst_fsm
 
   // ANSWER
   // The ACK section stays valid from the previous burst until bnh_ack starts
-  // the rebuild for the burst just heard, so the answer waits for the valid to
-  // drop and come back. Nothing is decided while a burst arrives or before the
-  // turnaround has passed. The region is built from the decision on, ACK
-  // section first, so a burst that starts within the turnaround must restart
-  // the wait for the answer to carry the section built after it.
+  // the rebuild for the burst just heard, and a cut-off burst's rebuild can
+  // follow the next burst's end. bnh_ack therefore marks its section current
+  // once it is built for the last burst end. The request section is withdrawn
+  // at each of those builds and offered again only when its newest one is
+  // done, which is before the ACK section is current again. Nothing is decided
+  // while a burst arrives or before the turnaround has passed. The region is
+  // built from the decision on, ACK section first, so a burst that starts
+  // within the turnaround must restart the wait for the answer to carry the
+  // section built after it.
   assign turn_done = (turn_q >= cfg.turnaround);
   assign settled = (settle_q == '0) && !linkup_q && !linkdown_q && !restart_q;
-  assign sec_fresh = ack_sec_valid && settled && (sec_low_q || turn_q[SEC_WAIT_BIT]);
+  assign sec_fresh = ack_sec_valid && settled && (ack_sec_newest || turn_q[SEC_WAIT_BIT]);
   assign answer_ready = answer_q && sec_fresh && !tx_busy_q && !ack_peer_done && !restart_q &&
       link_en && !hearing;
   assign ev_decide = answer_ready && turn_done;
@@ -194,8 +198,7 @@ module bnh_burst_fsm
   // Link taken down from up: TRIES timeouts, LINK_EN cleared or a restart
   assign ev_down = (state_q == LINK_UP) && (ev_disable || ev_tries_down || setup_restart);
 
-  assign ev_send = send_q && ack_sec_valid && settled && !tx_busy_q && !answer_q && link_en &&
-      !hearing;
+  assign ev_send = send_q && sec_fresh && !tx_busy_q && !answer_q && link_en && !hearing;
 
   // TRANSMIT REQUEST
   assign tx_start = (ev_decide && answer_yes) || ev_send;
@@ -329,7 +332,6 @@ module bnh_burst_fsm
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answer_q    <= 1'b0;
-      sec_low_q   <= 1'b0;
       settle_q    <= '0;
       turn_q      <= '0;
       turn_need_q <= 1'b0;
@@ -337,13 +339,6 @@ module bnh_burst_fsm
       send_type_q <= BURST_SETUP;
       tx_busy_q   <= 1'b0;
     end else begin
-      // The dip of a section restart after a link event is not the rebuild
-      if (ev_rx_end) begin
-        sec_low_q <= 1'b0;
-      end else if (!ack_sec_valid && settled) begin
-        sec_low_q <= 1'b1;
-      end
-
       if (linkup_q || linkdown_q) begin
         settle_q <= SETTLE;
       end else if (settle_q != '0) begin

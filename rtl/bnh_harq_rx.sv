@@ -54,6 +54,7 @@ module bnh_harq_rx
     input  logic [       6:0] bst_hqr_req_rd_addr,
     output logic [BEAT_W-1:0] hqr_bst_req_rd_data,
     input  logic              bst_hqr_req_taken,
+    input  logic              bst_hqr_req_hold,
 
     // Late verdicts
     output logic          hqr_rxc_verdict_valid,
@@ -381,7 +382,8 @@ module bnh_harq_rx
       .bst_hqr_req_rd_en   (bst_hqr_req_rd_en),
       .bst_hqr_req_rd_addr (bst_hqr_req_rd_addr),
       .hqr_bst_req_rd_data (hqr_bst_req_rd_data),
-      .bst_hqr_req_taken   (bst_hqr_req_taken)
+      .bst_hqr_req_taken   (bst_hqr_req_taken),
+      .bst_hqr_req_hold    (bst_hqr_req_hold)
   );
 
   // COUNTERS

@@ -43,8 +43,9 @@ module bnh_harq_rx_req
     input  logic [       6:0] bst_hqr_req_rd_addr,
     output logic [BEAT_W-1:0] hqr_bst_req_rd_data,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic              bst_hqr_req_taken     // watched by the checker
+    input  logic              bst_hqr_req_taken,    // watched by the checker
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              bst_hqr_req_hold      // from the decision until taken
 );
 
   localparam int unsigned WINDOW = BUF_BYTES / BLOCK_BYTES;
@@ -124,22 +125,26 @@ module bnh_harq_rx_req
   logic               build_bank_q;
   logic               ack_own;  // the done pulse belongs to a burst in the order queue
   logic               order_match;
+  logic               hold;
+  logic   [BANKS-1:0] bank_spare;  // free, and not the bank being sent
 
   assign linkdown = bst_all_linkdown;
+  assign hold = bst_hqr_req_hold;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      bank_free[b] = !bank_open_q[b] && !bank_queued_q[b];
+      bank_free[b]  = !bank_open_q[b] && !bank_queued_q[b];
+      bank_spare[b] = bank_free[b] && !(hold && sec_valid_q && (sec_bank_q == 1'(b)));
     end
   end
 
-  // A free bank without the section on offer is taken first
-  assign alloc_ok = hrx_hqr_start && bst_all_harq && !linkdown && (|bank_free);
+  // A free bank without the section on offer is taken first, and the bank being sent never
+  assign alloc_ok = hrx_hqr_start && bst_all_harq && !linkdown && (|bank_spare);
   always_comb begin
-    if (bank_free[0] && bank_free[1]) begin
+    if (bank_spare[0] && bank_spare[1]) begin
       alloc_bank = sec_valid_q && !sec_bank_q;
     end else begin
-      alloc_bank = !bank_free[0];
+      alloc_bank = !bank_spare[0];
     end
   end
 
@@ -403,9 +408,10 @@ module bnh_harq_rx_req
   logic   [     SEC_AW-1:0]       build_wr_addr;
   logic   [     BEAT_W-1:0]       build_wr_data;
 
-  // A burst without a bank of its own is built in a free one, or sent empty when none is free
+  // A burst without a bank of its own is built in a free one, or sent empty when none is free.
+  // No build starts while the section on offer is being sent, because its end would replace it.
   assign bank_ready = !req_head.has_bank || bank_done[req_head.bank];
-  assign begin_build = req_valid && (phase_q == PH_IDLE) && !linkdown &&
+  assign begin_build = req_valid && (phase_q == PH_IDLE) && !linkdown && !hold &&
                        (!req_head.harq || bank_ready);
   assign spare_ok = |bank_free;
   assign spare_bank = !bank_free[0];
@@ -645,8 +651,10 @@ module bnh_harq_rx_req
       sec_len_q   <= '0;
     end else begin
       // A build that ends behind a newer done pulse is not offered, because that pulse's own
-      // section replaces it and the planner must not copy the older one in between
-      if (rxc_hqr_ack_done || (alloc_ok && (alloc_bank == sec_bank_q))) begin
+      // section replaces it and the planner must not copy the older one in between. The
+      // section being sent stays on offer until it is taken, and a done pulse seen meanwhile
+      // withdraws it then through its queued build.
+      if (((rxc_hqr_ack_done || req_valid) && !hold) || (alloc_ok && (alloc_bank == sec_bank_q))) begin
         sec_valid_q <= 1'b0;
       end else if (build_end && !req_valid) begin
         sec_valid_q <= 1'b1;

@@ -18,6 +18,7 @@ module bnh_harq_rx_req_chk
     input logic             bst_hqr_req_rd_en,
     input logic      [ 6:0] bst_hqr_req_rd_addr,
     input logic             bst_hqr_req_taken,
+    input logic             bst_hqr_req_hold,
     /* verilator lint_off UNUSEDSIGNAL */
     input req_head_t        sec_head,              // burst_num is the model's to check
     /* verilator lint_on UNUSEDSIGNAL */
@@ -140,6 +141,16 @@ module bnh_harq_rx_req_chk
   assert property (@(posedge clk) disable iff (in_reset) bst_hqr_req_taken |-> hqr_bst_req_valid)
   else $error("bnh_harq_rx_req: section taken while none is offered");
 
+  // The section being sent stays on offer, unchanged, until it is taken
+  a_kept_while_sent :
+  assert property (@(posedge clk) disable iff (in_reset)
+      bst_hqr_req_hold && hqr_bst_req_valid |=> hqr_bst_req_valid && $stable(
+      hqr_bst_req_len
+  ) && $stable(
+      sec_head
+  ))
+  else $error("bnh_harq_rx_req: section changed while it is sent");
+
   // HELD BITMAP READS
   a_held_retry :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -204,6 +215,7 @@ bind bnh_harq_rx_req bnh_harq_rx_req_chk #(
     .bst_hqr_req_rd_en   (bst_hqr_req_rd_en),
     .bst_hqr_req_rd_addr (bst_hqr_req_rd_addr),
     .bst_hqr_req_taken   (bst_hqr_req_taken),
+    .bst_hqr_req_hold    (bst_hqr_req_hold),
     .sec_head            (sec_head_q),
     .order_ready         (order_ready),
     .order_hdr_alone     (hdr_alone),

@@ -227,11 +227,13 @@ module bnh_top
   logic [15:0] rxc_la_frags_failed;
 
   logic ack_bst_sec_valid;
+  logic ack_bst_sec_current;
   logic [15:0] ack_bst_sec_len;
   logic bst_ack_sec_rd_en;
   logic [4:0] bst_ack_sec_rd_addr;
   logic [BEAT_W-1:0] ack_bst_sec_rd_data;
   logic bst_ack_sec_taken;
+  logic bst_ack_sec_hold;
   logic ack_bst_peer_done;
   logic ack_bst_peer_ok;
   burst_type_e ack_bst_peer_type;
@@ -296,6 +298,7 @@ module bnh_top
   logic [6:0] bst_hqr_req_rd_addr;
   logic [BEAT_W-1:0] hqr_bst_req_rd_data;
   logic bst_hqr_req_taken;
+  logic bst_hqr_req_hold;
   logic hqr_rxc_verdict_valid;
   harq_verdict_t hqr_rxc_verdict;
   logic rxc_hqr_verdict_ready;
@@ -486,11 +489,13 @@ module bnh_top
       .buf_bst_drain         (buf_bst_drain),
       .bst_buf_next_seq      (bst_buf_next_seq),
       .ack_bst_sec_valid     (ack_bst_sec_valid),
+      .ack_bst_sec_current   (ack_bst_sec_current),
       .ack_bst_sec_len       (ack_bst_sec_len),
       .bst_ack_sec_rd_en     (bst_ack_sec_rd_en),
       .bst_ack_sec_rd_addr   (bst_ack_sec_rd_addr),
       .ack_bst_sec_rd_data   (ack_bst_sec_rd_data),
       .bst_ack_sec_taken     (bst_ack_sec_taken),
+      .bst_ack_sec_hold      (bst_ack_sec_hold),
       .ack_bst_peer_done     (ack_bst_peer_done),
       .ack_bst_peer_ok       (ack_bst_peer_ok),
       .ack_bst_peer_type     (ack_bst_peer_type),
@@ -529,6 +534,7 @@ module bnh_top
       .bst_hqr_req_rd_addr   (bst_hqr_req_rd_addr),
       .hqr_bst_req_rd_data   (hqr_bst_req_rd_data),
       .bst_hqr_req_taken     (bst_hqr_req_taken),
+      .bst_hqr_req_hold      (bst_hqr_req_hold),
       .bst_csr_cnt           (bst_csr_cnt)
   );
 
@@ -758,11 +764,13 @@ module bnh_top
       .rxc_ack_done       (rxc_ack_done),
       .ror_ack_freed      (ror_ack_freed),
       .ack_bst_sec_valid  (ack_bst_sec_valid),
+      .ack_bst_sec_current(ack_bst_sec_current),
       .ack_bst_sec_len    (ack_bst_sec_len),
       .bst_ack_sec_rd_en  (bst_ack_sec_rd_en),
       .bst_ack_sec_rd_addr(bst_ack_sec_rd_addr),
       .ack_bst_sec_rd_data(ack_bst_sec_rd_data),
       .bst_ack_sec_taken  (bst_ack_sec_taken),
+      .bst_ack_sec_hold   (bst_ack_sec_hold),
       .ack_bst_peer_done  (ack_bst_peer_done),
       .ack_bst_peer_ok    (ack_bst_peer_ok),
       .ack_bst_peer_type  (ack_bst_peer_type),
@@ -856,6 +864,7 @@ module bnh_top
       .bst_hqr_req_rd_addr  (bst_hqr_req_rd_addr),
       .hqr_bst_req_rd_data  (hqr_bst_req_rd_data),
       .bst_hqr_req_taken    (bst_hqr_req_taken),
+      .bst_hqr_req_hold     (bst_hqr_req_hold),
       .hqr_rxc_verdict_valid(hqr_rxc_verdict_valid),
       .hqr_rxc_verdict      (hqr_rxc_verdict),
       .rxc_hqr_verdict_ready(rxc_hqr_verdict_ready),

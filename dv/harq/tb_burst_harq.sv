@@ -163,6 +163,7 @@ module tb_burst_harq;
   logic        [                 4:0]                  bst_ack_sec_rd_addr;
   beat_t                                               ack_bst_sec_rd_data;
   logic                                                bst_ack_sec_taken;
+  logic                                                bst_ack_sec_hold;
   logic                                                ack_bst_peer_done;
   logic                                                ack_bst_peer_ok;
   burst_type_e                                         ack_bst_peer_type;
@@ -175,6 +176,7 @@ module tb_burst_harq;
   logic        [                 6:0]                  bst_hqr_req_rd_addr;
   beat_t                                               hqr_bst_req_rd_data;
   logic                                                bst_hqr_req_taken;
+  logic                                                bst_hqr_req_hold;
   logic                                                bst_hqt_burst_sent;
   logic        [     BURST_NUM_W-1:0]                  bst_hqt_sent_num;
   logic        [         EPOCH_W-1:0]                  bst_hqt_sent_epoch;
@@ -254,11 +256,13 @@ module tb_burst_harq;
       .buf_bst_drain         (1'b0),
       .bst_buf_next_seq      (bst_buf_next_seq),
       .ack_bst_sec_valid     (ack_bst_sec_valid),
+      .ack_bst_sec_current   (ack_bst_sec_valid),
       .ack_bst_sec_len       (ack_bst_sec_len),
       .bst_ack_sec_rd_en     (bst_ack_sec_rd_en),
       .bst_ack_sec_rd_addr   (bst_ack_sec_rd_addr),
       .ack_bst_sec_rd_data   (ack_bst_sec_rd_data),
       .bst_ack_sec_taken     (bst_ack_sec_taken),
+      .bst_ack_sec_hold      (bst_ack_sec_hold),
       .ack_bst_peer_done     (ack_bst_peer_done),
       .ack_bst_peer_ok       (ack_bst_peer_ok),
       .ack_bst_peer_type     (ack_bst_peer_type),
@@ -271,6 +275,7 @@ module tb_burst_harq;
       .bst_hqr_req_rd_addr   (bst_hqr_req_rd_addr),
       .hqr_bst_req_rd_data   (hqr_bst_req_rd_data),
       .bst_hqr_req_taken     (bst_hqr_req_taken),
+      .bst_hqr_req_hold      (bst_hqr_req_hold),
       .bst_hqt_burst_sent    (bst_hqt_burst_sent),
       .bst_hqt_sent_num      (bst_hqt_sent_num),
       .bst_hqt_sent_epoch    (bst_hqt_sent_epoch),

@@ -118,6 +118,7 @@ module tb_harq_rx;
       .bst_hqr_req_rd_addr  (bst_hqr_req_rd_addr),
       .hqr_bst_req_rd_data  (hqr_bst_req_rd_data),
       .bst_hqr_req_taken    (bst_hqr_req_taken),
+      .bst_hqr_req_hold     (1'b0),
       .hqr_rxc_verdict_valid(hqr_rxc_verdict_valid),
       .hqr_rxc_verdict      (hqr_rxc_verdict),
       .rxc_hqr_verdict_ready(rxc_hqr_verdict_ready),

@@ -93,7 +93,8 @@ module tb_harq_rx_req;
       .bst_hqr_req_rd_en   (bst_hqr_req_rd_en),
       .bst_hqr_req_rd_addr (bst_hqr_req_rd_addr),
       .hqr_bst_req_rd_data (hqr_bst_req_rd_data),
-      .bst_hqr_req_taken   (bst_hqr_req_taken)
+      .bst_hqr_req_taken   (bst_hqr_req_taken),
+      .bst_hqr_req_hold    (1'b0)
   );
 
   // RANDOM NUMBERS
