@@ -1128,6 +1128,7 @@ class bnh_tests;
 `include "bnh_tests_harq_cover.svh"
 `include "bnh_tests_link_race.svh"
 `include "bnh_tests_harq_edge.svh"
+`include "bnh_tests_burst_race.svh"
 
   task run();
     bit found;
@@ -1159,6 +1160,7 @@ class bnh_tests;
     if (!found) run_harq_cover(found);
     if (!found) run_link_race(found);
     if (!found) run_harq_edge(found);
+    if (!found) run_burst_race(found);
     if (!found)
     case (name)
       "regs": t_regs();
