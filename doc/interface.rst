@@ -429,10 +429,14 @@ used, and is judged by the type and epoch of its own burst header, not by those 
 cut the burst off. Any other ACK section of a cut-off coded burst counts as failed (counter 13,
 interrupt bit 7). A burst whose header beat carries ``bb_rx_last`` has
 no region. It counts as cut off, and it adds no codeword, fragment or ACK section to any counter. A
-burst that starts before the turnaround has passed is heard in full first, so a block answers
-``TURNAROUND`` cycles after the end of the last burst it heard, never during a reception. The initiator
-times out after ``TIMEOUT_INIT`` cycles, which must cover the peer's longest burst plus two
-turnarounds and a preamble. The responder times out after ``TIMEOUT_RESP``, which must be at least
+burst that starts before the turnaround has passed is heard in full first, so a block never answers
+during a reception. Its answer is decided once ``TURNAROUND`` cycles have passed since the end of the
+last burst it heard, and its ``bb_tx_first`` follows that by at most 1,400 cycles: the ACK section
+built after that burst is ready within 384 cycles of the burst's last beat, the planner waits at
+most 1,024 cycles for the scan of the peer's ACK section and 64 for its first slot, and the header
+waits for 96 region beats to be prepared. The initiator times out after ``TIMEOUT_INIT`` cycles,
+which must cover the peer's longest burst plus two turnarounds, a preamble and that delay of 1,400
+cycles. The responder times out after ``TIMEOUT_RESP``, which must be at least
 ``2 * TIMEOUT_INIT`` plus a preamble, an ACK_REQ burst and a turnaround, so that the two never expire
 together. On a timeout a block sends an ACK_REQ burst (header, ACK section and END). After ``TRIES``
 timeouts in a row without a good burst header heard, it declares link-down. While
@@ -535,7 +539,9 @@ Acknowledgment
 
 A fragment is resolved at the receiver when it was received with a good CRC and no failed byte, or
 its SKIP was received. base is the lowest unresolved seq and end is one past the highest resolved
-one. Each burst carries the ACK section built after the last burst heard.
+one. Each burst carries the ACK section built after the last burst heard. A burst cut off by the
+next header counts as heard before it, so the answer carries the section built after the later
+burst.
 
 On every accepted peer ACK (CRC good, DATA or ACK_REQ of the current epoch while linked):
 
@@ -1021,7 +1027,8 @@ Concurrent requests
        applies to that burst or to the next.
    * - ``CTRL`` write of ``LINK_EN = 0`` during a burst
      - The burst on air, or one already decided after the turnaround, is completed, then the link
-       goes down.
+       goes down, also when ``LINK_EN`` is set again before then. The initiator's SETUP of the next
+       epoch then answers the peer's burst or follows its own response timeout.
    * - A SETUP crossing a DATA burst
      - Cannot happen on a half-duplex link that follows the exchange rules. A SETUP heard while linked
        follows the restart rule above.
