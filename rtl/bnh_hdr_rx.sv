@@ -37,6 +37,7 @@ module bnh_hdr_rx
     // Header of the region leaving the decoder
     output logic hrx_region_valid,
     output burst_hdr_t hrx_region_hdr,
+    output logic hrx_region_cut,  // with the region's last beat: it is the zero beat of a cut burst
     // Header of every burst whose region goes to the decoder, ahead of its first beat
     output logic hrx_hqr_start,
     output burst_hdr_t hrx_hqr_hdr,
@@ -336,6 +337,36 @@ module bnh_hdr_rx
   );
 
   assign hrx_region_hdr = burst_hdr_t'(HDR_FIELD_W'(region_head));
+
+  // A cut burst's region ends in a zero beat that carries none of its bytes. Each region's end
+  // is queued as that beat goes to the decoder and read as the region's last beat comes out.
+  logic cut_push;
+  logic cut_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic cut_room;  // checked by the bound assertions
+  logic cut_valid;
+  logic [4:0] cut_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cut_push = emit_end;
+
+  bnh_fifo #(
+      .WIDTH(1),
+      .DEPTH(REGION_DEPTH)
+  ) u_cut_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (cut_push),
+      .push_data (slot_s2.trunc),
+      .push_ready(cut_room),
+      .pop       (region_pop),
+      .pop_data  (cut_head),
+      .pop_valid (cut_valid),
+      .count     (cut_count)
+  );
+
+  assign hrx_region_cut = cut_valid && cut_head;
 
   // HARQ RECEIVE START
   // The decision comes out of the decoders in the cycle that the region's

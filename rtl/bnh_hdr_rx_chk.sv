@@ -27,6 +27,9 @@ module bnh_hdr_rx_chk
     input logic                        region_pop,
     input logic                        region_valid,
     input logic        [          4:0] region_count,
+    input logic                        cut_push,
+    input logic                        cut_valid,
+    input logic        [          4:0] cut_count,
     input logic        [CNT_INC_W-1:0] cnt_burst_rx,
     input logic        [CNT_INC_W-1:0] cnt_hdr_fail,
     input logic        [CNT_INC_W-1:0] cnt_trunc_rx
@@ -200,6 +203,19 @@ module bnh_hdr_rx_chk
   assert property (@(posedge clk) disable iff (!armed)
     region_push |=> hrx_dec_valid && hrx_dec_first);
 
+  // Every region queues its end once, after its header and before it leaves the decoder
+  cut_queue_room_a :
+  assert property (@(posedge clk) disable iff (!armed) cut_push |-> 32'(cut_count) < REGION_DEPTH);
+
+  cut_behind_header_a :
+  assert property (@(posedge clk) disable iff (!armed) cut_count <= region_count);
+
+  region_has_end_a :
+  assert property (@(posedge clk) disable iff (!armed) region_pop |-> cut_valid);
+
+  cut_push_at_last_a :
+  assert property (@(posedge clk) disable iff (!armed) cut_push |=> hrx_dec_valid && hrx_dec_last);
+
   // COUNTER LANES
   counter_lanes_a :
   assert property (@(posedge clk) disable iff (!armed)
@@ -235,6 +251,9 @@ bind bnh_hdr_rx bnh_hdr_rx_chk u_hdr_rx_chk (
     .region_pop       (region_pop),
     .region_valid     (hrx_region_valid),
     .region_count     (region_count),
+    .cut_push         (cut_push),
+    .cut_valid        (cut_valid),
+    .cut_count        (cut_count),
     .cnt_burst_rx     (hrx_csr_cnt[CNT_BURST_RX]),
     .cnt_hdr_fail     (hrx_csr_cnt[CNT_HDR_FAIL]),
     .cnt_trunc_rx     (hrx_csr_cnt[CNT_TRUNC_RX])

@@ -24,6 +24,7 @@ module bnh_rxchk
     input logic             hrx_rxc_hdr_ok,        // with hdr_valid: the header decoded
     input logic             hrx_rxc_region_valid,
     input burst_hdr_t       hrx_rxc_region_hdr,
+    input logic             hrx_rxc_region_cut,    // with its last beat: a cut burst's zero beat
     input logic             hrx_rxc_rx_end,
     input logic             hrx_rxc_rx_region,     // with rx_end: a decoded region follows
     input fec_mode_e        hrx_rxc_rx_mode,       // with rx_region: the burst's mode
@@ -114,6 +115,16 @@ module bnh_rxchk
     end
   end
 
+  // ZERO BEAT OF A CUT BURST
+  // With FEC off the beat that closes a cut burst carries no received byte, so it reads as failed
+  // bytes and holds no fragment header. A coded region's unfinished block is failed already.
+  logic                  zero_beat;
+  logic [BEAT_BYTES-1:0] beat_fail;
+
+  assign zero_beat = dec_rxc_valid && dec_rxc_last && hrx_rxc_region_cut &&
+                     (hrx_rxc_region_hdr.mode == MODE_OFF);
+  assign beat_fail = zero_beat ? '1 : dec_rxc_fail;
+
   // HEADER WALK
   logic                       fh_valid;
   logic                       fh_good;
@@ -141,6 +152,7 @@ module bnh_rxchk
       .in_data     (dec_rxc_data),
       .in_first    (dec_rxc_first),
       .in_last     (dec_rxc_last),
+      .in_cut      (zero_beat),
       .in_abs      (abs_beat),
       .fh_valid    (fh_valid),
       .fh_good     (fh_good),
@@ -313,7 +325,7 @@ module bnh_rxchk
       .harq         (bst_all_harq),
       .in_valid     (dec_rxc_valid),
       .in_data      (dec_rxc_data),
-      .in_fail      (dec_rxc_fail),
+      .in_fail      (beat_fail),
       .in_suspect   (dec_rxc_suspect),
       .in_kept      (dec_rxc_kept),
       .in_first     (dec_rxc_first),

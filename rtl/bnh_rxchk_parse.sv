@@ -23,6 +23,7 @@ module bnh_rxchk_parse
     input logic [BEAT_W-1:0] in_data,
     input logic              in_first,
     input logic              in_last,
+    input logic              in_cut,    // with in_last: the zero beat that closes a cut burst
     input logic [ ABS_W-1:0] in_abs,    // running beat number of this beat
 
     // Decoded fragment headers
@@ -58,6 +59,7 @@ module bnh_rxchk_parse
   logic [ IDX_W-1:0] w0_idx;
   logic              w0_valid;
   logic              w0_last;
+  logic              w0_cut;
   logic [ IDX_W-1:0] in_idx;
 
   assign in_idx = in_first ? '0 : w0_idx + IDX_W'(1);
@@ -74,10 +76,12 @@ module bnh_rxchk_parse
       w0_idx   <= '0;
       w0_valid <= 1'b0;
       w0_last  <= 1'b0;
+      w0_cut   <= 1'b0;
     end else if (in_valid) begin
       w0_idx   <= in_idx;
       w0_valid <= 1'b1;
       w0_last  <= in_last;
+      w0_cut   <= in_last && in_cut;
     end
   end
 
@@ -87,6 +91,7 @@ module bnh_rxchk_parse
   typedef struct packed {
     logic                  live;
     logic                  orphan;  // its region has ended and a new one started
+    logic                  lost;    // never decoded, reported as a failed header
     logic [BYTE_CNT_W-1:0] off;
     logic [ABS_W-1:0]      stream;
   } dec_tag_t;
@@ -105,6 +110,10 @@ module bnh_rxchk_parse
   logic                        at_end_beat;
   logic                        extract;
   logic                        cut_off;
+  logic                        end_lost;
+  logic                        lost_fail;
+  logic                        in_data_slot;  // the last header decoded was a DATA fragment's
+  logic                        slot_whole;
   logic                        dec_done;
   frag_hdr_t                   dec_fields;
   logic                        dec_ok;
@@ -116,8 +125,16 @@ module bnh_rxchk_parse
   assign hdr_spans = (hdr_off[5:0] >= 6'd36);
   assign end_idx = hdr_off[BYTE_CNT_W-1:6] + IDX_W'(hdr_spans);
   assign at_end_beat = w0_valid && (w0_idx == end_idx);
-  assign extract = (state == ST_SEEK) && at_end_beat;
-  assign cut_off = (state == ST_SEEK) && w0_valid && w0_last && (w0_idx < end_idx);
+  assign end_lost = w0_last && w0_cut;
+  assign extract = (state == ST_SEEK) && at_end_beat && !end_lost;
+  assign cut_off = (state == ST_SEEK) && w0_valid && w0_last && ((w0_idx < end_idx) || w0_cut);
+
+  // A cut burst counts one failure. A header that the cut leaves incomplete is reported failed
+  // without a decode, unless the cut fell earlier inside the DATA fragment before it, whose own
+  // verdict fails. The zero beat is beat w0_idx, so bytes below w0_idx * 64 were received.
+  assign slot_whole = (hdr_off[BYTE_CNT_W-1:6] < w0_idx) ||
+                      ((hdr_off[BYTE_CNT_W-1:6] == w0_idx) && (hdr_off[5:0] == 6'd0));
+  assign lost_fail = cut_off && w0_cut && (!in_data_slot || slot_whole);
 
   assign start_parse = region_valid && linked && (region_hdr.epoch == epoch) &&
                        ((region_hdr.btype == BURST_DATA) || (region_hdr.btype == BURST_ACK_REQ)) &&
@@ -183,7 +200,7 @@ module bnh_rxchk_parse
 
   // DECODES IN FLIGHT
   assign new_region = in_valid && in_first;
-  assign dec_done   = dec_out_valid && dec_tag[HDR_DEC_LAT-1].live;
+  assign dec_done   = dec_tag[HDR_DEC_LAT-1].live && (dec_out_valid || dec_tag[HDR_DEC_LAT-1].lost);
   assign dec_own    = dec_done && !dec_tag[HDR_DEC_LAT-1].orphan;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -192,7 +209,13 @@ module bnh_rxchk_parse
     end else if (abort) begin
       dec_tag <= '0;
     end else begin
-      dec_tag[0] <= '{live: extract, orphan: new_region, off: hdr_off, stream: stream_abs};
+      dec_tag[0] <= '{
+          live: extract || lost_fail,
+          orphan: new_region,
+          lost: lost_fail,
+          off: hdr_off,
+          stream: stream_abs
+      };
       for (int i = 1; i < HDR_DEC_LAT; i++) begin
         dec_tag[i]        <= dec_tag[i-1];
         dec_tag[i].orphan <= dec_tag[i-1].orphan || new_region;
@@ -203,15 +226,17 @@ module bnh_rxchk_parse
   // WALK
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state      <= ST_IDLE;
-      hdr_off    <= '0;
-      stream_abs <= '0;
+      state        <= ST_IDLE;
+      hdr_off      <= '0;
+      stream_abs   <= '0;
+      in_data_slot <= 1'b0;
     end else if (abort) begin
       state <= ST_IDLE;
     end else if (new_region) begin
-      state      <= start_parse ? ST_SEEK : ST_IDLE;
-      hdr_off    <= slots_start;
-      stream_abs <= in_abs;
+      state        <= start_parse ? ST_SEEK : ST_IDLE;
+      hdr_off      <= slots_start;
+      stream_abs   <= in_abs;
+      in_data_slot <= 1'b0;
     end else begin
       case (state)
         ST_SEEK: begin
@@ -226,8 +251,9 @@ module bnh_rxchk_parse
             if (!fields_good || (dec_fields.ftype == FRAG_END)) begin
               state <= ST_IDLE;
             end else begin
-              state   <= ST_SEEK;
-              hdr_off <= next_off;
+              state        <= ST_SEEK;
+              hdr_off      <= next_off;
+              in_data_slot <= dec_fields.ftype == FRAG_DATA;
             end
           end
         end
@@ -247,7 +273,7 @@ module bnh_rxchk_parse
 
   always_ff @(posedge clk) begin
     if (dec_done) begin
-      fh_good   <= fields_good;
+      fh_good   <= fields_good && !dec_tag[HDR_DEC_LAT-1].lost;
       fh        <= dec_fields;
       fh_off    <= dec_tag[HDR_DEC_LAT-1].off;
       fh_stream <= dec_tag[HDR_DEC_LAT-1].stream;
@@ -268,8 +294,8 @@ module bnh_rxchk_parse
 
   assign ir_spans   = ir_off[5:0] != 6'd0;
   assign ir_end_idx = ir_off[BYTE_CNT_W-1:6] + IDX_W'(ir_spans);
-  assign ir_extract = ir_active && w0_valid && (w0_idx == ir_end_idx);
-  assign ir_cut     = ir_active && w0_valid && w0_last && (w0_idx < ir_end_idx);
+  assign ir_extract = ir_active && w0_valid && (w0_idx == ir_end_idx) && !end_lost;
+  assign ir_cut     = ir_active && w0_valid && w0_last && ((w0_idx < ir_end_idx) || w0_cut);
   assign ir_sel     = {!ir_spans, ir_off[5:2]};
 
   always_comb begin

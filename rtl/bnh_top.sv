@@ -186,6 +186,7 @@ module bnh_top
   logic hrx_rx_end_region;
   logic hrx_region_valid;  // to bnh_rxchk
   burst_hdr_t hrx_region_hdr;  // to bnh_rxchk and bnh_ack
+  logic hrx_region_cut;  // to bnh_rxchk
   fec_mode_e hrx_rx_end_mode;  // to bnh_rxchk
   logic [5:0] hrx_rx_end_bits;
 
@@ -582,6 +583,7 @@ module bnh_top
       .hrx_rx_end_bits  (hrx_rx_end_bits),
       .hrx_region_valid (hrx_region_valid),
       .hrx_region_hdr   (hrx_region_hdr),
+      .hrx_region_cut   (hrx_region_cut),
       .hrx_csr_rx_mode  (hrx_csr_rx_mode),
       .bst_hrx_harq     (bst_hrx_harq),
       .hrx_hqr_start    (hrx_hqr_start),
@@ -633,6 +635,7 @@ module bnh_top
       .hrx_rxc_hdr_ok       (hrx_hdr_ok),
       .hrx_rxc_region_valid (hrx_region_valid),
       .hrx_rxc_region_hdr   (hrx_region_hdr),
+      .hrx_rxc_region_cut   (hrx_region_cut),
       .hrx_rxc_rx_end       (hrx_rx_end),
       .hrx_rxc_rx_region    (hrx_rx_end_region),
       .hrx_rxc_rx_mode      (hrx_rx_end_mode),

@@ -132,6 +132,7 @@ module tb_rxchk_harq;
       .hrx_rxc_hdr_ok       (hdr_ok),
       .hrx_rxc_region_valid (region_valid),
       .hrx_rxc_region_hdr   (region_hdr),
+      .hrx_rxc_region_cut   (1'b0),
       .hrx_rxc_rx_end       (rx_end),
       .hrx_rxc_rx_region    (rx_region),
       .hrx_rxc_rx_mode      (MODE_RS239),
