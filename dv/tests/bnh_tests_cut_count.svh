@@ -1,6 +1,9 @@
   // FEC-OFF CUTS AND THEIR ONE FAILURE
 
-  localparam int CCT_CASES = 41;  // cut after 0 to 40 region beats
+  localparam int CCT_SWEEP = 41;  // cut after 0 to 40 region beats
+  // With a 44-byte section and 1,060-byte slots, slot 13 ends on beat 216: cuts one beat before,
+  // at and one beat after that fragment boundary
+  int cct_edges[3] = '{215, 216, 217};
 
   // Failure a cut after heard region bytes adds to burst p: 0 when its END header arrived whole,
   // 9 when the cut falls inside a DATA fragment whose header arrived whole, else 8. whole counts
@@ -18,7 +21,8 @@
     return cause;
   endfunction
 
-  // A's FEC-off DATA bursts of 1 KiB fragments, each cut after n region beats (n = 0 to 40) with
+  // A's FEC-off DATA bursts of 1 KiB fragments, each cut after n region beats (n = 0 to 40, and
+  // 215 to 217 around a fragment boundary) with
   // no bb_rx_last, so that RX_HOLD_MAX ends it at B. B must count one failure for each: counter
   // 8 or 9 by where the cut falls, counter 13 when the section did not arrive whole, and no other
   // fragment or fragment header failed. B's LA_FAIL_LIMIT is set in turn just below and exactly at
@@ -30,6 +34,8 @@
                         "bursts heard"};
     int done;
     int by_cause[10];
+    int boundaries;
+    int points[$];
     burst_max = 16 * 1024;
     frag = 1024;
     lifetime_us = 60000;
@@ -48,19 +54,26 @@
     wait_data_bursts(SIDE_A, 2, 1000000);
 
     done = 0;
-    for (int n = 0; n < CCT_CASES && !env.stop_requested; n++) begin
+    boundaries = 0;
+    for (int n = 0; n < CCT_SWEEP; n++) points.push_back(n);
+    foreach (cct_edges[i]) points.push_back(cct_edges[i]);
+    foreach (points[p]) begin
       bit reached;
+      int n;
+      n = points[p];
+      if (env.stop_requested) break;
       for (int attempt = 0; attempt < 4 && !env.stop_requested; attempt++) begin
-        cct_case(n, ids, names, by_cause, reached);
+        cct_case(n, ids, names, by_cause, boundaries, reached);
         if (reached) break;
       end
       expect_true(reached, $sformatf("cut after %0d region beats", n), "reached", "not in 4 tries");
       if (reached) done++;
     end
-    bnh_log::info($sformatf("%0d cut points run: %0d counted as a failed fragment header, %0d as a failed fragment, %0d after END",
-                            done, by_cause[8], by_cause[9], by_cause[0]));
+    bnh_log::info($sformatf("%0d cut points run: %0d counted as a failed fragment header, %0d as a failed fragment, %0d after END, %0d exactly at the end of a fragment",
+                            done, by_cause[8], by_cause[9], by_cause[0], boundaries));
     expect_true(by_cause[8] > 0 && by_cause[9] > 0, "cuts", "cuts counted by both counters",
                 $sformatf("%0d and %0d", by_cause[8], by_cause[9]));
+    expect_true(boundaries > 0, "cuts", "a cut exactly at the end of a fragment", "none");
 
     stop_all();
     tail_frames(SIDE_A, 40);
@@ -86,7 +99,7 @@
   endtask
 
   // One cut point; reached is 0 when the burst was not a FEC-off DATA burst cut as armed
-  task cct_case(int n, int ids[5], string names[5], ref int by_cause[10], output bit reached);
+  task cct_case(int n, int ids[5], string names[5], ref int by_cause[10], ref int boundaries, output bit reached);
     bnh_burst_rec rec;
     bnh_parsed pp;
     bnh_parsed pb;
@@ -162,6 +175,7 @@
     end
     reached = 1;
     by_cause[cause]++;
+    foreach (pp.frags[i]) if (pp.frags[i].h.ftype == FRAG_DATA && pp.frags[i].slot_end == heard) boundaries++;
 
     // Counters: one failure by where the cut falls, and the section's own when it was cut
     exp_delta = '{cause == 8, cause == 9, fig.ack_failed, 1, 1};
