@@ -338,8 +338,8 @@ module bnh_hdr_rx
 
   assign hrx_region_hdr = burst_hdr_t'(HDR_FIELD_W'(region_head));
 
-  // A cut burst's region ends in a zero beat that carries none of its bytes. Each region's end
-  // is queued as that beat goes to the decoder and read as the region's last beat comes out.
+  // A cut burst's region ends in a zero beat that carries none of its bytes. Whether a region
+  // ends so is queued as its last beat goes to the decoder and read as that beat comes out.
   logic cut_push;
   logic cut_head;
   /* verilator lint_off UNUSEDSIGNAL */
