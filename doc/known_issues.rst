@@ -15,26 +15,6 @@ The full list was not run whole on the current RTL. These tests of CI's list fai
   of a class that the build lacks reads 4,096 after reset, where the per-class registers of such a
   class reset to zero.
 - ``regs`` (``PARAMS=min``): the same reset value, read by the register test.
-- ``link_en_bounce``: ``LINK_EN`` cleared during the initiator's own DATA burst and set again before
-  its last beat is lost. The next burst is DATA of the same epoch, and neither end counts a
-  link-down.
-- ``cut_ack_req`` (``PARAMS=min``): a DATA burst cut off without ``bb_rx_last`` and ended by the
-  peer's timeout ACK_REQ. B's answer fires ``section_taken_when_valid``, ``a_taken_valid`` and
-  ``ap_req_taken_valid`` at a turnaround of 21 cycles, at the cuts after 37 and 38 region beats.
-- ``cut_ack_req_223`` (``PARAMS=min``): the same at RS(255,223), with ``section_read_when_valid``
-  also firing.
-- ``cut_ack_req_fecoff`` (``PARAMS=min``): the same with FEC off, when B's sections have holes and
-  the cut falls early in the burst (after 12, 9 or 6 region beats) with B's turnaround at 32 to 54
-  cycles. ``section_read_when_valid`` and ``section_taken_when_valid`` fire, and the section that B
-  sends carries a CRC of zero. The parser then drops that burst, so the ARQ model also reports the
-  ``burst_num`` of B's next burst.
-- ``harq_kept_shared_beat``: a fragment whose failed codewords were all kept is not held when a beat
-  of it also holds bytes of a block that was not kept.
-- ``harq_cut_boundary_hold``: the last fragment before a cut at an IRS block boundary is not held,
-  and is sent again.
-- ``fecoff_cut_counts``: a FEC-off burst cut after its header beat alone counts no failure, and
-  one cut 12 or 16 bytes before a payload's end counts a failed fragment and a failed fragment
-  header.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
