@@ -719,7 +719,8 @@ assertions.
      - burst
      - control
      - zero_to_one
-     - equivalent (``dv/mutants/equiv/m17.sby``)
+     - line gone (the section flag left the burst FSM); proved equivalent while it stood
+       (``dv/mutants/equiv/m17.sby``)
    * - m18
      - ack
      - data
@@ -885,7 +886,9 @@ assertions.
   linked does not reach the case either, because the store keeps the
   capacities of the link-up until the next link-down (``rx_cap_live``).
   ``make mutants`` runs only ``ber`` on this row.
-- m17 resets the burst FSM's section flag to 1 instead of 0. The flag is
+- m17 reset the burst FSM's section flag to 1 instead of 0. Its line is gone,
+  because the answer now waits for the ACK builder's current-section flag, and
+  the proof below ran on the RTL that had it. The flag was
   read only when an answer is pending, and the only event that makes an
   answer pending, the end of a received burst, clears the flag in the same
   cycle, so the reset value is never read. The proof
