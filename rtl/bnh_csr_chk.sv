@@ -21,7 +21,10 @@ module bnh_csr_chk
     input logic               reg_apb_done,
     input logic [       31:0] reg_apb_rdata,
     input logic [NUM_IRQ-1:0] irq_status_q,
-    input logic [NUM_IRQ-1:0] irq_event
+    input logic [NUM_IRQ-1:0] irq_event,
+    input logic               hs_rst_p_n,
+    input logic               hs_rst_c_n,
+    input logic               core_up_p_n
 );
 
   // APB
@@ -131,6 +134,71 @@ module bnh_csr_chk
   ap_ready_bound :
   assert property (@(posedge pclk) disable iff (!both_up_n) wait_age <= 5'(WAIT_MAX));
 
+  // RESET CROSSINGS
+  // The handshake resets of either side fall with that side's own reset or at its own clock edge,
+  // and the request fields held for clk change only at a pclk edge while clk is up. Each fall is
+  // timed against the last rising edge, in the same time step as the edge when it is caused by it,
+  // and the flag it leaves is asserted low at the next edge.
+  /* verilator lint_off BLKSEQ */
+  time  pclk_rise_time = 0;
+  time  clk_rise_time = 0;
+  logic hs_p_off_edge = 1'b0;
+  logic hs_c_off_edge = 1'b0;
+  logic core_up_off_edge = 1'b0;
+  logic fields_off_edge = 1'b0;
+
+  always @(posedge pclk) begin
+    pclk_rise_time = $time;
+  end
+
+  always @(posedge clk) begin
+    clk_rise_time = $time;
+  end
+
+  always @(negedge hs_rst_p_n) begin
+    if (presetn && ($time != pclk_rise_time)) hs_p_off_edge = 1'b1;
+  end
+
+  always @(negedge core_up_p_n) begin
+    if ($time != pclk_rise_time) core_up_off_edge = 1'b1;
+  end
+
+  always @(negedge hs_rst_c_n) begin
+    if (rst_n && ($time != clk_rise_time)) hs_c_off_edge = 1'b1;
+  end
+
+  always @(apb_reg_write or apb_reg_addr or apb_reg_wdata) begin
+    if (rst_n && ($time != pclk_rise_time)) fields_off_edge = 1'b1;
+  end
+  /* verilator lint_on BLKSEQ */
+
+  always @(posedge pclk) begin
+    hs_p_off_edge    <= 1'b0;
+    core_up_off_edge <= 1'b0;
+    fields_off_edge  <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    hs_c_off_edge <= 1'b0;
+  end
+
+  ap_hs_rst_p_at_pclk_edge :
+  assert property (@(posedge pclk) !hs_p_off_edge);
+
+  ap_core_up_at_pclk_edge :
+  assert property (@(posedge pclk) !core_up_off_edge);
+
+  ap_hs_rst_c_at_clk_edge :
+  assert property (@(posedge clk) !hs_c_off_edge);
+
+  ap_req_fields_at_pclk_edge :
+  assert property (@(posedge pclk) !fields_off_edge);
+
+  // The fields the core reads are those of the request it is taking
+  ap_req_fields_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_reg_req |->
+      $stable(apb_reg_write) && $stable(apb_reg_addr) && $stable(apb_reg_wdata));
+
   // Interrupt events are never lost
   ap_irq_event_sets :
   assert property (@(posedge clk) disable iff (!rst_n) (irq_event != '0) |=> ((irq_status_q & $past(
@@ -162,6 +230,9 @@ bind bnh_csr bnh_csr_chk u_csr_chk (
     .reg_apb_done (reg_apb_done),
     .reg_apb_rdata(reg_apb_rdata),
     .irq_status_q (irq_status_q),
-    .irq_event    (irq_event)
+    .irq_event    (irq_event),
+    .hs_rst_p_n   (u_apb.hs_rst_p_n),
+    .hs_rst_c_n   (u_apb.hs_rst_c_n),
+    .core_up_p_n  (u_apb.core_up_p_n)
 );
 `endif

@@ -336,7 +336,7 @@ class bnh_tests;
       env.apb[s].read_expect(REG_FEC, 32'h38);
       env.apb[s].read_expect(REG_CLASSES, 32'((1 << num_classes) - 1));
       for (int c = 0; c < 4; c++) begin
-        env.apb[s].read_expect(REG_DRR_QUANTUM + 12'(4 * c), 4096);
+        env.apb[s].read_expect(REG_DRR_QUANTUM + 12'(4 * c), (c < num_classes) ? 4096 : 0);
         env.apb[s].read_expect(REG_TX_LIMIT + 12'(4 * c),
                                (c < num_classes) ? 32'(env.buf_bytes / 256 / num_classes) : 0);
         env.apb[s].read_expect(REG_RX_CAP + 12'(4 * c),
@@ -1126,6 +1126,7 @@ class bnh_tests;
 `include "bnh_tests_harq_perf.svh"
 `include "bnh_tests_harq.svh"
 `include "bnh_tests_harq_cover.svh"
+`include "bnh_tests_apb_reset.svh"
 
   task run();
     bit found;
@@ -1155,6 +1156,7 @@ class bnh_tests;
     if (!found) run_harq_perf(found);
     if (!found) run_harq(found);
     if (!found) run_harq_cover(found);
+    if (!found) run_apb_reset(found);
     if (!found)
     case (name)
       "regs": t_regs();

@@ -1,0 +1,91 @@
+// APB BRIDGE RESETS
+
+  // presetn falls between pclk edges at stepped times into a write, also in the clk cycle in
+  // which the core takes it. The write lands whole or not at all, and nothing else is written.
+  task apb_cut_by_presetn(int side);
+    virtual bnh_apb_if vif;
+    bit [31:0] rd;
+    bit [31:0] prior;
+    bit [31:0] value;
+    bit err;
+    vif = env.apb[side].vif;
+    prior = 32'h0000_0000;
+    for (int k = 0; k < 30; k++) begin
+      value = 32'hA5C3_0F00 | 32'(k);
+      @(posedge vif.pclk);
+      fork
+        env.apb[side].access(1'b1, REG_SCRATCH, value, rd, err);
+        begin
+          // Never on a pclk edge: the edges are 5,000 ps apart
+          #(10250 + 1000 * k);
+          vif.presetn <= 1'b0;
+        end
+      join
+      env.apb[side].idle();
+      repeat (4) @(posedge vif.pclk);
+      vif.presetn <= 1'b1;
+      repeat (2) @(posedge vif.pclk);
+      env.apb[side].read(REG_SCRATCH, rd);
+      expect_true(rd == prior || rd == value, $sformatf("write cut by presetn at step %0d", k),
+                  $sformatf("SCRATCH %08h or %08h", prior, value), $sformatf("%08h", rd));
+      prior = rd;
+      env.apb[side].read_expect(REG_CTRL, 0);
+      env.apb[side].read_expect(REG_FEC, 32'h38);
+    end
+  endtask
+
+  // rst_n falls between pclk edges at stepped times into a read of SCRATCH. The read completes
+  // with PSLVERR, or with the value written before, and the reset clears SCRATCH.
+  task apb_cut_by_rst(int side);
+    virtual bnh_apb_if vif;
+    bit [31:0] rd;
+    bit [31:0] value;
+    bit err;
+    int refused;
+    vif = env.apb[side].vif;
+    refused = 0;
+    for (int k = 0; k < 20; k++) begin
+      value = 32'h5A3C_F000 | 32'(k);
+      env.apb[side].write(REG_SCRATCH, value);
+      @(posedge vif.pclk);
+      fork
+        env.apb[side].access(1'b0, REG_SCRATCH, 32'h0, rd, err);
+        begin
+          #(20250 + 2000 * k);
+          env.bb[side].rst_n <= 1'b0;
+        end
+      join
+      if (err) refused++;
+      else
+        expect_true(rd == value, $sformatf("read cut by rst_n at step %0d", k),
+                    $sformatf("PSLVERR or %08h", value), $sformatf("OKAY with %08h", rd));
+      cycles(40);
+      env.bb[side].rst_n <= 1'b1;
+      cycles(16);
+      env.apb[side].read_expect(REG_SCRATCH, 0);
+    end
+    expect_true(refused > 0, "reads cut by rst_n", "some refused", "none");
+  endtask
+
+  task t_apb_reset();
+    reset_all();
+    // Classes the build lacks have their per-class registers at zero
+    for (int s = 0; s < 2; s++)
+      for (int c = 0; c < 4; c++) begin
+        env.apb[s].read_expect(REG_DRR_QUANTUM + 12'(4 * c), (c < num_classes) ? 32'd4096 : 32'd0);
+        env.apb[s].read_expect(REG_TX_LIMIT + 12'(4 * c),
+                               (c < num_classes) ? 32'(env.buf_bytes / 256 / num_classes) : 0);
+        env.apb[s].read_expect(REG_RX_CAP + 12'(4 * c),
+                               (c < num_classes) ? 32'(env.buf_bytes / 256 / num_classes) : 0);
+      end
+    apb_cut_by_presetn(SIDE_B);
+    apb_cut_by_rst(SIDE_B);
+  endtask
+
+  task run_apb_reset(output bit found);
+    found = 1;
+    case (name)
+      "apb_reset": t_apb_reset();
+      default: found = 0;
+    endcase
+  endtask
