@@ -140,12 +140,14 @@ module bnh_csr_chk
   // timed against the last rising edge, in the same time step as the edge when it is caused by it,
   // and the flag it leaves is asserted low at the next edge.
   /* verilator lint_off BLKSEQ */
+  /* verilator lint_off PROCASSINIT */
   time  pclk_rise_time = 0;
   time  clk_rise_time = 0;
   logic hs_p_off_edge = 1'b0;
   logic hs_c_off_edge = 1'b0;
   logic core_up_off_edge = 1'b0;
   logic fields_off_edge = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always @(posedge pclk) begin
     pclk_rise_time = $time;
@@ -196,8 +198,13 @@ module bnh_csr_chk
 
   // The fields the core reads are those of the request it is taking
   ap_req_fields_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_reg_req |->
-      $stable(apb_reg_write) && $stable(apb_reg_addr) && $stable(apb_reg_wdata));
+  assert property (@(posedge clk) disable iff (!rst_n) apb_reg_req |-> $stable(
+      apb_reg_write
+  ) && $stable(
+      apb_reg_addr
+  ) && $stable(
+      apb_reg_wdata
+  ));
 
   // Interrupt events are never lost
   ap_irq_event_sets :
