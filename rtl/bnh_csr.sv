@@ -133,7 +133,7 @@ module bnh_csr
       cfg_q.la_fail_limit <= 16'h0800;
       cfg_q.la_shift      <= 4'd2;
       for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
-        cfg_q.drr_quantum[c] <= 16'd4096;
+        cfg_q.drr_quantum[c] <= (c < NUM_CLASSES) ? 16'd4096 : '0;
         cfg_q.tx_limit[c]    <= (c < NUM_CLASSES) ? CLASS_BLOCKS : '0;
         cfg_q.rx_cap[c]      <= (c < NUM_CLASSES) ? CLASS_BLOCKS : '0;
       end

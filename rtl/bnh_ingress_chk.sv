@@ -139,7 +139,7 @@ module bnh_ingress_chk
   assert property (sched_request |-> (32'(request_cycles_q) < PICK_CYCLES_MAX));
 
   // A quantum of at least one block lets every visit serve a 256-byte head
-  for (genvar c = 1; c < NUM_CLASSES_MAX; c++) begin : g_quantum
+  for (genvar c = 1; c < NUM_CLASSES; c++) begin : g_quantum
     ap_quantum_min :
     assert property (cfg_drr_quantum[c] >= 16'(BLOCK_BYTES));
   end
