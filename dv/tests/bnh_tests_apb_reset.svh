@@ -8,8 +8,10 @@
     bit [31:0] prior;
     bit [31:0] value;
     bit err;
+    int landed;
     vif = env.apb[side].vif;
     prior = 32'h0000_0000;
+    landed = 0;
     for (int k = 0; k < 30; k++) begin
       value = 32'hA5C3_0F00 | 32'(k);
       @(posedge vif.pclk);
@@ -28,10 +30,14 @@
       env.apb[side].read(REG_SCRATCH, rd);
       expect_true(rd == prior || rd == value, $sformatf("write cut by presetn at step %0d", k),
                   $sformatf("SCRATCH %08h or %08h", prior, value), $sformatf("%08h", rd));
+      if (rd == value) landed++;
       prior = rd;
       env.apb[side].read_expect(REG_CTRL, 0);
       env.apb[side].read_expect(REG_FEC, 32'h38);
     end
+    bnh_log::info($sformatf("writes cut by presetn: %0d of 30 landed", landed));
+    expect_true(landed > 0 && landed < 30, "writes cut by presetn", "some landed and some not",
+                $sformatf("%0d of 30 landed", landed));
   endtask
 
   // rst_n falls between pclk edges at stepped times into a read of SCRATCH. The read completes
@@ -64,7 +70,9 @@
       cycles(16);
       env.apb[side].read_expect(REG_SCRATCH, 0);
     end
-    expect_true(refused > 0, "reads cut by rst_n", "some refused", "none");
+    bnh_log::info($sformatf("reads cut by rst_n: %0d of 20 refused", refused));
+    expect_true(refused > 0 && refused < 20, "reads cut by rst_n", "some refused and some done",
+                $sformatf("%0d of 20 refused", refused));
   endtask
 
   task t_apb_reset();
