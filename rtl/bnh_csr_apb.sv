@@ -33,16 +33,17 @@ module bnh_csr_apb (
   } apb_state_e;
 
   // RESETS
-  // The handshake of each side is reset by its own reset or by the other domain's reset, which
-  // reaches it only through a crossing that asserts and releases on its own clock. The request
-  // fields and the read data are data registers without a reset, so a reset of the other domain
-  // never changes them under the side that reads them.
+  // The handshake toggles of both domains are reset whenever either domain
+  // is reset, so they always restart aligned and never replay an access.
   logic apb_rst_n;
-  logic core_up_p_n;
-  logic apb_up_c_n;
-  logic core_rst_c_n;
   logic hs_rst_p_n;
   logic hs_rst_c_n;
+  logic core_up_p_n;
+  logic hs_rst_p_in_n;
+  logic hs_rst_c_in_n;
+
+  assign hs_rst_p_in_n = presetn & rst_n;
+  assign hs_rst_c_in_n = presetn & rst_n;
 
   bnh_rst_sync u_apb_rst (
       .clk      (pclk),
@@ -50,26 +51,23 @@ module bnh_csr_apb (
       .rst_out_n(apb_rst_n)
   );
 
-  bnh_sync_rst u_core_up_p (
+  bnh_rst_sync u_hs_rst_p (
+      .clk      (pclk),
+      .rst_in_n (hs_rst_p_in_n),
+      .rst_out_n(hs_rst_p_n)
+  );
+
+  bnh_rst_sync u_hs_rst_c (
+      .clk      (clk),
+      .rst_in_n (hs_rst_c_in_n),
+      .rst_out_n(hs_rst_c_n)
+  );
+
+  bnh_rst_sync u_core_up_p (
       .clk      (pclk),
       .rst_in_n (rst_n),
       .rst_out_n(core_up_p_n)
   );
-
-  bnh_sync_rst u_apb_up_c (
-      .clk      (clk),
-      .rst_in_n (presetn),
-      .rst_out_n(apb_up_c_n)
-  );
-
-  bnh_rst_sync u_core_rst_c (
-      .clk      (clk),
-      .rst_in_n (rst_n),
-      .rst_out_n(core_rst_c_n)
-  );
-
-  assign hs_rst_p_n = apb_rst_n & core_up_p_n;
-  assign hs_rst_c_n = core_rst_c_n & apb_up_c_n;
 
   // PCLK DOMAIN
   logic hs_up_p_q;
@@ -156,8 +154,12 @@ module bnh_csr_apb (
     end
   end
 
-  always_ff @(posedge pclk) begin
-    if (access_start && !pready) begin
+  always_ff @(posedge pclk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      req_write_q <= 1'b0;
+      req_addr_q  <= '0;
+      req_wdata_q <= '0;
+    end else if (access_start && !pready) begin
       req_write_q <= pwrite;
       req_addr_q  <= paddr[11:2];
       req_wdata_q <= pwdata;
@@ -201,8 +203,10 @@ module bnh_csr_apb (
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (busy_c_q && reg_apb_done) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_c_q <= '0;
+    end else if (busy_c_q && reg_apb_done) begin
       rdata_c_q <= reg_apb_rdata;
     end
   end
