@@ -1,6 +1,7 @@
 rtl/bnh_pkg.sv
 rtl/bnh_rst_sync.sv
 rtl/bnh_sync_bit.sv
+rtl/bnh_sync_rst.sv
 rtl/bnh_sync_pulse.sv
 rtl/bnh_ram_sp.sv
 rtl/bnh_ram_1r1w.sv

@@ -32,18 +32,10 @@ module bnh_csr_apb (
     APB_DONE
   } apb_state_e;
 
-  // RESETS
-  // The handshake toggles of both domains are reset whenever either domain
-  // is reset, so they always restart aligned and never replay an access.
+  // PCLK RESET AND CORE STATE
   logic apb_rst_n;
-  logic hs_rst_p_n;
-  logic hs_rst_c_n;
-  logic core_up_p_n;
-  logic hs_rst_p_in_n;
-  logic hs_rst_c_in_n;
-
-  assign hs_rst_p_in_n = presetn & rst_n;
-  assign hs_rst_c_in_n = presetn & rst_n;
+  logic core_up_c;
+  logic core_up_p;
 
   bnh_rst_sync u_apb_rst (
       .clk      (pclk),
@@ -51,59 +43,76 @@ module bnh_csr_apb (
       .rst_out_n(apb_rst_n)
   );
 
-  bnh_rst_sync u_hs_rst_p (
+  // Read as a condition only: the clk reset never resets a pclk flop
+  bnh_sync_rst u_core_up_p (
       .clk      (pclk),
-      .rst_in_n (hs_rst_p_in_n),
-      .rst_out_n(hs_rst_p_n)
+      .rst_in_n (core_up_c),
+      .rst_out_n(core_up_p)
   );
 
-  bnh_rst_sync u_hs_rst_c (
-      .clk      (clk),
-      .rst_in_n (hs_rst_c_in_n),
-      .rst_out_n(hs_rst_c_n)
+  // CLK SIDE LEVELS ON PCLK
+  // Both read as set after presetn, so the pclk side waits for the real levels to be low
+  logic ack_c_q;
+  logic align_ack_c_q;
+  logic ack_p;
+  logic align_ack_p;
+
+  bnh_sync_bit #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b11)
+  ) u_sync_to_p (
+      .clk  (pclk),
+      .rst_n(apb_rst_n),
+      .d    ({ack_c_q, align_ack_c_q}),
+      .q    ({ack_p, align_ack_p})
   );
 
-  bnh_rst_sync u_core_up_p (
-      .clk      (pclk),
-      .rst_in_n (rst_n),
-      .rst_out_n(core_up_p_n)
-  );
+  // ALIGNMENT AFTER EITHER RESET
+  // A reset of either side can leave a dropped request in the clk synchronizer, which the clk
+  // side may still take and acknowledge after the pclk side has given up on it. After presetn and
+  // after every clk reset the pclk side therefore raises align_q once, with a handshake of its own,
+  // and raises no new request and loads no fields until the clk side has answered, having seen the
+  // request low and finished any access. A late acknowledgment is then never taken for a new
+  // request.
+  logic align_need_q;
+  logic align_q;
+  logic align_start;
 
-  // PCLK DOMAIN
-  logic hs_up_p_q;
+  assign align_start = align_need_q && core_up_p && !align_q && !align_ack_p;
 
-  always_ff @(posedge pclk or negedge hs_rst_p_n) begin
-    if (!hs_rst_p_n) begin
-      hs_up_p_q <= 1'b0;
+  always_ff @(posedge pclk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      align_need_q <= 1'b1;
+      align_q      <= 1'b0;
     end else begin
-      hs_up_p_q <= 1'b1;
+      if (!core_up_p) begin
+        align_need_q <= 1'b1;
+      end else if (align_start) begin
+        align_need_q <= 1'b0;
+      end
+      if (align_start) begin
+        align_q <= 1'b1;
+      end else if (align_ack_p && core_up_p) begin
+        align_q <= 1'b0;
+      end
     end
   end
 
+  // APB FSM
   apb_state_e        apb_state_q;
-  logic              req_toggle_q;
-  logic              ack_toggle_p;
-  logic              core_ready_p;
-  logic              core_ready_c_q;
-  logic              ack_toggle_c_q;
+  logic              req_q;
   logic       [31:0] rdata_c_q;
+  logic              ready_p;
   logic              access_start;
 
-  bnh_sync_bit #(
-      .WIDTH(2)
-  ) u_sync_to_p (
-      .clk  (pclk),
-      .rst_n(hs_rst_p_n),
-      .d    ({ack_toggle_c_q, core_ready_c_q}),
-      .q    ({ack_toggle_p, core_ready_p})
-  );
-
-  assign access_start = (apb_state_q == APB_IDLE) && psel && penable && core_up_p_n && hs_up_p_q &&
-                        core_ready_p;
+  assign ready_p = !align_need_q && !align_q && !align_ack_p && !ack_p;
+  assign access_start = (apb_state_q == APB_IDLE) && psel && penable && !pready && core_up_p &&
+                        ready_p;
 
   always_ff @(posedge pclk or negedge apb_rst_n) begin
     if (!apb_rst_n) begin
       apb_state_q <= APB_IDLE;
+      req_q       <= 1'b0;
       pready      <= 1'b0;
       pslverr     <= 1'b0;
       prdata      <= '0;
@@ -113,24 +122,27 @@ module bnh_csr_apb (
       case (apb_state_q)
         APB_IDLE: begin
           // Refused while clk is in reset
-          if (psel && penable && !pready && !core_up_p_n) begin
+          if (psel && penable && !pready && !core_up_p) begin
             pready      <= 1'b1;
             pslverr     <= 1'b1;
             prdata      <= '0;
             apb_state_q <= APB_DONE;
-          end else if (psel && !pready && access_start) begin
+          end else if (access_start) begin
+            req_q       <= 1'b1;
             apb_state_q <= APB_WAIT;
           end
         end
         APB_WAIT: begin
-          if (!core_up_p_n || !hs_up_p_q) begin
+          if (!core_up_p) begin
             pready      <= 1'b1;
             pslverr     <= 1'b1;
             prdata      <= '0;
+            req_q       <= 1'b0;
             apb_state_q <= APB_DONE;
-          end else if (ack_toggle_p == req_toggle_q) begin
+          end else if (ack_p) begin
             pready      <= 1'b1;
             prdata      <= rdata_c_q;
+            req_q       <= 1'b0;
             apb_state_q <= APB_DONE;
           end
         end
@@ -141,72 +153,87 @@ module bnh_csr_apb (
     end
   end
 
-  // Request toggle and held request
+  // Held request, loaded only when an access starts
   logic        req_write_q;
   logic [11:2] req_addr_q;
   logic [31:0] req_wdata_q;
 
-  always_ff @(posedge pclk or negedge hs_rst_p_n) begin
-    if (!hs_rst_p_n) begin
-      req_toggle_q <= 1'b0;
-    end else if (access_start && !pready) begin
-      req_toggle_q <= !req_toggle_q;
-    end
-  end
-
-  always_ff @(posedge pclk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
-      req_write_q <= 1'b0;
-      req_addr_q  <= '0;
-      req_wdata_q <= '0;
-    end else if (access_start && !pready) begin
+  always_ff @(posedge pclk) begin
+    if (access_start) begin
       req_write_q <= pwrite;
       req_addr_q  <= paddr[11:2];
       req_wdata_q <= pwdata;
     end
   end
 
-  // CLK DOMAIN
-  logic req_toggle_c;
-  logic seen_toggle_c_q;
-  logic busy_c_q;
+  // CLK SIDE
+  // After rst_n both levels read as set and both acknowledgments start set, so the clk side takes
+  // nothing and raises no answer until it has seen the level low. A request held across the reset
+  // is never taken after it, and so never done twice.
+  localparam int unsigned UP_DELAY = 2;  // clk edges before the core_up_c_q edge
 
-  bnh_sync_bit u_sync_to_c (
+  logic                req_c;
+  logic                align_c;
+  logic                busy_c_q;
+  logic [UP_DELAY-1:0] up_delay_c_q;
+  logic                core_up_c_q;
+
+  // The clk side reports itself up from the edge at which it first acts on real samples of the
+  // pclk levels, so the pclk side reads no answer that the reset alone has set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_delay_c_q <= '0;
+      core_up_c_q  <= 1'b0;
+    end else begin
+      up_delay_c_q <= {up_delay_c_q[UP_DELAY-2:0], 1'b1};
+      core_up_c_q  <= up_delay_c_q[UP_DELAY-1];
+    end
+  end
+
+  assign core_up_c = core_up_c_q;
+
+  bnh_sync_bit #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b11)
+  ) u_sync_to_c (
       .clk  (clk),
-      .rst_n(hs_rst_c_n),
-      .d    (req_toggle_q),
-      .q    (req_toggle_c)
+      .rst_n(rst_n),
+      .d    ({req_q, align_q}),
+      .q    ({req_c, align_c})
   );
 
-  // The request fields are stable from the toggle until the acknowledgment
-  assign apb_reg_req   = (req_toggle_c != seen_toggle_c_q) && !busy_c_q && core_ready_c_q;
+  // The request fields are stable from req_q rising until ack_p is seen
+  assign apb_reg_req   = req_c && !ack_c_q && !busy_c_q;
   assign apb_reg_write = req_write_q;
   assign apb_reg_addr  = req_addr_q;
   assign apb_reg_wdata = req_wdata_q;
 
-  always_ff @(posedge clk or negedge hs_rst_c_n) begin
-    if (!hs_rst_c_n) begin
-      seen_toggle_c_q <= 1'b0;
-      ack_toggle_c_q  <= 1'b0;
-      busy_c_q        <= 1'b0;
-      core_ready_c_q  <= 1'b0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_c_q      <= 1'b0;
+      ack_c_q       <= 1'b1;
+      align_ack_c_q <= 1'b1;
     end else begin
-      core_ready_c_q <= 1'b1;
       if (apb_reg_req) begin
-        busy_c_q        <= 1'b1;
-        seen_toggle_c_q <= req_toggle_c;
+        busy_c_q <= 1'b1;
       end
       if (busy_c_q && reg_apb_done) begin
-        busy_c_q       <= 1'b0;
-        ack_toggle_c_q <= seen_toggle_c_q;
+        busy_c_q <= 1'b0;
+        ack_c_q  <= 1'b1;
+      end
+      if (ack_c_q && !req_c) begin
+        ack_c_q <= 1'b0;
+      end
+      if (!align_c) begin
+        align_ack_c_q <= 1'b0;
+      end else if (!req_c && !busy_c_q && !ack_c_q) begin
+        align_ack_c_q <= 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rdata_c_q <= '0;
-    end else if (busy_c_q && reg_apb_done) begin
+  always_ff @(posedge clk) begin
+    if (busy_c_q && reg_apb_done) begin
       rdata_c_q <= reg_apb_rdata;
     end
   end
