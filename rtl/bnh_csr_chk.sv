@@ -22,9 +22,16 @@ module bnh_csr_chk
     input logic [       31:0] reg_apb_rdata,
     input logic [NUM_IRQ-1:0] irq_status_q,
     input logic [NUM_IRQ-1:0] irq_event,
-    input logic               hs_rst_p_n,
-    input logic               hs_rst_c_n,
-    input logic               core_up_p_n
+    input logic               core_up_p,
+    input logic               ack_p,
+    input logic               align_ack_p,
+    input logic               req_q,
+    input logic               access_start,
+    input logic               req_c,
+    input logic               align_c,
+    input logic               busy_c_q,
+    input logic               ack_c_q,
+    input logic               align_ack_c_q
 );
 
   // APB
@@ -46,8 +53,10 @@ module bnh_csr_chk
 
   // APB ACCESS ORDER
   // Every core access is the APB access in flight, started with clk out of
-  // reset, and performed once; refusals come only around a clk reset.
-  localparam int unsigned ERR_AGE = 2;  // pclk edges from clk reset release to a refusal
+  // reset, and performed once; refusals come only around a clk reset, up to
+  // ERR_AGE pclk edges after the clk side has been up for UP_EDGES clk edges.
+  localparam int unsigned UP_EDGES = 3;  // clk edges from clk reset release to the clk side up
+  localparam int unsigned ERR_AGE = 2;  // pclk edges from the clk side up to a refusal
   localparam int unsigned WAIT_MAX = 25;  // for clocks within a factor of three of each other
 
   logic [ 7:0] access_id;
@@ -72,15 +81,32 @@ module bnh_csr_chk
     if (!rst_n) begin
       core_up_p_q  <= 1'b0;
       access_clean <= 1'b0;
-      core_rst_age <= '0;
     end else begin
       core_up_p_q <= 1'b1;
       if (psel && !penable) begin
         access_clean <= core_up_p_q;
       end
-      if (core_rst_age != '1) begin
-        core_rst_age <= core_rst_age + 3'd1;
-      end
+    end
+  end
+
+  logic [1:0] clk_age;
+  logic       clk_up_n;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_age <= '0;
+    end else if (clk_age != 2'(UP_EDGES)) begin
+      clk_age <= clk_age + 2'd1;
+    end
+  end
+
+  assign clk_up_n = (clk_age == 2'(UP_EDGES));
+
+  always_ff @(posedge pclk or negedge clk_up_n) begin
+    if (!clk_up_n) begin
+      core_rst_age <= '0;
+    end else if (core_rst_age != '1) begin
+      core_rst_age <= core_rst_age + 3'd1;
     end
   end
 
@@ -134,18 +160,52 @@ module bnh_csr_chk
   ap_ready_bound :
   assert property (@(posedge pclk) disable iff (!both_up_n) wait_age <= 5'(WAIT_MAX));
 
-  // RESET CROSSINGS
-  // The handshake resets of either side fall with that side's own reset or at its own clock edge,
-  // and the request fields held for clk change only at a pclk edge while clk is up. Each fall is
-  // timed against the last rising edge, in the same time step as the edge when it is caused by it,
-  // and the flag it leaves is asserted low at the next edge.
+  // HANDSHAKE
+  // One core access per request level, and a new request only once the clk side holds nothing of
+  // the last one. The level held at a clk reset is not taken after it.
+  logic taken_c_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_c_q <= 1'b1;
+    end else if (apb_reg_req) begin
+      taken_c_q <= 1'b1;
+    end else if (!req_c) begin
+      taken_c_q <= 1'b0;
+    end
+  end
+
+  ap_req_once_per_level :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_reg_req |-> !taken_c_q);
+
+  ap_req_after_ack_fell :
+  assert property (@(posedge pclk) disable iff (!presetn) access_start && core_up_p_q |->
+      !req_c && !busy_c_q && !ack_c_q);
+
+  ap_req_only_when_aligned :
+  assert property (@(posedge pclk) disable iff (!presetn) access_start |-> !align_ack_p && !ack_p);
+
+  // The fields the core reads stay those of the request while the clk side holds it
+  ap_req_fields_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) req_c && !ack_c_q |-> $stable(
+      apb_reg_write
+  ) && $stable(
+      apb_reg_addr
+  ) && $stable(
+      apb_reg_wdata
+  ));
+
+  // CLOCK CROSSINGS
+  // Each side reads the other only through flops on its own clock, and no reset of the other side
+  // reaches it. A change of a watched signal is timed against the last rising edge of its own
+  // clock, which falls in the same time step when the edge caused it, and an off-edge change leaves
+  // a flag that is asserted low at the next edge. The own reset may change a side at any time.
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off PROCASSINIT */
   time  pclk_rise_time = 0;
   time  clk_rise_time = 0;
-  logic hs_p_off_edge = 1'b0;
-  logic hs_c_off_edge = 1'b0;
-  logic core_up_off_edge = 1'b0;
+  logic pclk_side_off_edge = 1'b0;
+  logic clk_side_off_edge = 1'b0;
   logic fields_off_edge = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
@@ -157,54 +217,36 @@ module bnh_csr_chk
     clk_rise_time = $time;
   end
 
-  always @(negedge hs_rst_p_n) begin
-    if (presetn && ($time != pclk_rise_time)) hs_p_off_edge = 1'b1;
+  always @(pready or pslverr or prdata or core_up_p or ack_p or align_ack_p or req_q) begin
+    if (presetn && ($time != pclk_rise_time)) pclk_side_off_edge = 1'b1;
   end
 
-  always @(negedge core_up_p_n) begin
-    if ($time != pclk_rise_time) core_up_off_edge = 1'b1;
-  end
-
-  always @(negedge hs_rst_c_n) begin
-    if (rst_n && ($time != clk_rise_time)) hs_c_off_edge = 1'b1;
+  always @(apb_reg_req or req_c or align_c or busy_c_q or ack_c_q or align_ack_c_q) begin
+    if (rst_n && ($time != clk_rise_time)) clk_side_off_edge = 1'b1;
   end
 
   always @(apb_reg_write or apb_reg_addr or apb_reg_wdata) begin
-    if (rst_n && ($time != pclk_rise_time)) fields_off_edge = 1'b1;
+    if ($time != pclk_rise_time) fields_off_edge = 1'b1;
   end
   /* verilator lint_on BLKSEQ */
 
   always @(posedge pclk) begin
-    hs_p_off_edge    <= 1'b0;
-    core_up_off_edge <= 1'b0;
-    fields_off_edge  <= 1'b0;
+    pclk_side_off_edge <= 1'b0;
+    fields_off_edge    <= 1'b0;
   end
 
   always @(posedge clk) begin
-    hs_c_off_edge <= 1'b0;
+    clk_side_off_edge <= 1'b0;
   end
 
-  ap_hs_rst_p_at_pclk_edge :
-  assert property (@(posedge pclk) !hs_p_off_edge);
+  ap_pclk_side_at_pclk_edge :
+  assert property (@(posedge pclk) !pclk_side_off_edge);
 
-  ap_core_up_at_pclk_edge :
-  assert property (@(posedge pclk) !core_up_off_edge);
-
-  ap_hs_rst_c_at_clk_edge :
-  assert property (@(posedge clk) !hs_c_off_edge);
+  ap_clk_side_at_clk_edge :
+  assert property (@(posedge clk) !clk_side_off_edge);
 
   ap_req_fields_at_pclk_edge :
   assert property (@(posedge pclk) !fields_off_edge);
-
-  // The fields the core reads are those of the request it is taking
-  ap_req_fields_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_reg_req |-> $stable(
-      apb_reg_write
-  ) && $stable(
-      apb_reg_addr
-  ) && $stable(
-      apb_reg_wdata
-  ));
 
   // Interrupt events are never lost
   ap_irq_event_sets :
@@ -238,8 +280,15 @@ bind bnh_csr bnh_csr_chk u_csr_chk (
     .reg_apb_rdata(reg_apb_rdata),
     .irq_status_q (irq_status_q),
     .irq_event    (irq_event),
-    .hs_rst_p_n   (u_apb.hs_rst_p_n),
-    .hs_rst_c_n   (u_apb.hs_rst_c_n),
-    .core_up_p_n  (u_apb.core_up_p_n)
+    .core_up_p    (u_apb.core_up_p),
+    .ack_p        (u_apb.ack_p),
+    .align_ack_p  (u_apb.align_ack_p),
+    .req_q        (u_apb.req_q),
+    .access_start (u_apb.access_start),
+    .req_c        (u_apb.req_c),
+    .align_c      (u_apb.align_c),
+    .busy_c_q     (u_apb.busy_c_q),
+    .ack_c_q      (u_apb.ack_c_q),
+    .align_ack_c_q(u_apb.align_ack_c_q)
 );
 `endif
