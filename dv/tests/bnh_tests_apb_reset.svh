@@ -75,6 +75,57 @@
                 $sformatf("%0d of 20 refused", refused));
   endtask
 
+  // Reads of SCRATCH whose access phase the bridge first samples at pclk edge k after rst_n
+  // rises, k = 1 to 16. Each is refused or returns the reset value, and the first edge at which
+  // one is not refused, and the edge of its answer, are logged.
+  task apb_after_rst(int side);
+    virtual bnh_apb_if vif;
+    bit [31:0] rd;
+    bit err;
+    int edges;
+    int first_ok;
+    int first_ok_done;
+    vif = env.apb[side].vif;
+    first_ok = 0;
+    first_ok_done = 0;
+    for (int k = 1; k <= 16; k++) begin
+      env.apb[side].write(REG_SCRATCH, 32'h0000_0C00 | 32'(k));
+      env.bb[side].rst_n <= 1'b0;
+      cycles(40);
+      edges = -2;
+      @(posedge vif.pclk);
+      fork
+        begin
+          repeat (2) @(posedge vif.pclk);
+          #1;
+          env.bb[side].rst_n <= 1'b1;
+        end
+        begin
+          while (edges < 40) begin
+            @(posedge vif.pclk);
+            edges++;
+          end
+        end
+        begin
+          repeat (k - 1) @(posedge vif.pclk);
+          env.apb[side].access(1'b0, REG_SCRATCH, 32'h0, rd, err);
+          if (!err && first_ok == 0) begin
+            first_ok = k;
+            first_ok_done = edges;
+          end
+          expect_true(err || rd == 0, $sformatf("read at pclk edge %0d after rst_n rises", k),
+                      "PSLVERR or 00000000", $sformatf("OKAY with %08h", rd));
+        end
+      join
+      cycles(8);
+    end
+    bnh_log::info($sformatf(
+                  "first read not refused: access phase at pclk edge %0d, answer seen at edge %0d",
+                  first_ok, first_ok_done));
+    expect_true(first_ok > 1, "reads after rst_n rises", "the first ones refused",
+                $sformatf("first accepted at pclk edge %0d", first_ok));
+  endtask
+
   task t_apb_reset();
     reset_all();
     // Classes the build lacks have their per-class registers at zero
@@ -88,6 +139,7 @@
       end
     apb_cut_by_presetn(SIDE_B);
     apb_cut_by_rst(SIDE_B);
+    apb_after_rst(SIDE_B);
   endtask
 
   task run_apb_reset(output bit found);
