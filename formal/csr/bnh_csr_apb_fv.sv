@@ -15,7 +15,8 @@ module bnh_csr_apb_fv (
 );
 
   localparam int unsigned FAIR_STEPS = 6;  // steps between rising edges of either clock
-  localparam int unsigned ERR_AGE = 2;  // pclk edges from clk reset release to a refusal
+  localparam int unsigned UP_EDGES = 3;  // clk edges from clk reset release to the clk side up
+  localparam int unsigned ERR_AGE = 2;  // pclk edges from the clk side up to a refusal
   localparam int unsigned WAIT_MAX = 25;  // pclk edges an access may wait with both domains up
   localparam int unsigned AGE_W = 5;
 
@@ -148,22 +149,23 @@ module bnh_csr_apb_fv (
     end
   end
 
-  // Access started with clk out of reset and clk not reset since
-  logic access_clean;
+  // pclk edges since clk has been out of reset for UP_EDGES of its own edges
+  logic [      1:0] clk_age;
+  logic             clk_up_n;
+  logic [AGE_W-1:0] rst_age;
 
-  always_ff @(posedge pclk or negedge rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      access_clean <= 1'b0;
-    end else if (m_go) begin
-      access_clean <= 1'b1;
+      clk_age <= '0;
+    end else if (clk_age != 2'(UP_EDGES)) begin
+      clk_age <= clk_age + 2'd1;
     end
   end
 
-  // pclk edges since clk reset
-  logic [AGE_W-1:0] rst_age;
+  assign clk_up_n = (clk_age == 2'(UP_EDGES));
 
-  always_ff @(posedge pclk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge pclk or negedge clk_up_n) begin
+    if (!clk_up_n) begin
       rst_age <= '0;
     end else if (rst_age != '1) begin
       rst_age <= rst_age + AGE_W'(1);
@@ -188,8 +190,43 @@ module bnh_csr_apb_fv (
     end
   end
 
+  // Request fields and the clk side's hold of a request, one step back
+  localparam int unsigned FIELD_W = 1 + 10 + 32;
+
+  logic [FIELD_W-1:0] field_d;
+  logic [FIELD_W-1:0] field_q;
+  logic [        3:0] hold_d;
+  logic [        3:0] hold_q;
+  logic               fields_changed;
+  logic               hold_free_p;
+
+  assign field_d = {apb_reg_write, apb_reg_addr, apb_reg_wdata};
+  assign hold_d  = {u_apb.ack_c_q, u_apb.busy_c_q, u_apb.req_c, u_apb.u_sync_to_c.meta_q[1]};
+
+  logic [63-FIELD_W:0] field_unused;
+  logic [        27:0] hold_unused;
+
+  bnh_fv_step u_field_lo (
+      .d(field_d[31:0]),
+      .q(field_q[31:0])
+  );
+
+  bnh_fv_step u_field_hi (
+      .d(32'(field_d[FIELD_W-1:32])),
+      .q({field_unused, field_q[FIELD_W-1:32]})
+  );
+
+  bnh_fv_step u_hold (
+      .d(32'(hold_d)),
+      .q({hold_unused, hold_q})
+  );
+
+  // Nothing of a request that the clk side would take is in its synchronizer or handshake
+  assign fields_changed = (field_d != field_q);
+  assign hold_free_p    = hold_q[3] || (hold_q[2:0] == 3'b000);
+
   // GLOBAL STEP HISTORY
-  localparam int unsigned HIST_W = 2 + 1 + 1 + 2 + 1 + 1 + 1 + 1 + 1;
+  localparam int unsigned HIST_W = 2 + 1 + 1 + 1 + 1;
   localparam int unsigned PERF_W = 1 + 1 + 2 + 1;
   localparam int unsigned FAIR_W = 3;
 
@@ -200,16 +237,12 @@ module bnh_csr_apb_fv (
 
   master_state_e              m_state_p;
   logic                       m_mark_p;
-  logic                       m_write_p;
-  logic          [       1:0] m_addr_p;
-  logic                       m_data_p;
-  logic                       clean_p;
   logic                       log_toggle_p;
   logic                       pclk_p;
   logic                       clk_p;
 
-  assign hist_d = {m_state, m_mark, m_write, m_addr, m_data, access_clean, log_toggle, pclk, clk};
-  assign {m_state_p, m_mark_p, m_write_p, m_addr_p, m_data_p, clean_p, log_toggle_p, pclk_p, clk_p} = hist_q;
+  assign hist_d = {m_state, m_mark, log_toggle, pclk, clk};
+  assign {m_state_p, m_mark_p, log_toggle_p, pclk_p, clk_p} = hist_q;
 
   logic [31-HIST_W:0] hist_unused;
 
@@ -260,6 +293,83 @@ module bnh_csr_apb_fv (
       .q({perf_unused, perf_q})
   );
 
+  // The watched access, kept across presetn
+  // watch_up: clk was out of reset at some step of its access, before its answer
+  localparam int unsigned WATCH_W = 1 + 1 + 1 + 1 + 2 + 1;
+
+  logic [WATCH_W-1:0] watch_d;
+  logic [WATCH_W-1:0] watch_q;
+  logic               watch_seen_p;
+  logic               watch_done_p;
+  logic               watch_up_p;
+  logic               watch_write_p;
+  logic [        1:0] watch_addr_p;
+  logic               watch_data_p;
+
+  assign {watch_seen_p, watch_done_p, watch_up_p, watch_write_p, watch_addr_p, watch_data_p} =
+      watch_q;
+
+  always_comb begin
+    watch_d = watch_q;
+    if (m_mark && (m_state != M_IDLE)) begin
+      watch_d[6]   = 1'b1;
+      watch_d[3:0] = {m_write, m_addr, m_data};
+      if (rst_n && !watch_done_p) begin
+        watch_d[4] = 1'b1;
+      end
+    end
+    if (m_mark && (m_state == M_ACCESS) && pready) begin
+      watch_d[5] = 1'b1;
+    end
+  end
+
+  logic [31-WATCH_W:0] watch_unused;
+
+  bnh_fv_step u_watch (
+      .d(32'(watch_d)),
+      .q({watch_unused, watch_q})
+  );
+
+  // Reset spacing, in turns in which each clock has risen at least once since both domains last
+  // left reset
+  localparam int unsigned QUIET_TURNS = 12;
+  localparam int unsigned QUIET_W = 4;
+
+  logic               both_up;
+  logic [QUIET_W-1:0] quiet_d;
+  logic [QUIET_W-1:0] quiet_q;
+  logic               turn_p_d;
+  logic               turn_p_q;
+  logic               turn_c_d;
+  logic               turn_c_q;
+  logic               both_up_q;
+
+  assign both_up = presetn && rst_n;
+
+  always_comb begin
+    quiet_d  = quiet_q;
+    turn_p_d = turn_p_q || (pclk && !pclk_p);
+    turn_c_d = turn_c_q || (clk && !clk_p);
+    if (!both_up) begin
+      quiet_d  = '0;
+      turn_p_d = 1'b0;
+      turn_c_d = 1'b0;
+    end else if (turn_p_d && turn_c_d) begin
+      turn_p_d = 1'b0;
+      turn_c_d = 1'b0;
+      if (quiet_q != '1) begin
+        quiet_d = quiet_q + QUIET_W'(1);
+      end
+    end
+  end
+
+  logic [31-QUIET_W-3:0] quiet_unused;
+
+  bnh_fv_step u_quiet (
+      .d(32'({both_up, turn_p_d, turn_c_d, quiet_d})),
+      .q({quiet_unused, both_up_q, turn_p_q, turn_c_q, quiet_q})
+  );
+
   // Clock fairness
   logic [FAIR_W-1:0] pclk_wait_d;
   logic [FAIR_W-1:0] pclk_wait_q;
@@ -285,24 +395,34 @@ module bnh_csr_apb_fv (
     if (!past_valid) begin
       assume (!presetn && !rst_n);
     end
+    if (past_valid && both_up_q && !both_up) begin
+      assume (quiet_q >= QUIET_W'(QUIET_TURNS));
+    end
 `ifdef FAIR_CLOCKS
     assume (pclk_wait_q < FAIR_W'(FAIR_STEPS));
     assume (clk_wait_q < FAIR_W'(FAIR_STEPS));
 `endif
 
-    // The watched access reaches the core only while in flight, started clean, and once
+    // The watched access reaches the core once, with its own fields, not before its access phase
+    // and not if clk stayed in reset through it. A refused or cut access may be done late.
     if (core_event && log_mark) begin
-      assert (m_state_p == M_ACCESS);
-      assert (m_mark_p);
-      assert (clean_p);
+      assert (watch_seen_p);
+      assert (!m_mark_p || watch_done_p || (m_state_p == M_ACCESS));
+      assert (watch_up_p);
       assert (perf_count == 2'd0);
-      assert (log_write == m_write_p && log_addr == m_addr_p && log_data == m_data_p && !log_high);
+      assert (log_write == watch_write_p && log_addr == watch_addr_p && log_data == watch_data_p &&
+              !log_high);
     end
 
     // A good completion of the watched access was performed, and a read returns the core's data
     if ((m_state == M_ACCESS) && m_mark && pready && !pslverr) begin
       assert (perf_count == 2'd1);
       assert (m_write || (prdata == {31'h0, perf_rbit}));
+    end
+
+    // The fields change only while the clk side holds no request it would take
+    if (past_valid && fields_changed) begin
+      assert (hold_free_p);
     end
 
     // Refusals only around a clk reset
