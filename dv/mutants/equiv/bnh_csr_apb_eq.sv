@@ -68,7 +68,8 @@ module bnh_csr_apb_eq (
       .reg_apb_rdata(reg_apb_rdata)
   );
 
-  // Both copies start in reset; afterwards every input is free
+  // Both copies start in reset; afterwards every input is free. The request fields are data
+  // registers without a reset, so they are compared only while a request is offered.
   logic [31:0] step;
 
   bnh_fv_step u_step (
@@ -80,7 +81,15 @@ module bnh_csr_apb_eq (
     if (step == '0) begin
       assume (!presetn && !rst_n);
     end
-    assert (gold == mutant);
+    assert (gold.prdata == mutant.prdata);
+    assert (gold.pready == mutant.pready);
+    assert (gold.pslverr == mutant.pslverr);
+    assert (gold.apb_reg_req == mutant.apb_reg_req);
+    if (gold.apb_reg_req) begin
+      assert (gold.apb_reg_write == mutant.apb_reg_write);
+      assert (gold.apb_reg_addr == mutant.apb_reg_addr);
+      assert (gold.apb_reg_wdata == mutant.apb_reg_wdata);
+    end
   end
 
 endmodule
