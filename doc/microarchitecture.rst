@@ -908,6 +908,57 @@ in which an accepted peer request under ``FEC.ADAPTIVE`` changes the mode of the
 The mode loaded at link-up and a write of ``FEC`` change that mode without the pulse, and a change of
 the mode heard never raises the bit.
 
+Clock crossings
+~~~~~~~~~~~~~~~
+
+Only the APB bridge crosses between pclk and clk. It is built from three wrappers:
+
+- ``bnh_sync_bit``: a two-flop synchronizer of levels, reset by the receiving domain's reset to a
+  value given per bit.
+- ``bnh_rst_sync``: asserts asynchronously and releases after two edges of its clock. The core reset
+  (``clk``) and the APB reset (``pclk``) each pass through one, so every flop is reset by its own
+  domain.
+- ``bnh_sync_rst``: brings the other domain's reset level across as a condition. A flop cleared by
+  that reset holds a short pulse until the next edge, and a single flop samples it, so the level falls
+  at the first edge after the reset asserts and one edge ahead of a two-flop synchronizer of anything
+  the same reset changes. It releases after two edges. Its output is never used as a reset.
+
+``bnh_sync_pulse`` (not used by bnh_top) needs both sides reset together. A reset of one side alone
+gives one extra pulse when the source side had taken an odd number of pulses since its last reset.
+
+The bridge carries one access at a time with a four-phase level handshake, and each domain resets
+only its own side. When an access starts, the pclk side loads the request fields (write, address,
+data) into registers with an enable and no reset, and raises ``req_q``. The clk side sees the level
+through ``bnh_sync_bit`` and pulses ``apb_reg_req`` once, with the fields read straight from the pclk
+registers. They do not change until the pclk side has seen the acknowledgment. At ``reg_apb_done``
+the clk side captures the read data (again a data register without reset) and raises ``ack_c_q``.
+The pclk side answers OKAY with that data at the first edge that sees the acknowledgment, and drops
+``req_q``. The clk side drops ``ack_c_q`` once it sees the request low, and the pclk side starts
+the next access only after it has seen the acknowledgment low.
+
+Resets break the handshake in two ways. presetn can drop a request that the clk synchronizer still
+holds, so the clk side may take and acknowledge it after the pclk side has forgotten it. A clk reset
+can meet a request that the pclk side raised on an edge where it did not yet know of the reset. We
+therefore add a second level pair, ``align_q`` and ``align_ack_c_q``. After presetn, and after every
+clk reset that the pclk side sees, the pclk side raises ``align_q`` once and starts no access until
+the clk side has answered it and the answer has fallen again. The clk side answers only while it
+holds no request, no access and no acknowledgment, so any late access has been done and acknowledged
+by then, and the late acknowledgment is never taken for a new access.
+
+The clk side's view of the pclk levels, and both its acknowledgments, reset to 1. After rst_n it
+therefore takes nothing and raises no answer until it has seen the levels low, and a request held
+across the reset is never done a second time. ``core_up_p`` is the clk side's "up" flag, set three
+clk edges after the release (the edge at which the clk side first acts on real samples), brought to
+pclk through ``bnh_sync_rst``. While it is low an access is refused with PSLVERR, an access in
+flight is answered with PSLVERR, and no answer from the clk side is read, so no value that the reset
+alone set is taken for an answer. The pclk side's views of both acknowledgments reset to 1 after
+presetn, so it waits for the real levels.
+
+The safety proof of the bridge (``csr_apb``) holds for any ratio of the two clocks when a further
+reset of either domain follows the release of the last one only after at least 12 turns in which
+both clocks have risen. With resets closer together than that the proof finds accesses completed
+without being performed, so this spacing is a limit of the design.
+
 bnh_harq_tx
 ~~~~~~~~~~~
 
