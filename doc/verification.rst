@@ -31,19 +31,25 @@ choice is free, the property holds for every item.
      - Properties
      - Depth
    * - ``csr_apb`` (safe)
-     - ``bnh_csr_apb`` with its synchronizers; two free clocks and two free
-       resets at any interleaving
-     - A core access is the APB access in flight, that access started with clk
-       out of reset and clk has not been reset since, its write, address and
-       data are the master's, and it is performed once. A completion without
-       PSLVERR was performed, and a read returns the data the core gave.
-       PSLVERR is raised at most 2 pclk edges after a clk reset was released.
+     - ``bnh_csr_apb`` with its synchronizers; two free clocks at any
+       interleaving and two free resets, a reset of either domain following
+       the last release only after 12 turns in which both clocks have risen
+     - A core access is an APB access in its access phase or one that presetn
+       cut off, clk was out of reset at some point of it, its write, address
+       and data are the master's, and it is performed once. A completion
+       without PSLVERR was performed, and a read returns the data the core
+       gave. The request fields change only while the clk side holds no
+       request that it would take. PSLVERR is raised at most 2 pclk edges
+       after the clk side has been out of reset for 3 clk edges.
      - unbounded
    * - ``csr_apb`` (live)
      - same, each clock rising at least every 6 proof steps, so one clock is
        at most 3 times faster than the other
      - An access waits at most 25 pclk edges for PREADY while both domains are
-       out of reset, including the handshake restart after a reset.
+       out of reset, including the handshake restart after a reset. Not
+       decided for the current bridge: the task gave no result within 3000 s,
+       and the alignment after a reset can make an access wait longer than 25
+       pclk edges at the slowest clock ratio, so the bound is open.
      - unbounded
    * - ``txbuf_free`` (prove8)
      - ``bnh_txbuf_free`` at 8 blocks; an ingress model that pops blocks,
@@ -170,9 +176,10 @@ makes the distance large and leaves the outputs free, which fails the
 proof. The proof then covers the interleave, the CRC-16 on both sides, the
 sum of the counts and the valid pipeline.
 
-The bounds of ``csr_apb`` (2 and 25 pclk edges) and ``ingress_sched`` (1
-visit before the one that picks, 4 cycles) are the smallest that pass: one
-less fails the proof.
+The bounds of ``ingress_sched`` (1 visit before the one that picks, 4
+cycles) are the smallest that pass: one less fails the proof. For
+``csr_apb`` we checked the refusal bound (2 pclk edges) that way; the wait
+bound of the live task (25 pclk edges) was not lowered to test it.
 An induction proof that a planted bug leaves undecided still fails the
 target; the bounded task of the same unit gives the counterexample.
 
@@ -293,7 +300,11 @@ What the proofs leave out
   bit of read data and the APB master with two address bits and one data bit.
   The watch mark rides in write data bit 0, which the bridge carries like
   any other. Metastability is not modelled; the synchronizers are ideal
-  two-flop delays.
+  two-flop delays. The safe task assumes that a reset of either domain comes
+  at least 12 turns of both clocks after the last release. Without that
+  assumption the proof finds, with four resets within a few cycles of the
+  slower clock, a completion without PSLVERR of an access that was not
+  performed.
 - ``txbuf_free`` closes by induction only with a shadow location for every
   block (fresh, prefetch queue, list position from the head, or chain
   position from the first block) and invariants that tie the link RAM,
@@ -342,7 +353,8 @@ bound outside ``SYNTHESIS``.
      - In the top-level tests
    * - ``csr_apb``
      - ``bnh_csr_chk``: ``ap_req_is_access_in_flight``, ``ap_req_once``,
-       ``ap_ok_was_performed``, ``ap_err_near_core_reset``, ``ap_ready_bound``
+       ``ap_ok_was_performed``, ``ap_err_near_core_reset``, ``ap_ready_bound``,
+       ``ap_req_fields_stable``
      - yes
    * - ``txbuf_free``
      - ``bnh_txbuf_chk``: ``assert_no_double_alloc``, ``assert_free_count``,
@@ -403,24 +415,19 @@ bugs and never part of the product.
      - Change
      - Caught by
    * - ``bnh_csr_apb``
-     - handshake toggles of the pclk side reset by presetn only
-       (``hs_rst_p_in_n = presetn``), so a clk reset replays the last access
-     - safe: access in flight, access performed once
+     - alignment after a reset skipped (``align_need_q`` left out of
+       ``ready_p``)
+     - safe: request fields change only while the clk side holds no request
    * - ``bnh_csr_apb``
-     - handshake toggles of the clk side reset by rst_n only
-     - safe: access in flight, started clean
-   * - ``bnh_csr_apb``
-     - seen toggle never updated (``seen_toggle_c_q <= seen_toggle_c_q``)
-     - safe: access performed once
-   * - ``bnh_csr_apb``
-     - refusal while the core is not ready instead of while clk is in reset
-     - safe: PSLVERR only after a clk reset
+     - clk side's acknowledgment reset to 0, so it takes the level it sees
+       right after its reset
+     - safe: access in flight, clk out of reset during it
    * - ``bnh_csr_apb``
      - read data not returned (``prdata <= '0`` on completion)
      - safe: read returns the core's data
    * - ``bnh_csr_apb``
-     - core ready never synchronized into pclk
-     - live: PREADY within 25 pclk edges
+     - ``!busy_c_q`` dropped from ``apb_reg_req``
+     - safe: completion without PSLVERR performed once
    * - ``bnh_txbuf_free``
      - last list block not counted off (``walk_ret`` only)
      - bmc4: free plus owned equals the store size; prove8 undecided
@@ -465,9 +472,12 @@ bugs and never part of the product.
      - row test of the message half at one parity error instead of two
      - ``golay_word``: ``correct_a`` in simulation
 
-One change was not caught: dropping ``!busy_c_q`` from ``apb_reg_req`` in
-``bnh_csr_apb``. The seen toggle is updated with every request, so we take
-the term to be redundant; the safe task passes with and without it.
+One change was not caught: taking ``core_up_p`` from ``rst_n`` instead of
+the clk side's up flag in ``bnh_csr_apb``. The safe task passes with and
+without it, because under its reset spacing no alignment is in progress
+when clk is reset, so the flag only matters for resets closer together than
+the proof allows. No planted bug of the current bridge was run against the
+live task.
 
 Coverage
 --------
