@@ -1130,6 +1130,7 @@ class bnh_tests;
 `include "bnh_tests_link_race.svh"
 `include "bnh_tests_harq_edge.svh"
 `include "bnh_tests_burst_race.svh"
+`include "bnh_tests_apb_reset.svh"
 
   task run();
     bit found;
@@ -1163,6 +1164,7 @@ class bnh_tests;
     if (!found) run_link_race(found);
     if (!found) run_harq_edge(found);
     if (!found) run_burst_race(found);
+    if (!found) run_apb_reset(found);
     if (!found)
     case (name)
       "regs": t_regs();
