@@ -49,8 +49,10 @@ choice is free, the property holds for every item.
        out of reset, including the handshake restart after a reset. Not
        decided for the current bridge: the task gave no result within 3000 s,
        and the alignment after a reset can make an access wait longer than 25
-       pclk edges at the slowest clock ratio, so the bound is open.
-     - unbounded
+       pclk edges at the slowest clock ratio, so the bound is open. The task is
+       kept in the harness (``FAIR_CLOCKS``) but is not among the tasks that
+       ``make formal`` runs.
+     - not run
    * - ``txbuf_free`` (prove8)
      - ``bnh_txbuf_free`` at 8 blocks; an ingress model that pops blocks,
        links them into two chains of up to 8 blocks and returns whole chains
@@ -684,7 +686,8 @@ assertions.
      - csr
      - control
      - lor_to_land
-     - equivalent (``dv/mutants/equiv/m08.sby``)
+     - line gone (the bridge now carries accesses by a level handshake); proved
+       equivalent while it stood (``dv/mutants/equiv/m08.sby``)
    * - m09
      - rxchk
      - control
@@ -879,7 +882,8 @@ assertions.
      - eq_to_ne
      - equivalent (``dv/mutants/equiv/m46.ys``)
 
-- m08 changes the refusal of an access in flight from "clk or the
+- m08 changed, before the bridge's level handshake removed its line, the
+  refusal of an access in flight from "clk or the
   handshake is in reset" to "both are in reset". Both signals fall together
   with ``rst_n`` and an access is in flight only while both are up, so the
   two conditions agree in every reachable state. The proof

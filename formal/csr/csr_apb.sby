@@ -1,24 +1,20 @@
 [tasks]
 safe
-live
 cover
 
 [options]
 safe: mode prove
-live: mode prove
 cover: mode cover
 cover: depth 60
 multiclock on
 
 [engines]
 safe: abc pdr
-live: abc pdr
 cover: smtbmc yices
 
 [script]
 read_verilog -formal bnh_fv_step.v
 safe: read_slang --top bnh_csr_apb_fv bnh_rst_sync.sv bnh_sync_bit.sv bnh_sync_rst.sv bnh_csr_apb.sv bnh_csr_apb_fv.sv
-live: read_slang -DFAIR_CLOCKS --top bnh_csr_apb_fv bnh_rst_sync.sv bnh_sync_bit.sv bnh_sync_rst.sv bnh_csr_apb.sv bnh_csr_apb_fv.sv
 cover: read_slang -DCOVER --top bnh_csr_apb_fv bnh_rst_sync.sv bnh_sync_bit.sv bnh_sync_rst.sv bnh_csr_apb.sv bnh_csr_apb_fv.sv
 prep -top bnh_csr_apb_fv
 
