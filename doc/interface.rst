@@ -991,16 +991,18 @@ reset has cleared the register anyway. An access whose ``pready`` is already hig
 falls was done before the reset and completes OKAY.
 
 A reset of pclk alone (``presetn``) leaves traffic running with the current register values. An
-access that it cuts off is either done whole in clk or not done at all.
+access that it cuts off is either done whole in clk, possibly after ``presetn`` has risen, or not
+done at all.
 
-The two domains exchange each access through a request toggle and an acknowledgment toggle. Both
-toggles, and the synchronizers between them, are reset whenever either domain is reset, so the
-handshake always restarts aligned and never repeats an access that was refused or already done.
-The release of a clk reset reaches the APB bridge on the second pclk edge after ``rst_n`` rises. An
-access whose access phase the bridge samples before then is refused with PSLVERR, as during the
-reset. A later access is held (``pready`` low) until the handshake is ready again, two clk cycles and
-then three pclk cycles after ``rst_n`` rises, and is then performed normally. An access in the first
-cycles after ``presetn`` rises is held in the same way until the bridge is ready.
+The two domains exchange each access through a request level and an acknowledgment level, and each
+domain resets only its own side. After a reset of either domain the bridge realigns the two sides
+with one more handshake before it takes the next access, so an access is never repeated, and an
+access that was refused or cut off is never taken for a later one. From the first pclk edge after
+``rst_n`` falls, an access is refused with PSLVERR until the second pclk edge after the fifth clk
+edge that follows the rise of ``rst_n``. A later access is held (``pready`` low) until the
+realignment is done, and is then performed normally. An access in the first cycles after
+``presetn`` rises is held in the same way. A reset of either domain must follow the release of the
+previous reset by at least 12 cycles of the slower clock, with both clocks running.
 
 Concurrent requests
 -------------------
