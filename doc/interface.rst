@@ -985,10 +985,10 @@ Resets
 A reset of clk alone (``rst_n``) returns every register and counter to its reset value and takes the
 link down. While it is asserted, ``s_axis_tready``, ``m_axis_tvalid`` and ``bb_tx_valid`` are low and
 received beats are ignored. An APB access made while clk is in reset completes with PSLVERR and
-writes nothing. An access that the clk reset cuts off in flight, before the bridge raises
-``pready``, also completes with PSLVERR, and it is either done whole or not done, in which case the
-reset has cleared the register anyway. An access whose ``pready`` is already high when ``rst_n``
-falls was done before the reset and completes OKAY.
+writes nothing. The bridge sees a clk reset at the first pclk edge after ``rst_n`` falls. An access
+that it answers at that edge or earlier keeps the answer it was given. One that the clk reset cuts
+off in flight, still waiting after that edge, completes with PSLVERR, and it is either done whole or
+not done, in which case the reset has cleared the register anyway.
 
 A reset of pclk alone (``presetn``) leaves traffic running with the current register values. An
 access that it cuts off is either done whole in clk, possibly after ``presetn`` has risen, or not

@@ -9,12 +9,7 @@ not fail ``make test``, and any other failure does. An entry that names builds o
 Failing tests
 -------------
 
-The full list was not run whole on the current RTL. These tests of CI's list fail on it:
-
-- ``drr_quantum_reset`` (``PARAMS=min``, and ``PARAMS=mid_three`` in the full list): ``DRR_QUANTUM``
-  of a class that the build lacks reads 4,096 after reset, where the per-class registers of such a
-  class reset to zero.
-- ``regs`` (``PARAMS=min``): the same reset value, read by the register test.
+No test of CI's list is known to fail. The full list was not run whole on the current RTL.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------

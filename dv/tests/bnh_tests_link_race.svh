@@ -378,7 +378,7 @@
   // (the setup phase), held for hold pclk cycles. pclk_side selects presetn, else rst_n.
   task lr_reset_in_access(int side, bit pclk_side, int offset, int hold, bit write, bit [11:0] addr,
                           bit [31:0] wdata, output bit [31:0] rdata, output bit err, output longint t_reset,
-                          output longint t_done, output bit ready_at_reset);
+                          output longint t_done, output bit ready_at_reset, output bit ready_at_first_edge);
     bit [31:0] rd;
     bit e;
     t_reset = -1;
@@ -396,7 +396,11 @@
           env.apb[side].vif.presetn = 1'b0;
           env.apb[side].idle();
         end else env.bb[side].rst_n = 1'b0;
-        repeat (hold) @(posedge env.apb[side].vif.pclk);
+        // The answer given at the first pclk edge after the reset, which is where the bridge sees it
+        @(posedge env.apb[side].vif.pclk);
+        #1;
+        ready_at_first_edge = env.apb[side].vif.pready;
+        repeat (hold - 1) @(posedge env.apb[side].vif.pclk);
         if (pclk_side) env.apb[side].vif.presetn = 1'b1;
         else env.bb[side].rst_n = 1'b1;
       end
@@ -424,18 +428,21 @@
       longint t_reset;
       longint t_done;
       bit ready;
+      bit ready_first;
       string tag;
       write = k % 2 == 0;
       value = 32'hC0DE_0000 | 32'(k);
       tag = $sformatf("clk reset %0d ps into a %s", k * step_ps, write ? "write" : "read");
       env.apb[side].write(REG_SCRATCH, write ? 32'h1111_1111 : value);
-      lr_reset_in_access(side, 0, k * step_ps, 3, write, REG_SCRATCH, value, rd, err, t_reset, t_done, ready);
+      lr_reset_in_access(side, 0, k * step_ps, 3, write, REG_SCRATCH, value, rd, err, t_reset, t_done, ready,
+                         ready_first);
       if (err) refused++;
       else okay++;
       outcomes = {outcomes, err ? "E" : "O"};
-      // Still in flight when rst_n fell, waiting for the clk side: PSLVERR. An access whose PREADY
-      // was already high was done before the reset and completes OKAY.
-      if (t_done > t_reset && !ready)
+      // Still waiting for the clk side after the first pclk edge that follows the fall of rst_n:
+      // PSLVERR. An access whose PREADY was already high was done before the reset and completes
+      // OKAY, and one answered at that first edge keeps the answer it was given.
+      if (t_done > t_reset && !ready && !ready_first)
         expect_true(err, {tag, " access waiting"},
                     $sformatf("PSLVERR, completed at %0d ps after rst_n fell at %0d", t_done, t_reset), "OKAY");
       if (t_done > t_reset && ready)
@@ -479,11 +486,13 @@
       longint t_reset;
       longint t_done;
       bit ready;
+      bit ready_first;
       string tag;
       tag = $sformatf("pclk reset %0d ps into a FEC write", k * step_ps);
       env.apb[side].write(REG_FEC, old_fec);
       env.apb[side].write(REG_SCRATCH, 32'h2222_0000 | 32'(k));
-      lr_reset_in_access(side, 1, k * step_ps, 4, 1'b1, REG_FEC, new_fec, rd, err, t_reset, t_done, ready);
+      lr_reset_in_access(side, 1, k * step_ps, 4, 1'b1, REG_FEC, new_fec, rd, err, t_reset, t_done, ready,
+                         ready_first);
       env.apb[side].read(REG_FEC, rd);
       expect_true(rd == old_fec || rd == new_fec, {tag, " FEC"}, $sformatf("%08h or %08h", old_fec, new_fec),
                   $sformatf("%08h", rd));
