@@ -57,6 +57,27 @@ Open planted faults
 Weaknesses found in the design
 ------------------------------
 
+- The APB bridge relies on a reset of either domain following the release of the previous reset
+  by at least 12 cycles of the slower clock, with both clocks running (specification, Resets). Its
+  safety proof (``csr_apb``, ``make formal``) assumes that spacing and fails without it: four
+  resets within a few cycles of the slower clock let an access complete OKAY that was not
+  performed. The bridge's liveness task, an access waiting at most 25 pclk edges for ``pready``,
+  gave no result within 3,000 s on the level handshake and is left out of ``make formal``, so the
+  wait bound after a reset is not proved. The bound checker's ``ap_ready_bound`` runs in simulation.
+- The delay of 1,400 cycles from the end of the turnaround to the answer's first beat that the
+  specification gives (Exchange) is a sum of the design's waits, taken by reading the burst unit.
+  No test measures it at its worst and no assertion bounds it.
+- In a coded burst cut off inside a block, a fragment header in the unfinished block is still
+  decoded as it arrives, zero bytes included, and can add to counter 8. The receive check cannot
+  tell where the closing zero beat's bytes sit in the decoder's compacted output. Adaptation is not
+  affected, because a coded burst's figures come from its codewords.
+- A FEC-off burst cut off inside a DATA fragment that is not accepted (a duplicate, or one for
+  whose class the reorder store has no room) adds no failure: that fragment gets no verdict and the
+  header after it is not counted. This was found by reading the receive check, and no test covers
+  it.
+- The receive check's window cell grew from 657 to 720 bits with the per-byte kept mark, which by
+  reading the RAM wrapper takes 12 register-file macros per window copy instead of 11. Synthesis
+  was not run on it, so the macro counts of the microarchitecture note are those before the change.
 - The replay rate holds only while the reorder store takes a patch in about a third of the
   cycles. ``make harq-rx`` asserts 36 and 52 cycles per kept codeword with the patch port ready in a
   random half of the cycles. With ``+RATE_PATCH_PCT=25`` on ``dv/harq/run_rx.sh`` it measured up to
