@@ -50,51 +50,20 @@ set chip_out [port_names {s_axis_tready* m_axis_tvalid* m_axis_tdata* m_axis_tke
 set unit_in [other_ports [all_inputs] [concat $apb_in $chip_in clk pclk]]
 set unit_out [other_ports [all_outputs] [concat $apb_out $chip_out]]
 
-# CHIP PORTS
-# The neighbouring block spends up to 30 % of the cycle outside, and holds its
-# outputs 20 ps after the edge. The minimum delays of the client, baseband and
-# irq ports are moved to the tree reference below, with the unit ports.
-proc port_delays {clock period share inputs outputs} {
-  if {[llength $inputs] > 0} {
-    set_input_delay -max [expr {$share * $period}] -clock $clock [get_ports $inputs]
-    set_input_delay -min 20 -clock $clock [get_ports $inputs]
-  }
-  if {[llength $outputs] > 0} {
-    set_output_delay -max [expr {$share * $period}] -clock $clock [get_ports $outputs]
-    set_output_delay -min -20 -clock $clock [get_ports $outputs]
-  }
-}
-
-port_delays clk $clk_period 0.3 $chip_in $chip_out
-if {$has_pclk} {
-  port_delays pclk $pclk_period 0.3 $apb_in $apb_out
-}
-
-# UNIT PORTS
-# A unit laid out on its own gives its other ports the same budget, so a path
-# that crosses two units is timed against these budgets only. The core reset
-# of a unit comes from the reset synchronizer's flop and is timed as data.
-#
-# The neighbouring unit's flops hang from the same clock tree, so their
-# outputs change one tree latency after the edge at the clock port, and their
-# inputs are captured that late. The minimum delays of these ports are
-# therefore taken from the clock's arrival at one register of this unit (the
-# first clock pin by name), which follows the tree at each corner. Against
-# the ideal edge, every input would miss hold by the whole latency of the
-# tree. Before the clock tree is built the reference arrives at zero, as
-# before; where no register is known yet (synthesis of the RTL) the plain
-# delays stand.
-#
-# The client, baseband and irq ports on clk take the same reference. In the
-# SoC the client logic, the modem interface and the interrupt controller are
-# clocked from the balanced tree that clocks this block, so the flops behind
-# these ports switch with this block's own registers and not at the clock
-# port. Their maximum delays stay at the budget above.
+# TREE REFERENCE
+# The flops on the far side of every clk port, in the SoC and in the
+# neighbouring units, hang from the same balanced tree as this unit's
+# registers. Both delays of these ports therefore count from the clock's
+# arrival at one register of this unit (the first clock pin by name), which
+# follows the tree at each corner, so neither setup nor hold is credited with
+# a latency that the far side does not have. Before the clock tree is built
+# the reference arrives with the ideal clock, and synthesis reads it as the
+# clock itself.
 proc tree_reference {clock} {
   set pins {}
   if {[catch {
     foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
-      set master [get_property [get_property $pin instance] ref_name]
+      set master [get_property [get_cells -of_objects $pin] ref_name]
       if {![string match fake* $master]} {
         lappend pins [get_full_name $pin]
       }
@@ -105,18 +74,38 @@ proc tree_reference {clock} {
   return [lindex [lsort $pins] 0]
 }
 
-port_delays clk $clk_period 0.3 $unit_in $unit_out
-set reference [tree_reference clk]
-if {$reference ne ""} {
-  set tree_in [concat $chip_in $unit_in]
-  set tree_out [concat $chip_out $unit_out]
-  if {[llength $tree_in] > 0} {
-    set_input_delay -min 20 -clock clk -reference_pin [get_pins $reference] [get_ports $tree_in]
+# The far side holds its outputs 20 ps after the edge and needs its inputs
+# held as long
+proc port_delays {clock reference input_max output_max inputs outputs} {
+  set from {}
+  if {$reference ne ""} {
+    set from [list -reference_pin [get_pins $reference]]
   }
-  if {[llength $tree_out] > 0} {
-    set_output_delay -min -20 -clock clk -reference_pin [get_pins $reference] [get_ports $tree_out]
+  if {[llength $inputs] > 0} {
+    set_input_delay -max $input_max -clock $clock {*}$from [get_ports $inputs]
+    set_input_delay -min 20 -clock $clock {*}$from [get_ports $inputs]
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max $output_max -clock $clock {*}$from [get_ports $outputs]
+    set_output_delay -min -20 -clock $clock {*}$from [get_ports $outputs]
   }
 }
+
+set reference [tree_reference clk]
+
+# CHIP PORTS
+# The SoC spends up to 30 % of the cycle outside the block. The APB ports count
+# from the pclk port, because pclk's source need not share the tree.
+port_delays clk $reference [expr {0.3 * $clk_period}] [expr {0.3 * $clk_period}] $chip_in $chip_out
+if {$has_pclk} {
+  port_delays pclk "" [expr {0.3 * $pclk_period}] [expr {0.3 * $pclk_period}] $apb_in $apb_out
+}
+
+# UNIT PORTS
+# A unit laid out on its own gives its other ports the same budget, so a path
+# that crosses two units is timed against these budgets only. The core reset
+# of a unit comes from the reset synchronizer's flop and is timed as data.
+port_delays clk $reference [expr {0.3 * $clk_period}] [expr {0.3 * $clk_period}] $unit_in $unit_out
 
 # RESETS
 # The chip's resets and the APB reset enter through synchronizers, whose
