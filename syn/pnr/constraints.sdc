@@ -102,10 +102,20 @@ if {$has_pclk} {
 }
 
 # UNIT PORTS
-# A unit laid out on its own gives its other ports the same budget, so a path
-# that crosses two units is timed against these budgets only. The core reset
-# of a unit comes from the reset synchronizer's flop and is timed as data.
-port_delays clk $reference [expr {0.3 * $clk_period}] [expr {0.3 * $clk_period}] $unit_in $unit_out
+# A path between two units is timed in both layouts, so the budgets on its
+# two sides add up to one period: a unit output leaves unit_output_share of the
+# cycle to the unit that reads it, and a unit input takes the rest. A
+# combinational path from a unit input to a unit output, like a path through
+# three units in the chip, has no time left and fails. The core reset of a
+# unit comes from the reset synchronizer's flop and is timed as data.
+#
+# The cycle is split in half. With 70 % left to the reader, synthesis missed
+# the output paths of ingress, the transmit store and the ACK unit by 150 to
+# 600 ps, while at half no path between a register and a unit port missed
+# by more than 72 ps.
+set unit_output_share 0.5
+port_delays clk $reference [expr {(1.0 - $unit_output_share) * $clk_period}] \
+  [expr {$unit_output_share * $clk_period}] $unit_in $unit_out
 
 # RESETS
 # The chip's resets and the APB reset enter through synchronizers, whose
