@@ -117,10 +117,11 @@ if {$has_pclk} {
 # three units in the chip, has no time left and fails. The core reset of a
 # unit comes from the reset synchronizer's flop and is timed as data.
 #
-# The cycle is split in half. With 70 % left to the reader, synthesis missed
-# the output paths of ingress, the transmit store and the ACK unit by 150 to
-# 600 ps, while at half no path between a register and a unit port missed
-# by more than 72 ps.
+# The cycle is split in half. By the synthesis estimate of each unit, 70 %
+# left to the reader missed the output paths of ingress, the transmit store,
+# the ACK unit and the HARQ receiver by 150 to 600 ps. At half the worst path
+# between a register and a unit port missed by 72 ps, but in the HARQ
+# receiver, whose link-down input missed by 309 ps (105 ps at 70 %).
 set unit_output_share 0.5
 port_delays clk $reference [expr {(1.0 - $unit_output_share) * $clk_period}] \
   [expr {$unit_output_share * $clk_period}] $unit_in $unit_out
