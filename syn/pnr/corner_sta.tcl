@@ -21,3 +21,8 @@ report_checks -path_delay max -group_path_count 5 -format end
 report_checks -path_delay min -group_path_count 5 -format end
 report_checks -path_delay max -fields {fanout cap slew}
 report_checks -path_delay min
+
+# CLOCK LATENCY
+# Earliest and latest arrival of the tree at the registers, which the flops
+# on the far side of the ports must match
+report_clock_latency
