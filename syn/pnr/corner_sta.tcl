@@ -22,6 +22,17 @@ report_checks -path_delay min -group_path_count 5 -format end
 report_checks -path_delay max -fields {fanout cap slew}
 report_checks -path_delay min
 
+# CLOCK CROSSINGS
+# The paths between clk and pclk carry a maximum delay of their own
+if {[llength [get_clocks -quiet pclk]] > 0} {
+  foreach {from to} {clk pclk pclk clk} {
+    report_checks -path_delay max -from [get_clocks $from] -to [get_clocks $to] -format full_clock_expanded
+    report_checks -path_delay max -from [get_clocks $from] -to [get_clocks $to] -group_path_count 40 -format end
+  }
+  report_checks -path_delay min -from [get_clocks clk] -to [get_clocks pclk]
+  report_checks -path_delay min -from [get_clocks pclk] -to [get_clocks clk]
+}
+
 # CLOCK LATENCY
 # Earliest and latest arrival of the tree at the registers, which the flops
 # on the far side of the ports must match
