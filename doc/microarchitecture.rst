@@ -233,6 +233,9 @@ bnh_rxchk, bnh_reorder and bnh_ack
        after the last link-up. Bursts are reported in the order heard.
    * - ``ack_bst_sec_*``, ``bst_ack_sec_*``
      - The built section: length in bytes, read by beat, and a pulse when the planner has copied it.
+       ``current`` is high while the section on offer was built after the last ``hrx_rx_end``.
+       ``hold`` is high from the cycle after a burst is decided until its section is taken, and no
+       new build starts meanwhile.
    * - ``ack_bst_peer_*``
      - The peer's section just parsed: done pulse, CRC result, freed counts and capacities.
    * - ``ack_buf_peer_*``, ``buf_ack_pbm_*``, ``buf_ack_scan_busy``
@@ -267,8 +270,8 @@ is. The table fixes the connections that the units on either side rely on.
        The decoder counts the burst's kept codewords from the burst's first beat and keeps a
        block's failed and suspect codewords all or none.
    * - ``dec_rxc_kept``, ``dec_rxc_suspect``
-     - With each output beat: the failed and suspect codewords of its block were kept, and which
-       bytes belong to a suspect codeword. Both are zero with HARQ inactive.
+     - With each output beat, one bit per byte: the byte belongs to a failed or suspect codeword
+       that was kept, and the byte belongs to a suspect codeword. Both are zero with HARQ inactive.
    * - ``rxc_hqr_hold`` (``hold_rec_t``)
      - A fragment held by the receive check, with its CRC field and the CRC-32 of its payload as
        received.
@@ -368,6 +371,8 @@ is. The table fixes the connections that the units on either side rely on.
        nothing is held). After reset and link-down the empty section is on offer. The planner reads
        it by beat (byte 0 in byte 0 of beat 0) after its ACK section, and ``taken`` pulses when it has
        copied both. The planner waits for both sections before it decides a burst, SETUP included.
+       While ``bst_hqr_req_hold`` is high (from the cycle after the decision until ``taken``) the
+       section stays on offer unchanged: a done pulse withdraws it only once the hold ends.
    * - ``hqr_rxc_verdict_valid``, ``hqr_rxc_verdict`` (``harq_verdict_t``), ``rxc_hqr_verdict_ready``
      - The late verdict on a held seq, valid/ready, recovered (``deliver``) or released, exactly one for
        every held record that the flush does not end, and only after every patch write of its
@@ -481,7 +486,13 @@ counts as heard from ``hrx_rx_active`` until its ``hrx_rx_end``, which comes a f
 last beat. A peer section result (credit, freed counts, SETUP and SETUP_ACK) is applied with the type
 and epoch that bnh_ack hands on with it, because the section of a burst cut off by the next header
 is checked only after that header is heard. The answer alone follows the last header heard, so a
-responder does not answer when that header was a SETUP whose section failed. The answer is decided only once the turnaround has passed and no burst is heard. A
+responder does not answer when that header was a SETUP whose section failed. The answer is decided only once the turnaround has passed and no burst is heard. It also
+waits for an ACK section built after the last burst end. bnh_ack counts the burst ends against the
+done pulses that start its builds, which follow the ends one for one and in order, and marks its
+section current only when no end waits for its pulse and no build is pending. A burst cut off by the
+next header can have its build start after that header's burst has ended, so a fall and rise of
+valid alone does not show the build of the last burst. The request section falls with every done
+pulse and rises only with its newest build, which ends before the ACK section is current again. A
 cut-off burst therefore gets no answer of its own when the next burst follows at once: the answer
 covers both. The region is built from the decision on, starting with the ACK section, so deciding at
 the end of the turnaround lets a burst that starts within it (a repeated burst, or the peer's
@@ -492,7 +503,10 @@ is RS(255,223) for a burst without fragments. With HARQ the sections and IR entr
 those 96 beats before the planner has decided on its first slot, so the header also waits until the
 planner has taken a slot or has ended the slot list. A burst whose end is reported
 after the decision and before our header has gone out still restarts the turnaround, so we never
-transmit during a reception, but that answer carries the older section. The planner takes its first
+transmit during a reception, but that answer carries the older section. From the cycle after the
+decision until each section is taken, bnh_burst holds it (``bst_ack_sec_hold``,
+``bst_hqr_req_hold``), so a build asked for meanwhile starts only after the section has been read.
+The planner takes its first
 fragment when the answer is decided, takes retransmissions first and then new fragments under
 per-class credit, the window and ``BURST_MAX``, at most one take every two cycles, and queues slot
 headers for the assembler. When the answer waits only for the turnaround and would be a DATA burst,
@@ -528,7 +542,11 @@ after the start of the peer burst it answered, 351 cycles later than an answer t
 These figures were taken while the answer was still decided before the end of the turnaround.
 
 The state machine raises one link-down event for every passage from up to down: the last of
-``TRIES`` timeouts in a row while linked, ``CTRL.LINK_EN`` cleared while linked, or a restart. That
+``TRIES`` timeouts in a row while linked, ``CTRL.LINK_EN`` cleared while linked, or a restart. A clear
+of ``CTRL.LINK_EN`` is kept in a flop until the link has gone down, so a clear undone during our
+burst still takes the link down once the burst has ended, and the state machine reads the enable as
+clear meanwhile. The initiator's SETUP then waits for the peer's answer to that burst or for its own
+response timeout, so the ends still alternate. That
 event both sets ``bst_all_linkdown`` in the next cycle and counts a link-down, so the counter and the
 pulse never disagree. A SETUP epoch given up while setting up drops no sent state, so it is neither.
 The timeout counter takes every expiry, the last of ``TRIES`` included, but only the first
@@ -657,9 +675,10 @@ the burst's limit. Its offers leave one a cycle after the block's output beats, 
 ``D + 5`` cycles after its last beat. A truncated block is never kept, because its syndromes are
 incomplete. At depth 16 and RS(255,249), a kept block with a suspect reads one more beat (slots
 252 to 255) through Chien and Forney, so that corrections in parity slots are captured. The packer
-carries ``dec_rxc_suspect`` per byte, set for a suspect's bytes whether or not its block was kept,
-and ``dec_rxc_kept`` per beat, set when the beat holds bytes of a kept block and none of a block
-whose codewords were not kept.
+carries ``dec_rxc_suspect`` and ``dec_rxc_kept`` per byte beside the failure flags. A suspect's
+bytes are marked suspect whether or not its block was kept, and the bytes of a kept block's failed
+and suspect codewords are marked kept. A beat shared by two blocks therefore carries the marks of
+each.
 
 bnh_rxchk and bnh_ack
 ~~~~~~~~~~~~~~~~~~~~~
@@ -752,11 +771,10 @@ select and sent on ``rxc_hqr_ir_*`` in the next cycle. An entry that starts on a
 taken from the newer beat alone. A region that ends early ends the walk, and the entries it did not
 complete are never sent.
 
-The window cells also carry the decoder's kept flag of the beat and its suspect flag of each byte,
-both forced to zero while HARQ is inactive, which widens a cell to 657 bits. The payload walk spreads
-the kept flag to the bytes of each beat, shifts it with the failure flags, and gathers three more
-flags over the payload and the CRC field: a failed byte in a beat that was not kept, a suspect byte,
-and a suspect byte in a beat that was not kept. The hold rule is then decided with the CRC compare,
+The window cells also carry the decoder's kept and suspect flags of each byte, both forced to zero
+while HARQ is inactive, which widens a cell to 720 bits. The payload walk shifts them with the
+failure flags and gathers three more flags over the payload and the CRC field: a failed byte that
+was not kept, a suspect byte, and a suspect byte that was not kept. The hold rule is then decided with the CRC compare,
 and the record is registered. The hold goes out in the next cycle, and only if
 ``hqr_rxc_hold_room`` and ``ror_rxc_hold_ok`` are high in that cycle. The verdicts to bnh_reorder
 and to the bitmap follow a cycle later, with ``rxc_ror_verdict_hold`` set exactly when the hold went
@@ -770,8 +788,8 @@ took the last one. The room reaches the hold event and the held queue's take thr
 this unit, and the hold verdict to bnh_reorder stays registered. The unit testbench models the held
 queue's room as a record count against a capacity, fills the queue within bursts of long and short
 damaged fragments, and fails on any fragment refused while the queue had room (``make test
-TEST=rxchk_harq PARAMS=min SEED=n``). With seeds 1 to 5 it saw 6, 5, 3, 2 and 4 holds in the cycle
-after a hold, and 2, 4, 2, 4 and 2 fragments refused in the cycle after the hold that filled the
+TEST=rxchk_harq PARAMS=min SEED=n``). With seeds 1 to 5 it saw 3, 7, 6, 8 and 6 holds in the cycle
+after a hold, and 1, 3, 1, 2 and 3 fragments refused in the cycle after the hold that filled the
 queue.
 
 The held bitmap is a second 1R1W RAM beside the receive bitmap with the same word layout, read in
@@ -1274,7 +1292,9 @@ Valid falls with every done pulse. A build that ends while a newer request waits
 because the newer section replaces it, so valid rises only with the section of the newest done
 pulse and the section never changes while offered. A bank that holds the section on offer can be
 taken by a new burst, and the section is then withdrawn (valid falls), because a newer done pulse
-will replace it. After reset and link-down the empty section is on offer, as the ACK builder offers
+will replace it. While the section is being sent (``bst_hqr_req_hold``) no build starts, no new
+burst takes its bank, and valid stays high. A done pulse seen meanwhile waits in the request queue,
+which withdraws the section once the hold ends. After reset and link-down the empty section is on offer, as the ACK builder offers
 its own, because the planner waits for both sections before any burst.
 
 We keep a bank's block entries in three steps:

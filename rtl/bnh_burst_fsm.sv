@@ -22,6 +22,7 @@ module bnh_burst_fsm
     input burst_type_e               ack_peer_type,   // header of the section's own burst
     input logic        [EPOCH_W-1:0] ack_peer_epoch,
     input logic                      ack_sec_valid,
+    input logic                      ack_sec_newest,  // ACK section built after the last end
 
     // Transmit control
     output logic        tx_start,
@@ -65,7 +66,6 @@ module bnh_burst_fsm
   logic                          turn_need_q;
   logic                          tx_busy_q;
   logic                          answer_q;  // a heard burst waits for its answer
-  logic                          sec_low_q;  // section rebuild seen since the burst ended
   logic        [            1:0] settle_q;
   logic                          send_q;  // timeout or setup send waiting for the ACK section
   burst_type_e                   send_type_q;
@@ -76,6 +76,7 @@ module bnh_burst_fsm
   logic                          linkup_q;
   logic                          linkdown_q;
   logic                          rx_tail_q;  // burst over at the input, its end not yet reported
+  logic                          down_pend_q;  // LINK_EN cleared, link not yet taken down
 
   logic                          heard_setup_q;  // last burst header heard was a good SETUP
   logic                          peer_harq_q;  // harq bit of the last good SETUP or SETUP_ACK heard
@@ -112,7 +113,8 @@ module bnh_burst_fsm
   logic                          ev_tries_down;
   logic                          ev_down;
 
-  assign link_en = cfg.link_en;
+  // A clear of LINK_EN holds until the link is down, even if LINK_EN is set again meanwhile
+  assign link_en = cfg.link_en && !down_pend_q;
   assign responder = cfg.role_responder;
   assign hdr_good = hrx_hdr_valid && hrx_hdr_ok;
   assign hdr_current = (hrx_epoch == epoch_q);
@@ -147,14 +149,18 @@ module bnh_burst_fsm
 
   // ANSWER
   // The ACK section stays valid from the previous burst until bnh_ack starts
-  // the rebuild for the burst just heard, so the answer waits for the valid to
-  // drop and come back. Nothing is decided while a burst arrives or before the
-  // turnaround has passed. The region is built from the decision on, ACK
-  // section first, so a burst that starts within the turnaround must restart
-  // the wait for the answer to carry the section built after it.
+  // the rebuild for the burst just heard, and a cut-off burst's rebuild can
+  // follow the next burst's end. bnh_ack therefore marks its section current
+  // once it is built for the last burst end. The request section is withdrawn
+  // at each of those builds and offered again only when its newest one is
+  // done, which is before the ACK section is current again. Nothing is decided
+  // while a burst arrives or before the turnaround has passed. The region is
+  // built from the decision on, ACK section first, so a burst that starts
+  // within the turnaround must restart the wait for the answer to carry the
+  // section built after it.
   assign turn_done = (turn_q >= cfg.turnaround);
   assign settled = (settle_q == '0) && !linkup_q && !linkdown_q && !restart_q;
-  assign sec_fresh = ack_sec_valid && settled && (sec_low_q || turn_q[SEC_WAIT_BIT]);
+  assign sec_fresh = ack_sec_valid && settled && (ack_sec_newest || turn_q[SEC_WAIT_BIT]);
   assign answer_ready = answer_q && sec_fresh && !tx_busy_q && !ack_peer_done && !restart_q &&
       link_en && !hearing;
   assign ev_decide = answer_ready && turn_done;
@@ -192,8 +198,7 @@ module bnh_burst_fsm
   // Link taken down from up: TRIES timeouts, LINK_EN cleared or a restart
   assign ev_down = (state_q == LINK_UP) && (ev_disable || ev_tries_down || setup_restart);
 
-  assign ev_send = send_q && ack_sec_valid && settled && !tx_busy_q && !answer_q && link_en &&
-      !hearing;
+  assign ev_send = send_q && sec_fresh && !tx_busy_q && !answer_q && link_en && !hearing;
 
   // TRANSMIT REQUEST
   assign tx_start = (ev_decide && answer_yes) || ev_send;
@@ -327,7 +332,6 @@ module bnh_burst_fsm
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answer_q    <= 1'b0;
-      sec_low_q   <= 1'b0;
       settle_q    <= '0;
       turn_q      <= '0;
       turn_need_q <= 1'b0;
@@ -335,13 +339,6 @@ module bnh_burst_fsm
       send_type_q <= BURST_SETUP;
       tx_busy_q   <= 1'b0;
     end else begin
-      // The dip of a section restart after a link event is not the rebuild
-      if (ev_rx_end) begin
-        sec_low_q <= 1'b0;
-      end else if (!ack_sec_valid && settled) begin
-        sec_low_q <= 1'b1;
-      end
-
       if (linkup_q || linkdown_q) begin
         settle_q <= SETTLE;
       end else if (settle_q != '0) begin
@@ -368,7 +365,9 @@ module bnh_burst_fsm
       if (ev_disable || ev_tries_down || ev_rx_end || ev_send || !link_en) begin
         send_q <= 1'b0;
       end else if (ev_init) begin
-        send_q      <= 1'b1;
+        // A link-down kept until our own burst ended still owes the peer its answer, so the
+        // SETUP then waits for that answer or for our timeout
+        send_q      <= !timer_armed_q;
         send_type_q <= BURST_SETUP;
       end else if (ev_timeout) begin
         send_q      <= 1'b1;
@@ -389,6 +388,17 @@ module bnh_burst_fsm
     end
   end
 
+  // LINK ENABLE CLEARED
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_pend_q <= 1'b0;
+    end else if (ev_disable) begin
+      down_pend_q <= 1'b0;
+    end else if (!cfg.link_en && (state_q != LINK_DOWN)) begin
+      down_pend_q <= 1'b1;
+    end
+  end
+
   // RECEPTION
   // The end of a burst is reported a few cycles after its last beat, and a
   // cut-off end arrives while the next burst is already active.
@@ -404,7 +414,8 @@ module bnh_burst_fsm
 
   // RESPONSE TIMER
   // Runs from the end of our own burst, held while a burst is heard, and
-  // stopped while an answer is pending or a burst is on its way out.
+  // stopped while an answer is pending or a burst is on its way out. It keeps
+  // running through the initiator's link-down at the end of its own burst.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timer_armed_q <= 1'b0;
@@ -413,7 +424,7 @@ module bnh_burst_fsm
       if (tx_end) begin
         timer_armed_q <= 1'b1;
         timer_q       <= '0;
-      end else if (tx_start || ev_timeout || ev_disable || !link_en) begin
+      end else if (tx_start || ev_timeout || (ev_disable && responder) || !cfg.link_en) begin
         timer_armed_q <= 1'b0;
         timer_q       <= '0;
       end else if (timer_armed_q && !hrx_rx_active && !answer_q && (timer_q != '1)) begin

@@ -31,6 +31,7 @@ module bnh_irs_dec_chk
     input logic [4:0] stat_failed,
 
     // kept codewords
+    input logic                       harq_en,             // low at a link-down
     input logic                       head_harq,
     input logic                       head_trunc,
     input fec_mode_e                  head_mode,
@@ -43,25 +44,27 @@ module bnh_irs_dec_chk
     input logic                       tag_valid,
     input logic                       tag_first,
     input logic                       tag_keep,
-    input logic                       tag_drop,
     input logic                       tag_chien,
     input logic                       tag_capture,
     input logic                       snap_en,
     input logic      [           2:0] snap_slot,
-    input logic                       slot_free,           // read-out over, block not kept
+    input logic                       slot_free,            // read-out over, block not kept
     input logic      [           2:0] free_slot,
     input logic                       round_end,
     input logic      [           2:0] round_slot,
     input logic                       round_start,
     input logic                       round_act_q,
     input logic                       store_rd_en,
-    input logic                       store_rd_drain,      // read of the slot being written
+    input logic                       store_rd_drain,       // read of the slot being written
     input logic                       dec_hqr_valid,
     input logic      [ IRS_BLK_W-1:0] dec_hqr_block,
     input logic                       dec_hqr_suspect,
     input fec_mode_e                  dec_hqr_mode,
     input logic      [           4:0] dec_hqr_kept_inc,
-    input logic      [           4:0] dec_hqr_notkept_inc
+    input logic      [           4:0] dec_hqr_notkept_inc,
+    input logic      [BEAT_BYTES-1:0] dec_rxc_fail,
+    input logic      [BEAT_BYTES-1:0] dec_rxc_suspect,
+    input logic      [BEAT_BYTES-1:0] dec_rxc_kept
 );
 
   localparam int unsigned DESC_DEPTH = 8;
@@ -131,28 +134,33 @@ module bnh_irs_dec_chk
       (dec_hqr_kept_inc <= stat_codewords) && (dec_hqr_notkept_inc <= stat_failed))
   else $error("bnh_irs_dec: kept and not-kept counts out of range");
 
-  // Kept and not-kept marks stay the same over the data beats of a block
+  // Nothing is offered or counted once the enable has fallen at a link-down
+  a_quiet_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !harq_en |=> !dec_hqr_valid && (dec_hqr_kept_inc == '0) && (dec_hqr_notkept_inc == '0))
+  else $error("bnh_irs_dec: codeword offered or counted after the HARQ enable fell");
+
+  // The kept mark stays the same over the data beats of a block, except that a link-down clears it
   logic tag_keep_q;
-  logic tag_drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_keep_q <= 1'b0;
-      tag_drop_q <= 1'b0;
-    end else if (tag_valid) begin
-      tag_keep_q <= tag_keep;
-      tag_drop_q <= tag_drop;
+    end else if (tag_valid || !harq_en) begin
+      tag_keep_q <= tag_keep && harq_en;
     end
   end
 
   a_kept_flag_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tag_valid && !tag_first |-> (tag_keep == tag_keep_q) && (tag_drop == tag_drop_q))
+      tag_valid && !tag_first |-> tag_keep == tag_keep_q)
   else $error("bnh_irs_dec: kept flag changed within a block");
 
-  a_kept_or_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_chien |-> !(tag_keep && tag_drop))
-  else $error("bnh_irs_dec: block both kept and not kept");
+  // Only failed and suspect bytes can be kept
+  a_kept_bytes_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_rxc_valid |-> (dec_rxc_kept & ~(dec_rxc_fail | dec_rxc_suspect)) == '0)
+  else $error("bnh_irs_dec: kept mark on a byte neither failed nor suspect");
 
   a_parity_read_kept :
   assert property (@(posedge clk) disable iff (!rst_n) tag_chien && !tag_valid |-> tag_capture)
@@ -198,7 +206,8 @@ module bnh_irs_dec_chk
   assert property (@(posedge clk) disable iff (!rst_n) round_start |-> !round_act_q)
   else $error("bnh_irs_dec: offer round started over a running one");
 
-  // Offers follow the kept decisions, each kept block with exactly its failed and suspect codewords
+  // Offers follow the kept decisions, each kept block with exactly its failed and suspect codewords.
+  // A link-down drops the kept blocks still waiting for their offers.
   localparam int unsigned KEPT_DEPTH = 4;
 
   logic      [KEPT_DEPTH-1:0][IRS_BLK_W-1:0] kept_index_q;
@@ -218,6 +227,8 @@ module bnh_irs_dec_chk
       kept_left_q  <= '0;
       kept_mode_q  <= '{default: MODE_OFF};
       kept_cnt_q   <= '0;
+    end else if (!harq_en) begin
+      kept_cnt_q <= '0;
     end else begin
       if (dec_hqr_valid && (kept_cnt_q != '0)) begin
         kept_left_q[0] <= kept_left_q[0] - 5'd1;
@@ -241,7 +252,7 @@ module bnh_irs_dec_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kept_started_q <= 1'b0;
-    end else if (kept_pop) begin
+    end else if (kept_pop || !harq_en) begin
       kept_started_q <= 1'b0;
     end else if (dec_hqr_valid) begin
       kept_started_q <= 1'b1;
@@ -299,6 +310,7 @@ bind bnh_irs_dec bnh_irs_dec_chk #(
     .dec_la_stat_valid(dec_la_stat_valid),
     .stat_codewords(dec_la_stat.codewords),
     .stat_failed(dec_la_stat.failed),
+    .harq_en(hqr_dec_en),
     .head_harq(head_harq),
     .head_trunc(head.trunc),
     .head_mode(head.mode),
@@ -311,14 +323,13 @@ bind bnh_irs_dec bnh_irs_dec_chk #(
     .tag_valid(tag_q[2].valid),
     .tag_first(tag_q[2].first),
     .tag_keep(tag_q[2].keep),
-    .tag_drop(tag_q[2].drop),
     .tag_chien(tag_q[2].chien),
     .tag_capture(tag_q[2].capture),
     .snap_en(u_keep.snap_en),
     .snap_slot(3'(u_keep.snap_slot_q)),
     .slot_free(u_keep.beat_valid && u_keep.beat_last && u_keep.blk_stored && !u_keep.blk_keep),
     .free_slot(3'(u_keep.rd_slot_q)),
-    .round_end(u_keep.round_act_q && (u_keep.round_lane_q == '1)),
+    .round_end(u_keep.round_act_q && ((u_keep.round_lane_q == '1) || u_keep.flush)),
     .round_slot(3'(u_keep.bank_slot_q)),
     .round_start(u_keep.round_start),
     .round_act_q(u_keep.round_act_q),
@@ -329,6 +340,9 @@ bind bnh_irs_dec bnh_irs_dec_chk #(
     .dec_hqr_suspect(dec_hqr_cw.suspect),
     .dec_hqr_mode(dec_hqr_cw.mode),
     .dec_hqr_kept_inc(dec_hqr_kept_inc),
-    .dec_hqr_notkept_inc(dec_hqr_notkept_inc)
+    .dec_hqr_notkept_inc(dec_hqr_notkept_inc),
+    .dec_rxc_fail(dec_rxc_fail),
+    .dec_rxc_suspect(dec_rxc_suspect),
+    .dec_rxc_kept(dec_rxc_kept)
 );
 `endif

@@ -186,6 +186,7 @@ module bnh_top
   logic hrx_rx_end_region;
   logic hrx_region_valid;  // to bnh_rxchk
   burst_hdr_t hrx_region_hdr;  // to bnh_rxchk and bnh_ack
+  logic hrx_region_cut;  // to bnh_rxchk
   fec_mode_e hrx_rx_end_mode;  // to bnh_rxchk
   logic [5:0] hrx_rx_end_bits;
 
@@ -227,11 +228,13 @@ module bnh_top
   logic [15:0] rxc_la_frags_failed;
 
   logic ack_bst_sec_valid;
+  logic ack_bst_sec_current;
   logic [15:0] ack_bst_sec_len;
   logic bst_ack_sec_rd_en;
   logic [4:0] bst_ack_sec_rd_addr;
   logic [BEAT_W-1:0] ack_bst_sec_rd_data;
   logic bst_ack_sec_taken;
+  logic bst_ack_sec_hold;
   logic ack_bst_peer_done;
   logic ack_bst_peer_ok;
   burst_type_e ack_bst_peer_type;
@@ -273,7 +276,7 @@ module bnh_top
   logic hqr_dec_en;
   logic [KEEP_CNT_W-1:0] hqr_dec_limit;
   logic [BEAT_BYTES-1:0] dec_rxc_suspect;
-  logic dec_rxc_kept;
+  logic [BEAT_BYTES-1:0] dec_rxc_kept;
   logic dec_hqr_valid;
   keep_cw_t dec_hqr_cw;
   logic [BLK_CW_CNT_W-1:0] dec_hqr_kept_inc;
@@ -296,6 +299,7 @@ module bnh_top
   logic [6:0] bst_hqr_req_rd_addr;
   logic [BEAT_W-1:0] hqr_bst_req_rd_data;
   logic bst_hqr_req_taken;
+  logic bst_hqr_req_hold;
   logic hqr_rxc_verdict_valid;
   harq_verdict_t hqr_rxc_verdict;
   logic rxc_hqr_verdict_ready;
@@ -486,11 +490,13 @@ module bnh_top
       .buf_bst_drain         (buf_bst_drain),
       .bst_buf_next_seq      (bst_buf_next_seq),
       .ack_bst_sec_valid     (ack_bst_sec_valid),
+      .ack_bst_sec_current   (ack_bst_sec_current),
       .ack_bst_sec_len       (ack_bst_sec_len),
       .bst_ack_sec_rd_en     (bst_ack_sec_rd_en),
       .bst_ack_sec_rd_addr   (bst_ack_sec_rd_addr),
       .ack_bst_sec_rd_data   (ack_bst_sec_rd_data),
       .bst_ack_sec_taken     (bst_ack_sec_taken),
+      .bst_ack_sec_hold      (bst_ack_sec_hold),
       .ack_bst_peer_done     (ack_bst_peer_done),
       .ack_bst_peer_ok       (ack_bst_peer_ok),
       .ack_bst_peer_type     (ack_bst_peer_type),
@@ -529,6 +535,7 @@ module bnh_top
       .bst_hqr_req_rd_addr   (bst_hqr_req_rd_addr),
       .hqr_bst_req_rd_data   (hqr_bst_req_rd_data),
       .bst_hqr_req_taken     (bst_hqr_req_taken),
+      .bst_hqr_req_hold      (bst_hqr_req_hold),
       .bst_csr_cnt           (bst_csr_cnt)
   );
 
@@ -582,6 +589,7 @@ module bnh_top
       .hrx_rx_end_bits  (hrx_rx_end_bits),
       .hrx_region_valid (hrx_region_valid),
       .hrx_region_hdr   (hrx_region_hdr),
+      .hrx_region_cut   (hrx_region_cut),
       .hrx_csr_rx_mode  (hrx_csr_rx_mode),
       .bst_hrx_harq     (bst_hrx_harq),
       .hrx_hqr_start    (hrx_hqr_start),
@@ -633,6 +641,7 @@ module bnh_top
       .hrx_rxc_hdr_ok       (hrx_hdr_ok),
       .hrx_rxc_region_valid (hrx_region_valid),
       .hrx_rxc_region_hdr   (hrx_region_hdr),
+      .hrx_rxc_region_cut   (hrx_region_cut),
       .hrx_rxc_rx_end       (hrx_rx_end),
       .hrx_rxc_rx_region    (hrx_rx_end_region),
       .hrx_rxc_rx_mode      (hrx_rx_end_mode),
@@ -758,11 +767,13 @@ module bnh_top
       .rxc_ack_done       (rxc_ack_done),
       .ror_ack_freed      (ror_ack_freed),
       .ack_bst_sec_valid  (ack_bst_sec_valid),
+      .ack_bst_sec_current(ack_bst_sec_current),
       .ack_bst_sec_len    (ack_bst_sec_len),
       .bst_ack_sec_rd_en  (bst_ack_sec_rd_en),
       .bst_ack_sec_rd_addr(bst_ack_sec_rd_addr),
       .ack_bst_sec_rd_data(ack_bst_sec_rd_data),
       .bst_ack_sec_taken  (bst_ack_sec_taken),
+      .bst_ack_sec_hold   (bst_ack_sec_hold),
       .ack_bst_peer_done  (ack_bst_peer_done),
       .ack_bst_peer_ok    (ack_bst_peer_ok),
       .ack_bst_peer_type  (ack_bst_peer_type),
@@ -856,6 +867,7 @@ module bnh_top
       .bst_hqr_req_rd_addr  (bst_hqr_req_rd_addr),
       .hqr_bst_req_rd_data  (hqr_bst_req_rd_data),
       .bst_hqr_req_taken    (bst_hqr_req_taken),
+      .bst_hqr_req_hold     (bst_hqr_req_hold),
       .hqr_rxc_verdict_valid(hqr_rxc_verdict_valid),
       .hqr_rxc_verdict      (hqr_rxc_verdict),
       .rxc_hqr_verdict_ready(rxc_hqr_verdict_ready),
