@@ -2,9 +2,10 @@ Known issues
 ============
 
 Each entry is a test that fails, a missed target or a feature not yet built, with its reason. The
-regression runner reads the test names at the start of the entries: a failing test listed here does
-not fail ``make test``, and any other failure does. An entry that names builds or simulators
-(``PARAMS=set``, ``SIM=name``) covers only those runs.
+regression runner reads the test names at the start of the entries of "Failing tests" only: a
+failing test listed there does not fail ``make test``, and any other failure does. An entry that
+names builds or simulators (``PARAMS=set``, ``SIM=name``) covers only those runs. The planted-fault
+run reads "Open planted faults" the same way.
 
 Failing tests
 -------------
@@ -18,41 +19,45 @@ Targets and checks not yet met or not yet run
   adaptation target with HARQ on, and every target of the requirements with HARQ on at both ends
   (the ACK latency also with the request section at its largest), were not measured at the top
   level. The combined decode of one lane is not proved against the syndrome definition; the replay
-  decoder's testbench checks it against vectors from galois and reedsolo. The HARQ receiver, the
-  receive check and the burst unit changed after their layouts and were not laid out again. No
-  planted-fault rows were drawn on the RTL of this change.
-- The synthesis and gate-level figures of the README are those of the release 1.0 RTL. The layouts
-  of the README were made on the current RTL for the replay decoder, and on earlier HARQ RTL for the
-  other HARQ and changed units; the decoder's row is that of the release 1.0 RTL.
+  decoder's testbench checks it against vectors from galois and reedsolo. No planted-fault rows
+  were drawn on the RTL of this change.
+- The synthesis and gate-level figures of the README are those of the release 1.0 RTL. ``make synth``
+  was not run on the current RTL and constraints.
 - The run of ``.ci/run`` pinned to two cores (``taskset -c 0,1``, ``nproc`` 2, a clean clone, an
   empty HOME) was made once, on an earlier tree of this change, while other jobs loaded the other
   six cores. It finished in 3,902 s (65 minutes), within the 100, with 7,677 CPU seconds over its
   steps, but two steps failed there: coverage, where the five HARQ rows crashed in Verilator on a
   null reference in the testbench's HARQ model (since mended), and the planted faults, on m22 (since
   listed as open). It was not repeated on the final tree, whose run on eight cores is in the README.
-- ``make pnr`` lays out every unit whole, the decoder ``bnh_irs_dec`` flat at ``IRS_DEPTH=8``, and
-  every row passes. The top ``bnh_top`` holds only the packing and OR logic between the units and is
-  not laid out on its own.
+- ``make pnr`` misses the clock in nine of its 20 rows under the sign-off constraints, in which the
+  two sides of a path between units share one period and both delays of a port count from the
+  clock's arrival at a register of the unit. Each was laid out once on these constraints, and every
+  miss is setup at both corners, with no router DRC violation, no unrouted net and the routed
+  netlist proved equal to the RTL: burst unit -327.7 ps at WC and -187.4 ps at BC (TNS -13,414 ps
+  at WC), header front end -285.0 and -165.4 (TNS -27,529), ingress -255.0 and -149.6, receive
+  check -187.4 and -118.4, reorder store -170.9 and -110.5, transmit store -157.8 and -103.0,
+  encoder -116.8 and -81.8, HARQ sender -92.0 and -70.1, the HARQ sender also missing hold at BC by
+  1.1 ps, and the HARQ receiver -276.0 and -172.7, whose equivalence check also ended without an
+  answer (exit 2) (``make pnr-UNIT``). Under the earlier budgets, which gave each unit 70 % of the period on
+  its side of a port, these units passed on the RTL of their last layouts, so the misses are paths that cross a unit port and take
+  more than one period in all. They must be mended in the RTL by registering the port on one side;
+  that was not done. The top ``bnh_top`` holds only the packing and OR logic between the
+  units and is not laid out on its own.
 - Mutant m32 is waived by reading the RTL (it changes only the latency count before the first burst is
   heard, when no ACK section is built), not by a proof.
-- Two planted faults, m39 on the HARQ sender and m22 on the reorder store's delivery, survive and
-  are neither proved equivalent nor waived (both waivers are taken), so the target of every row
-  killed with at most two waived is not met. ``make mutants`` reports them as open and does not
-  fail on them while they are listed under "Open planted faults" below. By our reading of the RTL
-  m39 cannot be seen at the ports, but its proof did not decide (k-induction ran out of time). m38
-  is proved equivalent. The planted-fault section of the verification notes gives the details.
+- Planted fault m39 on the HARQ sender survives and is neither proved equivalent nor waived (both
+  waivers are taken), so the target of every row killed with at most two waived is not met. ``make
+  mutants`` reports it as open and does not fail on it while it is listed under "Open planted
+  faults" below. By our reading of the RTL m39 cannot be seen at the ports, but its proof did not
+  decide (k-induction ran out of time). m22, open before, is killed again by
+  ``cq_full_other_class`` (``default`` seed 1) in this revision's ``make mutants``, which was not
+  analysed further. The planted-fault section of the verification notes gives the details.
 
 Open planted faults
 -------------------
 
 - ``m39`` (``rtl/bnh_harq_tx_held.sv``, the reset value of ``fifo_rd_pend`` set): after reset a
   never-written range beat becomes the head, and the next request's start drops it.
-- ``m22`` (``rtl/bnh_reorder_deliver.sv``, a class's completion-queue room read from the next
-  class's count): killed by ``cq_full_other_class`` (``default`` seed 1) until the receive check
-  gave its verdicts one cycle later, so that it could hold in consecutive cycles. Since then it
-  survives that test at ``default`` seeds 1 and 2 and at ``small_deep`` seed 1 (``dv/mutants/run.sh
-  m22``). Why the held class no longer overruns its queue under the fault, or where the overrun goes
-  unseen, has not been analysed, and no new test kills it yet.
 
 Weaknesses found in the design
 ------------------------------
