@@ -181,6 +181,26 @@ resets are active low and asynchronous. Vectors marked ``[C]`` have one element 
      - clk
      - burst header beat, last beat of the burst
 
+Port timing is budgeted as below, with the clk ports counted from the clock's arrival at the block's
+registers. The flops that drive and take the clk ports in the SoC must therefore hang from the same
+balanced clock tree as the block, at the latency of its registers. The APB ports count from the pclk
+port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Inputs
+     - Outputs
+   * - Client, baseband and ``irq``, on clk (2,604 ps)
+     - valid at most 781 ps (30 %) after the clock reaches the block's registers, held at least
+       20 ps after it
+     - valid at most 1,823 ps after that clock arrival, leaving 30 % of the period to the SoC, and
+       held at least 20 ps after it
+   * - APB, on pclk (5,000 ps at 200 MHz)
+     - valid at most 1,500 ps after the edge at the pclk port, held at least 20 ps
+     - valid at most 3,500 ps after that edge, held at least 20 ps
+
 The AXI4-Stream and baseband transmit ports follow the usual rule: once valid is high it stays high,
 with the payload unchanged, until the beat is taken. Between ``bb_tx_first`` and ``bb_tx_last``
 ``bb_tx_valid`` never falls, so the baseband sees no underflow at raw rates up to 160 Gbps (ready
