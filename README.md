@@ -69,26 +69,29 @@ CI runs `.ci/run`: the proofs beside `make lint` and `make elab`, then `make cov
 mutants` and `make test` side by side, and a last step that merges the cover points of the coverage
 runs, the regression and the proofs. Each step prints its wall and CPU seconds. CI must finish
 within 100 minutes on two cores, aims at 30 minutes on eight and at most 10,000 CPU seconds over
-its steps. `make test` in CI runs CI's list (130 rows: every test once, every build at least once,
-the HARQ unit testbenches at two builds, and `harq_recover` at `small_deep` in Verilator). A test
-runs there at the default build only where it measures a target or needs the 2 MiB sizes, and
-otherwise at `min` or, with four classes, `small_deep`. The full list (250 rows) runs with `make
-test LIST=full` outside CI. `make coverage` builds one top-level model, at `min`, and the decoder's
-testbench at depth 8. Both runs were made on a clean clone with an empty HOME. The 8-core run is
-of the final tree, on an otherwise idle machine. The 2-core run was made once, on an earlier tree of
-this change, while other jobs loaded the other six cores, and two of its steps failed there on
-faults mended since (known issues).
+its steps. `make test` in CI runs CI's list (142 rows: every test once but three that repeat a
+cheaper row's check, every build at least once, the HARQ unit testbenches at two builds, and
+`harq_recover` at `small_deep` in Verilator). A test runs there at the default build only where it
+measures a target or needs the 2 MiB sizes, and otherwise at `min` or, with four classes,
+`small_deep`. The full list (284 rows) runs with `make test LIST=full` outside CI. `make coverage`
+builds one top-level model, at `min`, and the decoder's testbench at depth 8.
 
-| Step | 8 cores (`bash .ci/run`, `nproc` 8): wall, CPU seconds | 2 cores (`taskset -c 0,1 bash .ci/run`, `nproc` 2): wall, CPU seconds |
-|---|---|---|
-| `make lint` (five builds and the HARQ units) | 187, 510 | 386, 475 |
-| `make elab` | 20, 20 | 50, 15 |
-| `make formal` (beside lint and elab) | 202, 363 | 529, 317 |
-| `make mutants` | 618, 1,499 | 2,059, 1,520 (failed: m22, since listed as open) |
-| `make coverage` | 790, 2,301 | 1,981, 1,960 (failed: the HARQ rows crashed in Verilator, since mended) |
-| `make test` | 1,141, 4,502 (130 rows, no unexpected failure) | 3,516, 3,390 (127 rows, no unexpected failure) |
-| cover points merged | 0, 0 (every point hit) | 0, 0 |
-| whole run | 1,328 s (22 minutes), 9,195 CPU seconds, passed | 3,902 s (65 minutes), 7,677 CPU seconds, failed on the two steps above |
+The run below was made on a clean clone of the final RTL with an empty HOME, on eight cores that
+unit layouts and synthesis were loading at the same time, which inflates both wall and CPU seconds.
+The regression and the cover-point merge had not finished when these figures were taken, so the
+sum over the steps against the 10,000 CPU seconds is not known for this tree. The run of the
+previous tree on an idle machine took 1,328 s and 9,195 CPU seconds. No run on two cores was made
+of this tree.
+
+| Step | 8 cores, loaded (`bash .ci/run`, `nproc` 8): wall, CPU seconds |
+|---|---|
+| `make lint` (five builds and the HARQ units) | 388, 706 |
+| `make elab` | 59, 27 |
+| `make formal` (beside lint and elab) | 1,402, 921 |
+| `make mutants` | 2,186, 2,825, passed |
+| `make coverage` | 2,571, 4,221, passed |
+| `make test` | not finished (every row done by then passed) |
+| cover points merged | not reached |
 
 ## Features that work
 
@@ -138,7 +141,7 @@ and their figures were not taken again. The regression runs each test at the see
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner (release 1.0 RTL) | 2,604 ps | met with 270 ps to spare by the layout estimate, 1,178,744 cells; the sign-off build meets it with 174 ps (`make gl-netlist`) | `make synth` |
 | Unit layouts at the sign-off build, both corners, equivalence, on the current RTL and constraints (both delays of a clk port from the clock's arrival at a register of the unit, unit port budgets of half a period on each side, clk and pclk paths bounded to one period) | every unit passes | 11 of 20 rows pass every check: registers 25,654 cells (+72.2 ps at WC), ACK unit 91,777 and 24 macros (+78.6 ps), the whole decoder flat at `IRS_DEPTH=8` 379,458 and 22 (+112.6 ps), its packer, its four lane modules, the replay decoder, adaptation and the reset synchronizer. The HARQ receiver, 357,069 cells and 32 macros, misses setup by 276.0 ps at WC (172.7 at BC), and its equivalence check ended without an answer (exit 2). Eight more miss setup at both corners, with no router DRC violation, no unrouted net and the equivalence check passing: burst unit -327.7 ps at WC (-187.4 at BC), header front end -285.0 (-165.4), ingress -255.0 (-149.6), receive check -187.4 (-118.4), reorder store -170.9 (-110.5), transmit store -157.8 (-103.0), encoder -116.8 (-81.8) and HARQ sender -92.0 (-70.1, and hold -1.1 ps at BC). One layout each on these constraints; the misses are in `doc/known_issues.rst` | `make pnr` (`make pnr-UNIT` for each row) |
 | Gate level, sign-off netlist (release 1.0 RTL) | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
-| Line and branch coverage of the RTL, the HARQ units included | at least 90 % of each, every cover point of the test plan | 92.2 % of lines (4,016 of 4,358) and 94.1 % of branches (2,472 of 2,628), the HARQ units alone 92.4 % and 95.1 % (`dv/coverage/notes.rst`), one top-level model at `min` and the decoder's testbench at depth 8; every cover point of the test plan hit over the coverage runs, the regression and the proofs (CI's last step) | `make coverage` |
+| Line and branch coverage of the RTL, the HARQ units included | at least 90 % of each, every cover point of the test plan | 92.1 % of lines (4,040 of 4,385) and 94.0 % of branches (2,501 of 2,662), one top-level model at `min` and the decoder's testbench at depth 8 (`dv/coverage/notes.rst` gives the earlier per-unit figures); the merge of the cover points with the regression's and the proofs' is CI's last step | `make coverage` |
 | Planted faults | every row killed, at most two waived | 46 rows drawn, 36 with their line (the lines of m08 and m17 are gone): 31 killed, 2 proved equivalent (m38, m46), 2 waived (m09, m32), 1 open and listed (m39 on the HARQ sender), missed | `make mutants` |
 | Proofs | every task decided and passing | every task passes, with the HARQ held queue (14 cycles) and the reorder store's held slots (18 cycles) as bounded tasks with cover tasks; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
 | HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 107.13 Gbps at seed 1 (HARQ off 70.10 Gbps); seed 2 (106.52, HARQ off 62.42) was measured on the RTL before the fixes of this revision | `make test TEST=harq_goodput_5e4` (seeds 1 and 2) |
