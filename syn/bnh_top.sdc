@@ -6,13 +6,14 @@ set pclk_period 5000
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name pclk -period $pclk_period [get_ports pclk]
 
-# The APB bridge crosses by toggles and two-flop synchronizers, and the
-# request fields (req_write_q, req_addr_q, req_wdata_q) and the read data
-# (rdata_c_q) cross beside the toggle with no synchronizer. They are read only
-# after the toggle has passed its synchronizer, so every path between the
-# clocks is bounded to one period of the capturing clock, from flop to flop
-# without the latency of either tree. The clocks have no phase relation, so
-# hold between them is not timed.
+# The APB bridge crosses by a four-phase handshake of levels through
+# two-flop synchronizers, and the request fields (req_write_q, req_addr_q,
+# req_wdata_q) and the read data (rdata_c_q) cross beside the levels with no
+# synchronizer. They are read only after the level that follows them has
+# passed its synchronizer, so every path between the clocks is bounded to
+# one period of the capturing clock, from flop to flop without the latency
+# of either tree. The clocks have no phase relation, so hold between them
+# is not timed.
 set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk] $pclk_period
 set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk] $clk_period
 set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]

@@ -16,13 +16,14 @@ if {$has_pclk} {
   set_clock_uncertainty -setup 50 [get_clocks pclk]
   set_clock_uncertainty -hold 20 [get_clocks pclk]
 
-  # The APB bridge crosses by toggles and two-flop synchronizers, and the
-  # request fields (req_write_q, req_addr_q, req_wdata_q) and the read data
-  # (rdata_c_q) cross beside the toggle with no synchronizer. They are read
-  # only after the toggle has passed its synchronizer, so every path between
-  # the clocks is bounded to one period of the capturing clock, from flop to
-  # flop without the latency of either tree. The clocks have no phase
-  # relation, so hold between them is not timed.
+  # The APB bridge crosses by a four-phase handshake of levels through
+  # two-flop synchronizers, and the request fields (req_write_q, req_addr_q,
+  # req_wdata_q) and the read data (rdata_c_q) cross beside the levels with no
+  # synchronizer. They are read only after the level that follows them has
+  # passed its synchronizer, so every path between the clocks is bounded to
+  # one period of the capturing clock, from flop to flop without the latency
+  # of either tree. The clocks have no phase relation, so hold between them
+  # is not timed.
   set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk] $pclk_period
   set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk] $clk_period
   set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
