@@ -34,37 +34,38 @@ delay:
    * - Client, baseband and ``irq``
      - ``clk``
      - 30 % of 2,604 ps
-     - 20 ps (inputs), -20 ps (outputs), from the clock's arrival at a
-       register of the unit
+     - 20 ps (inputs), -20 ps (outputs)
    * - APB and ``presetn``
      - ``pclk`` (5,000 ps)
-     - 30 % of 5,000 ps
+     - 30 % of 5,000 ps, from the clock port
      - 20 ps (inputs), -20 ps (outputs), from the clock port
    * - Every other unit port, the core reset included
      - ``clk``
-     - 30 % of 2,604 ps
-     - 20 ps (inputs), -20 ps (outputs), from the clock's arrival at a
-       register of the unit
+     - 50 % of 2,604 ps
+     - 20 ps (inputs), -20 ps (outputs)
 
-The minimum delays of the unit ports are taken from the clock's arrival at one
-register of the unit (``-reference_pin``, the first register clock pin by
-name). The neighbouring unit's flops hang from the same clock tree, so they
-launch and capture one tree latency after the edge at the clock port, and the
-reference follows that latency at each corner. Before the clock tree is built
-the reference arrives with the ideal clock, so nothing changes there.
+Both delays of every clk port count from the clock's arrival at one register of
+the unit (``-reference_pin``, the first register clock pin by name), so
+neither the setup nor the hold check is credited with a tree latency that the
+far side does not have. A unit output leaves half the period to the unit that
+reads it and a unit input takes the other half, so the budgets of a path
+between two units sum to one period, and a combinational path from a unit
+input to a unit output has no time left. Every path between clk and pclk is
+bounded to one period of the capturing clock without the latency of either
+tree, because the request fields and the read data of the APB bridge cross
+beside the handshake levels without a synchronizer, and hold between the two
+clocks is not timed.
 
-The client, baseband and ``irq`` ports take the same reference. In the SoC
-the client logic, the modem interface and the interrupt controller are
-clocked from the same balanced tree as this block, so the flops on the other
-side of these ports switch with the block's own registers. Their maximum
-delays stay at 30 % of the cycle from the clock port. The APB ports keep both
-delays from ``pclk``, whose source need not share the tree.
+The results table further down was taken under the earlier constraints, with
+30 % of the period outside a unit on every port and the maximum delays from
+the clock port. The layouts on the current constraints and RTL are in the
+README and in the known issues: 11 of the 20 rows pass, and nine miss setup
+at both corners on paths that cross a unit port.
 
 Setup carries 50 ps of uncertainty on both clocks and hold 20 ps. Jitter drops
 out of a hold check, which launches and captures on the same edge, and after
 the clock tree the skew is timed, so hold keeps 20 ps for on-chip variation
-of the tree. There are two exceptions. The clocks are asynchronous to each
-other because the APB bridge crosses by toggles and two-flop synchronizers.
+of the tree. There are two exceptions besides the crossing bound above.
 Paths from the chip's ``rst_n`` and ``presetn`` are false because both enter
 through reset synchronizers, whose release is timed inside. A unit's own
 ``rst_n`` is the synchronized core reset and is timed like data, so recovery
