@@ -10,7 +10,14 @@ run reads "Open planted faults" the same way.
 Failing tests
 -------------
 
-No test of CI's list is known to fail. The full list was not run whole on the current RTL.
+The full list was not run whole on the current RTL. One test of CI's list fails on it:
+
+- ``harq_req_cut`` (``PARAMS=min``): at seed 2 on the merged RTL of this revision, B recovers one
+  held fragment that the testbench's HARQ model expects to be released, so counter 39 reads 1,977
+  against 1,976 and counter 40 reads 0 against 1 at cycle 476,159, with no design assertion
+  failure. The test passed on the branch of the FEC-off cut fix alone (474,281 cycles). Which of
+  the merged changes moves it, and whether the design or the model is right, was not analysed.
+  This is a test that passed before and fails now.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
