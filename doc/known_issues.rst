@@ -30,10 +30,11 @@ Targets and checks not yet met or not yet run
   were drawn on the RTL of this change.
 - The synthesis and gate-level figures of the README are those of the release 1.0 RTL. ``make synth``
   was not run on the current RTL and constraints.
-- The run of ``.ci/run`` on the final tree was made on a loaded machine, and its regression had not
-  finished when the README's figures were taken, so neither its wall time nor its CPU seconds
-  against the 10,000 are known for this tree. The proofs rose from 363 to 921 CPU seconds there,
-  most of it the APB bridge's safety proof (584 s wall), and CI's list gained 12 rows.
+- The run of ``.ci/run`` on the final tree was made on a machine loaded by layouts and synthesis:
+  3,945 s and 18,359 CPU seconds over its steps, the regression alone 9,659 against 4,502 on the
+  previous tree's idle run. Whether the tree keeps within the 10,000 CPU seconds on an idle machine
+  is therefore not known. The proofs rose from 363 to 921 CPU seconds, most of it the APB bridge's
+  safety proof (584 s wall), and CI's list gained 12 rows.
 - The run of ``.ci/run`` pinned to two cores (``taskset -c 0,1``, ``nproc`` 2, a clean clone, an
   empty HOME) was made once, on an earlier tree of this change, while other jobs loaded the other
   six cores. It finished in 3,902 s (65 minutes), within the 100, with 7,677 CPU seconds over its

@@ -78,10 +78,12 @@ builds one top-level model, at `min`, and the decoder's testbench at depth 8.
 
 The run below was made on a clean clone of the final RTL with an empty HOME, on eight cores that
 unit layouts and synthesis were loading at the same time, which inflates both wall and CPU seconds.
-The regression and the cover-point merge had not finished when these figures were taken, so the
-sum over the steps against the 10,000 CPU seconds is not known for this tree. The run of the
-previous tree on an idle machine took 1,328 s and 9,195 CPU seconds. No run on two cores was made
-of this tree.
+The regression, which CI runs at a lower priority, took more than twice its CPU seconds of the
+previous tree's idle run (4,502), so the sum over the steps, 18,359 CPU seconds, says little about
+the 10,000 allowed, and a run on an idle machine was not made of this tree. The run of the previous
+tree on an idle machine took 1,328 s and 9,195 CPU seconds. No run on two cores was made of this
+tree. The run failed on one regression row, `harq_req_cut` at `min` seed 2, which is now listed
+in the known issues.
 
 | Step | 8 cores, loaded (`bash .ci/run`, `nproc` 8): wall, CPU seconds |
 |---|---|
@@ -90,8 +92,9 @@ of this tree.
 | `make formal` (beside lint and elab) | 1,402, 921 |
 | `make mutants` | 2,186, 2,825, passed |
 | `make coverage` | 2,571, 4,221, passed |
-| `make test` | not finished (every row done by then passed) |
-| cover points merged | not reached |
+| `make test` | 3,557, 9,659 (143 runs, one failure: `harq_req_cut` at `min` seed 2, since listed) |
+| cover points merged | 1, 0 (every point hit) |
+| whole run | 3,945 s (66 minutes), 18,359 CPU seconds, failed on the row above |
 
 ## Features that work
 
@@ -147,7 +150,7 @@ and their figures were not taken again. The regression runs each test at the see
 | HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 107.13 Gbps at seed 1 (HARQ off 70.10 Gbps); seed 2 (106.52, HARQ off 62.42) was measured on the RTL before the fixes of this revision | `make test TEST=harq_goodput_5e4` (seeds 1 and 2) |
 | HARQ recovery, BER 1e-3, RS(255,239) fixed | at least 99 % of failed codewords recovered, resends at most 10 % of HARQ off, goodput not below HARQ off | 100 % (18 of 18 failed codewords recovered), 0 fragments sent again against 81 with HARQ off, 108.78 Gbps against 105.15 | `make test TEST=harq_recovery_1e3` |
 | HARQ replay rate, patch writes and CRC updates included, receive stream running | one kept codeword per 36 cycles or better at t = 3 and 8, per 52 at t = 16 | replay decoder alone 32.00, 33.00 and 49.00 cycles per codeword at t = 3, 8 and 16 with the patch side always ready, up to 34.53 at t = 8 with it ready half the time; the HARQ receiver with patch writes and CRC updates and the patch port ready in half the cycles 30.27 to 31.13, 32.79 to 33.40 and 48.40 to 49.00 (worst of each build, seeds 1 to 3, both builds); met, but only while the reorder store takes a patch in about a third of the cycles or more (known issues) | `make test TEST=harq_replay`, `make harq-rx SEED=1` (2, 3) |
-| Regression | no unexpected failure | CI's list, 130 rows, no unexpected failure and no listed failing row; the full list was not run whole on the current RTL | `make test`, `make test LIST=full` |
+| Regression | no unexpected failure | CI's list, 142 rows (143 runs): one failure, `harq_req_cut` at `min` seed 2 (listed), every other row passed; the full list was not run whole on the current RTL | `make test`, `make test LIST=full` |
 
 ## Release
 
