@@ -683,7 +683,10 @@ Two more checks fail:
   nothing else. Its input and output each keep 20 ps, so the unit must add 20
   ps and the hold uncertainty.
 - The equivalence check of ``bnh_harq_rx`` (357,069 cells and 32 macros) ran
-  out of its wall budget of 1,200 s with no answer (exit 2).
+  out of its wall budget of 1,200 s with no answer (exit 2). The same job
+  run again by hand with a budget of 3,600 s proved the routed netlist equal
+  to the RTL (exit 0, the 32 macros compared at their pins) in about 11
+  minutes. The row keeps the result of ``make pnr-harq_rx``.
 
 In ``bnh_csr`` the corner timing shows the paths between the clocks under the
 maximum delay. From ``pclk`` to ``clk`` the worst runs from
