@@ -28,8 +28,13 @@ Targets and checks not yet met or not yet run
   level. The combined decode of one lane is not proved against the syndrome definition; the replay
   decoder's testbench checks it against vectors from galois and reedsolo. No planted-fault rows
   were drawn on the RTL of this change.
-- The synthesis and gate-level figures of the README are those of the release 1.0 RTL. ``make synth``
-  was not run on the current RTL and constraints.
+- ``make synth`` on the current RTL and constraints (1,676,629 cells) misses the clock by 161 ps in
+  the HARQ receiver's request builder (``u_harq_rx.u_req.u_crc.crc_in_first_q`` to its CRC state),
+  and by 196 ps in its scan with the earlier constraints, so the miss is the RTL's. It is not
+  mended. The README's synthesis and gate-level rows are those of the release 1.0 RTL.
+- The HARQ receiver's equivalence check ran out of its 1,200 s budget in ``make pnr-harq_rx``
+  (exit 2). Run by hand with 3,600 s it proved the routed netlist equal (exit 0, about 11 minutes);
+  the make row still fails on it.
 - The run of ``.ci/run`` on the final tree was made on a machine loaded by layouts and synthesis:
   3,945 s and 18,359 CPU seconds over its steps, the regression alone 9,659 against 4,502 on the
   previous tree's idle run. Whether the tree keeps within the 10,000 CPU seconds on an idle machine
