@@ -1536,4 +1536,57 @@ class bnh_beat_hook;
   endfunction
 endclass
 
+// SLOT COPY ON ONE SIDE'S TRANSMIT PATH
+// Armed with the bytes of a fragment slot sent earlier, the hook puts them over the first slot of
+// the next DATA burst with FEC off, as delivered to the peer, and cuts that burst after cut_from
+// bytes of the slot with no bb_rx_last. Any other next burst disarms it untouched.
+class bnh_slot_copy_hook extends bnh_beat_hook;
+  bit armed;
+  byte unsigned slot[$];
+  int cut_from;  // slot bytes after which no more region beats reach the peer
+
+  // Burst the copy went into
+  bnh_burst_rec last_rec;
+  int applied;
+  int slot_start;
+  int cut_beats;  // region beats heard
+
+  function new(int irs_depth);
+    super.new(irs_depth);
+  endfunction
+
+  function void arm(byte unsigned bytes[$], int cut_from);
+    slot = bytes;
+    this.cut_from = cut_from;
+    armed = 1;
+  endfunction
+
+  virtual function void on_beat(bnh_burst_rec r, int beat_no, bit [511:0] d, inout bit [511:0] e);
+    if (beat_no == 0) begin
+      bit [103:0] f;
+      burst_hdr_t h;
+      walking = 0;
+      if (!armed) return;
+      armed = 0;
+      if (!bnh_codec::hdr_decode_clean(d[255:0], f)) return;
+      h = burst_hdr_t'(f);
+      if (h.btype != BURST_DATA || h.mode != MODE_OFF || h.req_len != 0 || h.ir_count != 0) return;
+      slot_start = int'(h.ack_len);
+      cut_beats = (slot_start + cut_from) / 64;
+      r.rx_beats = 1 + cut_beats;
+      r.rx_last_early = 0;
+      last_rec = r;
+      applied++;
+      walking = 1;
+      return;
+    end
+    if (!walking || r != last_rec) return;
+    for (int i = 0; i < 64; i++) begin
+      int x;
+      x = 64 * (beat_no - 1) + i - slot_start;
+      if (x >= 0 && x < slot.size()) e[8*i+:8] = slot[x];
+    end
+  endfunction
+endclass
+
 `include "bnh_tb_ackpred.svh"
