@@ -11,6 +11,8 @@ class bnh_burst_act;
   bit ack_crc;  // last byte of the ACK section's CRC inverted
   bit req_crc;  // last byte of the request section's CRC inverted
   int spoil_offsets[$];  // region bytes inverted
+  int xor_offsets[$];  // region bytes changed by the matching xor_values
+  bit [7:0] xor_values[$];
   int ir_entries[$];  // IR entries to spoil
   int ir_half = -1;  // code block of each spoilt entry, -1 a random one
   int kill_offset = -1;  // region offset whose IRS block loses every codeword, -1 none
@@ -582,6 +584,7 @@ class bnh_channel;
     end
 
     foreach (a.spoil_offsets[n]) spoil_as_sent(s, mode, a.spoil_offsets[n], 8'hFF);
+    foreach (a.xor_offsets[n]) spoil_as_sent(s, mode, a.xor_offsets[n], a.xor_values[n]);
 
     foreach (a.ir_entries[n]) begin
       int half;
