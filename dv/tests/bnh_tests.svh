@@ -1124,6 +1124,7 @@ class bnh_tests;
 `include "bnh_tests_sched.svh"
 `include "bnh_tests_rxend.svh"
 `include "bnh_tests_cut_count.svh"
+`include "bnh_tests_cut_noroom.svh"
 `include "bnh_tests_harq_perf.svh"
 `include "bnh_tests_harq.svh"
 `include "bnh_tests_harq_cover.svh"
@@ -1158,6 +1159,7 @@ class bnh_tests;
     if (!found) run_sched(found);
     if (!found) run_rxend(found);
     if (!found) run_cut_count(found);
+    if (!found) run_cut_noroom(found);
     if (!found) run_harq_perf(found);
     if (!found) run_harq(found);
     if (!found) run_harq_cover(found);
