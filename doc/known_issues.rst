@@ -93,10 +93,6 @@ Weaknesses found in the design
   decoded as it arrives, zero bytes included, and can add to counter 8. The receive check cannot
   tell where the closing zero beat's bytes sit in the decoder's compacted output. Adaptation is not
   affected, because a coded burst's figures come from its codewords.
-- A FEC-off burst cut off inside a DATA fragment that is not accepted (a duplicate, or one for
-  whose class the reorder store has no room) adds no failure: that fragment gets no verdict and the
-  header after it is not counted. This was found by reading the receive check, and no test covers
-  it.
 - The receive check's window cell grew from 657 to 720 bits with the per-byte kept mark, which by
   reading the RAM wrapper takes 12 register-file macros per window copy instead of 11. Synthesis
   was not run on it, so the macro counts of the microarchitecture note are those before the change.

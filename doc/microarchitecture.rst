@@ -691,6 +691,22 @@ the start of its region, so the bytes of a payload cut off by the end of its reg
 however many regions have started since, and the next region is parsed from its first beat. A header
 decode still in flight when a new region starts is reported for its own region.
 
+A burst with FEC off that is cut off ends in a zero beat, whose bytes read as failed and which holds
+no header. The walk settles each cut once. A header that the cut leaves incomplete is reported as a
+failed fragment header without a decode. When the cut falls inside the DATA fragment before that
+header, before the end of its CRC, the walk reports the cut instead, and three cycles later the
+receive check reads the answer of the last DATA header check. An accepted fragment fails its own
+verdict, and one that was dropped as a duplicate or for lack of room counts the failed fragment
+(counter 9, and one fragment checked and failed for adaptation). A cut in the fill after a short
+fragment's CRC, or in a SKIP's fill, loses the next header. If the next region starts while the
+header before the cut still decodes, the walk has already left the cut region, so that decode is
+marked with the bytes received from its header on, and its fields decide the same outcomes when it
+comes out. With FEC on the closing beat is not marked, because a coded burst's cut is counted by its
+codewords. The bound checker asserts that every cut reaching a running walk is settled exactly once,
+that the answer read is that of the fragment at the cut, and that an accepted fragment at a cut
+fails its verdict. The unit testbench drives such cuts with and without HARQ, also with the next
+region in the cycle after the zero beat (``make rxchk-harq``).
+
 The receive bitmap is 64-bit words in a 1R1W RAM, each with a live flag, so link-up, link-down and
 the words that base leaves are cleared without a RAM loop. It covers two windows of seqs, so that a
 word never holds seqs of two laps and every seq in ``[base, base + WINDOW)`` is accepted whatever

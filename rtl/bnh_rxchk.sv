@@ -135,6 +135,8 @@ module bnh_rxchk
   logic      [     ABS_W-1:0] fh_stream;
   logic                       parse_busy;
   logic                       ir_section_done;
+  logic                       cut_valid;
+  logic                       cut_data;
 
   bnh_rxchk_parse #(
       .NUM_CLASSES(NUM_CLASSES),
@@ -159,6 +161,8 @@ module bnh_rxchk
       .fh          (fh),
       .fh_off      (fh_off),
       .fh_stream   (fh_stream),
+      .cut_valid   (cut_valid),
+      .cut_data    (cut_data),
       .ir_valid    (rxc_hqr_ir_valid),
       .ir_entry    (rxc_hqr_ir_entry),
       .ir_done     (ir_section_done),
@@ -357,6 +361,33 @@ module bnh_rxchk
       .busy         (data_busy)
   );
 
+  // FRAGMENT AT A CUT
+  // The header check of the fragment at a cut can answer two cycles after the cut is reported,
+  // so the report waits three cycles and then reads the answer of the last DATA check. Only a
+  // fragment that was not accepted counts here, because an accepted one fails its own verdict.
+  logic [2:0] cut_wait;
+  logic       data_taken;  // the last DATA fragment checked was accepted
+  logic       cut_hdr_fail;
+  logic       cut_frag_fail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_wait   <= '0;
+      data_taken <= 1'b0;
+    end else if (clear) begin
+      cut_wait   <= '0;
+      data_taken <= 1'b0;
+    end else begin
+      cut_wait <= {cut_wait[1:0], cut_valid && cut_data};
+      if (hres_valid && !hres_skip) begin
+        data_taken <= hres_accept;
+      end
+    end
+  end
+
+  assign cut_hdr_fail  = cut_valid && !cut_data && !clear;
+  assign cut_frag_fail = cut_wait[2] && !data_taken && !clear;
+
   // LATE VERDICTS
   // A verdict is taken when the bitmap's port is free for it and the one before it has left for
   // the reorder store. Verdicts also wait from each burst's done pulse until the planner has copied
@@ -453,7 +484,7 @@ module bnh_rxchk
 
   assign region_end = dec_rxc_valid && dec_rxc_last;
   assign idle = !parse_busy && !bitmap_busy && !data_busy && !p1_valid && !p2_valid &&
-                !rxc_ror_skip_valid;
+                !rxc_ror_skip_valid && (cut_wait == '0);
   assign head_needs = end_needs[end_head];
   assign done_fire = (end_count != '0) && idle && !rxc_ack_done &&
                      (!head_needs || (regions_ended != '0));
@@ -597,11 +628,12 @@ module bnh_rxchk
   end
 
   // BURST STATISTICS
-  logic frag_checked;
-  logic frag_failed;
+  logic [2:0] frag_checked;
+  logic [2:0] frag_failed;
 
-  assign frag_checked = vop_valid || fh_fail;
-  assign frag_failed  = (vop_valid && !vop_ok) || fh_fail;
+  assign frag_checked = 3'(vop_valid) + 3'(fh_fail) + 3'(cut_hdr_fail) + 3'(cut_frag_fail);
+  assign frag_failed  = 3'(vop_valid && !vop_ok) + 3'(fh_fail) + 3'(cut_hdr_fail) +
+                        3'(cut_frag_fail);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -642,8 +674,8 @@ module bnh_rxchk
       rxc_csr_cnt <= '0;
     end else begin
       rxc_csr_cnt <= '0;
-      rxc_csr_cnt[CNT_FHDR_FAIL] <= CNT_INC_W'(fh_fail);
-      rxc_csr_cnt[CNT_CRC_FAIL] <= CNT_INC_W'(vop_valid && !vop_ok);
+      rxc_csr_cnt[CNT_FHDR_FAIL] <= CNT_INC_W'(fh_fail) + CNT_INC_W'(cut_hdr_fail);
+      rxc_csr_cnt[CNT_CRC_FAIL] <= CNT_INC_W'(vop_valid && !vop_ok) + CNT_INC_W'(cut_frag_fail);
       rxc_csr_cnt[CNT_FRAG_RCVD] <= CNT_INC_W'(vop_valid && vop_ok);
       rxc_csr_cnt[CNT_DUP_DROP]   <= CNT_INC_W'(hres_valid && !hres_skip && !hres_accept &&
                                                 !hres_nospace);

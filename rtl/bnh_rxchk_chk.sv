@@ -1,4 +1,4 @@
-// Assertions on the receive check: reorder handshake order, bitmap bounds, queue limits.
+// Assertions on the receive check: reorder handshake, bitmap bounds, queue limits, cut counts.
 module bnh_rxchk_chk
   import bnh_pkg::*;
 #(
@@ -48,6 +48,25 @@ module bnh_rxchk_chk
     input logic region_first,
     input logic region_hdr_valid,
     input logic rx_end,
+    // Cut of a FEC-off burst
+    input logic zero_in,  // the zero beat of a cut FEC-off burst enters the walk
+    input logic walk_live,  // the header walk is running
+    input logic walk_busy,
+    input logic cut_seek,  // the walk meets the cut while it looks for a header
+    input logic own_done,  // the walk's own decode comes out, no new region starting
+    input logic after_cut,  // the walk's last beat is the zero beat
+    input logic walk_ends,  // the decode is an END or a failed header
+    input logic cut_mark,  // the next region starts while the cut region's last header decodes
+    input logic cut_mark_open,  // and the cut falls inside that header's smallest slot
+    input logic mark_waiting,  // a marked decode is still two or more cycles from its end
+    input logic cut_tag,  // a decode marked with its region's cut comes out
+    input logic cut_valid,
+    input logic cut_data,
+    input logic cut_resolve,  // a cut inside a DATA slot reads its header check
+    input logic data_taken,
+    input logic data_check,  // a DATA header goes to the bitmap
+    input logic data_result,  // and its check answers
+    input logic vop_ok,
     // HARQ
     input logic harq,
     input logic hold_room,
@@ -225,6 +244,105 @@ module bnh_rxchk_chk
   header_never_late :
   assert property (@(posedge clk) disable iff (!rst_n) seek |-> !header_missed);
 
+  // CUT OF A FEC-OFF BURST
+  // Each zero beat that reaches a running walk is settled once: where the walk meets it, by the
+  // decode after it, or by the decode it marked when the next region started
+  logic [1:0] cut_owed;
+  logic       zero_seen;
+  logic [2:0] owed_sum;
+  logic [2:0] settled;
+  logic       cut_own;  // a decode after the cut ends the walk
+
+  assign cut_own  = own_done && after_cut && walk_ends;
+
+  assign owed_sum = 3'(cut_owed) + 3'(zero_seen && walk_live);
+  assign settled  = 3'(cut_seek) + 3'(cut_own) + 3'(cut_tag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_owed  <= '0;
+      zero_seen <= 1'b0;
+    end else if (clear) begin
+      cut_owed  <= '0;
+      zero_seen <= 1'b0;
+    end else begin
+      cut_owed  <= 2'(owed_sum - settled);
+      zero_seen <= zero_in;
+    end
+  end
+
+  cut_settled_once :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) settled <= owed_sum);
+
+  cut_never_left :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) !walk_busy |-> (cut_owed == '0));
+
+  cut_mark_inside_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_mark |-> cut_mark_open);
+
+  // The bytes received at a mark are held once, for the decode that comes out next
+  cut_mark_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_mark |-> !mark_waiting);
+
+  // The answer read for a cut inside a DATA slot is that of the fragment at the cut, the last
+  // DATA header checked up to the report, and an accepted one fails its own verdict
+  logic [ 3:0]      data_checks;
+  logic [ 3:0]      data_results;
+  logic [ 2:0][3:0] cut_checks;
+  logic [ 3:0]      accepted;
+  logic [ 3:0]      judged;
+  logic [15:0]      must_fail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_checks  <= '0;
+      data_results <= '0;
+      cut_checks   <= '0;
+      accepted     <= '0;
+      judged       <= '0;
+      must_fail    <= '0;
+    end else if (clear) begin
+      data_checks  <= '0;
+      data_results <= '0;
+      cut_checks   <= '0;
+      accepted     <= '0;
+      judged       <= '0;
+      must_fail    <= '0;
+    end else begin
+      data_checks  <= data_checks + 4'(data_check);
+      data_results <= data_results + 4'(data_result);
+      cut_checks   <= {cut_checks[1:0], data_checks + 4'(data_check)};
+      accepted     <= accepted + 4'(desc_valid);
+      judged       <= judged + 4'(vop_valid);
+      if (cut_resolve && data_taken) begin
+        must_fail[accepted-4'd1] <= 1'b1;
+      end
+      if (vop_valid) begin
+        must_fail[judged] <= 1'b0;
+      end
+    end
+  end
+
+  cut_reads_own_check :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      cut_resolve |-> (data_results == cut_checks[2]));
+
+  cut_fragment_not_judged :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      cut_resolve && data_taken |-> (judged != accepted));
+
+  cut_fragment_fails :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      vop_valid && must_fail[judged] |-> !vop_ok);
+
+  // A report comes from the walk meeting the cut, and one for a lost header only from a marked
+  // decode, because the walk reports its own lost headers through the header events
+  cut_report_from_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_valid |-> $past(cut_seek || cut_tag));
+
+  cut_header_report_from_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_valid && !cut_data |-> $past(cut_tag));
+
   // HARQ
   held_never_received :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -338,6 +456,24 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .region_first    (dec_rxc_valid && dec_rxc_first),
     .region_hdr_valid(hrx_rxc_region_valid),
     .rx_end          (hrx_rxc_rx_end),
+    .zero_in         (zero_beat),
+    .walk_live       (u_parse.state != 2'd0),
+    .walk_busy       (parse_busy),
+    .cut_seek        (u_parse.cut_off && u_parse.w0_cut),
+    .own_done        (u_parse.dec_own && !u_parse.new_region && (u_parse.state == 2'd2)),
+    .after_cut       (u_parse.w0_cut),
+    .walk_ends       (!u_parse.fields_good || (u_parse.dec_fields.ftype == bnh_pkg::FRAG_END)),
+    .cut_mark        (u_parse.cut_mark),
+    .cut_mark_open   (32'(u_parse.w0_idx) * 64 < 32'(u_parse.hdr_off) + bnh_pkg::SLOT_MIN_BYTES),
+    .mark_waiting    (u_parse.dec_tag[1].cut),
+    .cut_tag         (u_parse.dec_done && u_parse.tag_cut),
+    .cut_valid       (cut_valid),
+    .cut_data        (cut_data),
+    .cut_resolve     (cut_wait[2]),
+    .data_taken      (data_taken),
+    .data_check      (u_bitmap.hop_valid && !u_bitmap.hop_skip),
+    .data_result     (hres_valid && !hres_skip),
+    .vop_ok          (vop_ok),
     .harq            (bst_all_harq),
     .hold_room       (hqr_rxc_hold_room),
     .hold_ok         (ror_rxc_hold_ok),

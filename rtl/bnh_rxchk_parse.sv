@@ -33,6 +33,10 @@ module bnh_rxchk_parse
     output logic      [BYTE_CNT_W-1:0] fh_off,    // header offset in the region
     output logic      [     ABS_W-1:0] fh_stream, // running beat number of region byte 0
 
+    // Failures of a cut burst that no header event carries
+    output logic cut_valid,
+    output logic cut_data,   // the cut fell inside the last DATA fragment reported, else a header
+
     // IR entries, byte 0 of the entry in bits 7:0
     output logic                        ir_valid,
     output logic [IR_ENTRY_BYTES*8-1:0] ir_entry,
@@ -92,6 +96,7 @@ module bnh_rxchk_parse
     logic                  live;
     logic                  orphan;  // its region has ended and a new one started
     logic                  lost;    // never decoded, reported as a failed header
+    logic                  cut;     // its region was cut while it decoded, then a new one started
     logic [BYTE_CNT_W-1:0] off;
     logic [ABS_W-1:0]      stream;
   } dec_tag_t;
@@ -112,12 +117,18 @@ module bnh_rxchk_parse
   logic                        cut_off;
   logic                        end_lost;
   logic                        lost_fail;
+  logic                        slot_cut;
+  logic                        cut_mark;
+  logic                        tag_cut;
+  logic                        late_cut;
   logic                        in_data_slot;  // the last header decoded was a DATA fragment's
-  logic                        slot_whole;
+  logic      [ BYTE_CNT_W-1:0] data_end;  // and its CRC ends before this offset
+  logic                        data_whole;
   logic                        dec_done;
   frag_hdr_t                   dec_fields;
   logic                        dec_ok;
   logic                        fields_good;
+  logic      [ BYTE_CNT_W-1:0] frag_bytes;  // header, padded payload and CRC
   logic      [ BYTE_CNT_W-1:0] slot;
   logic      [ BYTE_CNT_W-1:0] next_off;
 
@@ -130,11 +141,13 @@ module bnh_rxchk_parse
   assign cut_off = (state == ST_SEEK) && w0_valid && w0_last && ((w0_idx < end_idx) || w0_cut);
 
   // A cut burst counts one failure. A header that the cut leaves incomplete is reported failed
-  // without a decode, unless the cut fell earlier inside the DATA fragment before it, whose own
-  // verdict fails. The zero beat is beat w0_idx, so bytes below w0_idx * 64 were received.
-  assign slot_whole = (hdr_off[BYTE_CNT_W-1:6] < w0_idx) ||
-                      ((hdr_off[BYTE_CNT_W-1:6] == w0_idx) && (hdr_off[5:0] == 6'd0));
-  assign lost_fail = cut_off && w0_cut && (!in_data_slot || slot_whole);
+  // without a decode, unless the cut fell earlier inside the DATA fragment before it, before the
+  // end of its CRC, and then the cut in that fragment is reported. A cut in the fill after the CRC
+  // loses the next header. The zero beat is beat w0_idx, so bytes below w0_idx * 64 were received.
+  assign data_whole = (data_end[BYTE_CNT_W-1:6] < w0_idx) ||
+                      ((data_end[BYTE_CNT_W-1:6] == w0_idx) && (data_end[5:0] == 6'd0));
+  assign lost_fail = cut_off && w0_cut && (!in_data_slot || data_whole);
+  assign slot_cut = cut_off && w0_cut && in_data_slot && !data_whole;
 
   assign start_parse = region_valid && linked && (region_hdr.epoch == epoch) &&
                        ((region_hdr.btype == BURST_DATA) || (region_hdr.btype == BURST_ACK_REQ)) &&
@@ -186,11 +199,14 @@ module bnh_rxchk_parse
                        (dec_fields.spare == '0) && (32'(dec_fields.cls) < NUM_CLASSES) &&
                        (!dec_fields.ffo_valid || (dec_fields.ffo <= dec_fields.len_m1));
 
+  assign frag_bytes = BYTE_CNT_W'(dec_fields.len_m1 | LEN_W'(3)) +
+                      BYTE_CNT_W'(CODE_BLOCK_BYTES + CRC32_BYTES + 1);
+
   always_comb begin
     if (dec_fields.ftype == FRAG_SKIP) begin
       slot = SKIP_SLOT;
     end else if (dec_fields.len_m1 >= LEN_W'(SLOT_MIN_BYTES - CODE_BLOCK_BYTES - CRC32_BYTES - 4)) begin
-      slot = BYTE_CNT_W'(dec_fields.len_m1 | LEN_W'(3)) + BYTE_CNT_W'(CODE_BLOCK_BYTES + CRC32_BYTES + 1);
+      slot = frag_bytes;
     end else begin
       slot = SKIP_SLOT;
     end
@@ -213,12 +229,14 @@ module bnh_rxchk_parse
           live: extract || lost_fail,
           orphan: new_region,
           lost: lost_fail,
+          cut: 1'b0,
           off: hdr_off,
           stream: stream_abs
       };
       for (int i = 1; i < HDR_DEC_LAT; i++) begin
         dec_tag[i]        <= dec_tag[i-1];
         dec_tag[i].orphan <= dec_tag[i-1].orphan || new_region;
+        dec_tag[i].cut    <= dec_tag[i-1].cut || (cut_mark && !dec_tag[i-1].orphan);
       end
     end
   end
@@ -230,6 +248,7 @@ module bnh_rxchk_parse
       hdr_off      <= '0;
       stream_abs   <= '0;
       in_data_slot <= 1'b0;
+      data_end     <= '0;
     end else if (abort) begin
       state <= ST_IDLE;
     end else if (new_region) begin
@@ -254,6 +273,7 @@ module bnh_rxchk_parse
               state        <= ST_SEEK;
               hdr_off      <= next_off;
               in_data_slot <= dec_fields.ftype == FRAG_DATA;
+              data_end     <= hdr_off + frag_bytes;
             end
           end
         end
@@ -277,6 +297,44 @@ module bnh_rxchk_parse
       fh        <= dec_fields;
       fh_off    <= dec_tag[HDR_DEC_LAT-1].off;
       fh_stream <= dec_tag[HDR_DEC_LAT-1].stream;
+    end
+  end
+
+  // CUT DURING A DECODE
+  // A region that is cut while its last header still decodes, and followed at once by the next
+  // region, leaves the walk before the cut is seen. That decode is marked instead, with the bytes
+  // received from its header on, and its fields decide the failure when it comes out. Its slot
+  // cannot be whole: a cut after a slot of 288 bytes or more falls at least five beats after the
+  // header's last beat, and the decode is done three cycles after that beat. A marked decode comes
+  // out at the latest in the cycle of the next mark, because the next region's first decode starts
+  // after this mark, so one register holds the bytes received.
+  logic [BYTE_CNT_W-1:0] mark_gap;
+  logic [BYTE_CNT_W-1:0] mark_gap_q;
+  logic                  late_whole;  // the marked DATA fragment arrived up to its CRC
+
+  assign cut_mark = new_region && (state == ST_DEC) && w0_cut;
+  assign mark_gap = {w0_idx, 6'b0} - hdr_off;
+  assign tag_cut = dec_tag[HDR_DEC_LAT-1].cut || (cut_mark && !dec_tag[HDR_DEC_LAT-1].orphan);
+  assign late_cut = dec_done && tag_cut && !dec_tag[HDR_DEC_LAT-1].lost && fields_good &&
+                    ((dec_fields.ftype == FRAG_DATA) || (dec_fields.ftype == FRAG_SKIP));
+  assign late_whole = frag_bytes <= (dec_tag[HDR_DEC_LAT-1].cut ? mark_gap_q : mark_gap);
+
+  always_ff @(posedge clk) begin
+    if (cut_mark) begin
+      mark_gap_q <= mark_gap;
+    end
+  end
+
+  // CUT EVENT
+  // A cut inside a DATA fragment is reported with its header event or later, and counts only if
+  // the fragment gets no verdict of its own. A cut in the fill of a slot loses the next header.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_valid <= 1'b0;
+      cut_data  <= 1'b0;
+    end else begin
+      cut_valid <= (slot_cut || late_cut) && !abort;
+      cut_data  <= slot_cut || (late_cut && (dec_fields.ftype == FRAG_DATA) && !late_whole);
     end
   end
 
@@ -372,7 +430,7 @@ module bnh_rxchk_parse
   end
 
   always_comb begin
-    busy = (state != ST_IDLE) || fh_valid || ir_active || ir_valid;
+    busy = (state != ST_IDLE) || fh_valid || cut_valid || ir_active || ir_valid;
     for (int i = 0; i < HDR_DEC_LAT; i++) begin
       busy = busy || dec_tag[i].live;
     end

@@ -47,6 +47,7 @@ module tb_rxchk_harq;
   logic                                                hdr_ok;
   logic                                                region_valid;
   burst_hdr_t                                          region_hdr;
+  logic                                                region_cut;
   logic                                                rx_end;
   logic                                                rx_region;
   logic                                                dec_valid;
@@ -132,7 +133,7 @@ module tb_rxchk_harq;
       .hrx_rxc_hdr_ok       (hdr_ok),
       .hrx_rxc_region_valid (region_valid),
       .hrx_rxc_region_hdr   (region_hdr),
-      .hrx_rxc_region_cut   (1'b0),
+      .hrx_rxc_region_cut   (region_cut),
       .hrx_rxc_rx_end       (rx_end),
       .hrx_rxc_rx_region    (rx_region),
       .hrx_rxc_rx_mode      (MODE_RS239),
@@ -242,6 +243,23 @@ module tb_rxchk_harq;
   } exp_ir_end_t;
 
   exp_ir_end_t exp_ir_ends[$];
+
+  // Fragments checked and failed for adaptation, summed over every burst
+  longint exp_la_frags;
+  longint exp_la_failed;
+  longint got_la_frags;
+  longint got_la_failed;
+
+  // Cut bursts with FEC off: the class without room in the reorder store, and the cases met
+  fec_mode_e region_mode;
+  int noroom_cls;
+  int cut_in_taken;  // cut inside an accepted fragment
+  int cut_in_dup;
+  int cut_in_noroom;
+  int cut_in_fill;  // cut after a fragment's CRC, inside its slot
+  int cut_before_hdr;
+  int cut_after_end;
+  int cut_marks;  // the next region started while the cut region's last header decoded
   bit store_ready;  // the reorder store takes held fragments
   int store_refused;  // holds left out because it did not
   int exp_skips;
@@ -297,6 +315,13 @@ module tb_rxchk_harq;
     if (rst_n) begin
       for (int lane = 0; lane < NUM_CNT; lane++) begin
         got_cnt[lane] += longint'(cnt[lane]);
+      end
+      if (la_valid) begin
+        got_la_frags  += longint'(la_frags);
+        got_la_failed += longint'(la_frags_failed);
+      end
+      if (u_dut.u_parse.cut_mark) begin
+        cut_marks++;
       end
       for (int i = HOLD_AHEAD; i > 0; i--) begin
         hold_hist[i] = hold_hist[i-1];
@@ -539,8 +564,10 @@ module tb_rxchk_harq;
   // Builds the region, and the expected events from the final flags
   function automatic void build_region(int unsigned ack_len, int unsigned req_len,
                                        int unsigned ir_count, frag_spec_t frags[$], bit with_harq,
-                                       bit room);
+                                       bit room, int cut_beat = -1);
     int unsigned off;
+    int unsigned limit;
+    bit          taken;
     int unsigned slots[$];
     frag_hdr_t   f;
     region.delete();
@@ -605,8 +632,20 @@ module tb_rxchk_harq;
     put_header(off, f);
     grow(((region.size() + BEAT_BYTES - 1) / BEAT_BYTES) * BEAT_BYTES);
 
-    // expected outcome of each fragment, in region order
+    // A cut region brings the bytes before its zero beat, and the rest read as failed
+    limit = (cut_beat < 0) ? region.size() : cut_beat * BEAT_BYTES;
+    for (int unsigned i = limit; i < region.size(); i++) begin
+      region_fail[i] = 1'b1;
+    end
+
+    // expected outcome of each fragment, in region order, up to the one failure of a cut
     foreach (frags[k]) begin
+      if (slots[k] + CODE_BLOCK_BYTES > limit) begin
+        cut_failure(1'b1);
+        cut_before_hdr++;
+        return;
+      end
+      taken = 1'b0;
       if (frags[k].is_skip) begin
         exp_cnt[CNT_SKIP_RCVD]++;
         if (!is_received(frags[k].seq)) begin
@@ -614,12 +653,47 @@ module tb_rxchk_harq;
           received[frags[k].seq] = 1'b1;
           held[frags[k].seq] = 1'b0;
         end
+        continue;
       end else if (is_received(frags[k].seq) || is_held(frags[k].seq)) begin
         exp_cnt[CNT_DUP_DROP]++;
+      end else if (int'(frags[k].cls) == noroom_cls) begin
+        exp_cnt[CNT_RX_NOSPACE]++;
       end else begin
         judge(slots[k] + CODE_BLOCK_BYTES, frags[k], with_harq, room);
+        taken = 1'b1;
+      end
+      if (slots[k] + CODE_BLOCK_BYTES + ((frags[k].len + 3) / 4) * 4 + CRC32_BYTES > limit) begin
+        // the cut falls inside the fragment: an accepted one fails its own verdict
+        if (!taken) begin
+          cut_failure(1'b0);
+        end
+        if (taken) begin
+          cut_in_taken++;
+        end else if (int'(frags[k].cls) == noroom_cls && !is_received(frags[k].seq) &&
+                     !is_held(frags[k].seq)) begin
+          cut_in_noroom++;
+        end else begin
+          cut_in_dup++;
+        end
+        return;
+      end
+      if (cut_beat >= 0 && slots[k] + slot_len(frags[k].len) > limit) begin
+        cut_in_fill++;
       end
     end
+    if (off + CODE_BLOCK_BYTES > limit) begin
+      cut_failure(1'b1);
+      cut_before_hdr++;
+    end else if (cut_beat >= 0) begin
+      cut_after_end++;
+    end
+  endfunction
+
+  // The one failure of a cut burst: a failed fragment header, or a failed fragment
+  function automatic void cut_failure(bit header);
+    exp_cnt[header ? CNT_FHDR_FAIL : CNT_CRC_FAIL]++;
+    exp_la_frags++;
+    exp_la_failed++;
   endfunction
 
   // Hold rule of the specification, byte by byte: a failed or suspect byte counts as kept when its
@@ -680,7 +754,9 @@ module tb_rxchk_harq;
       end
     end else begin
       exp_cnt[CNT_CRC_FAIL]++;
+      exp_la_failed++;
     end
+    exp_la_frags++;
     e.good = crc_ok && !any_fail;
     e.eligible = hold_it;
     e.over_fail = any_fail;
@@ -717,7 +793,7 @@ module tb_rxchk_harq;
     h = '0;
     h.btype = BURST_DATA;
     h.epoch = EPOCH;
-    h.mode = MODE_RS239;
+    h.mode = region_mode;
     h.ack_len = 16'(ack_len);
     h.req_len = 16'(req_len);
     h.ir_count = IR_CNT_W'(ir_count);
@@ -805,6 +881,290 @@ module tb_rxchk_harq;
       rx_region <= 1'b0;
     end
     wait_done(done_before, ends_first ? 2 : 1);
+  endtask
+
+  // CUT BURSTS
+  function automatic burst_hdr_t region_header(int unsigned ack_len, int unsigned req_len,
+                                               int unsigned ir_count);
+    burst_hdr_t h;
+    h = '0;
+    h.btype = BURST_DATA;
+    h.epoch = EPOCH;
+    h.mode = region_mode;
+    h.ack_len = 16'(ack_len);
+    h.req_len = 16'(req_len);
+    h.ir_count = IR_CNT_W'(ir_count);
+    return h;
+  endfunction
+
+  // The first beats of the region just built
+  function automatic void take_beats(int unsigned beats, output logic [BEAT_W-1:0] data_q[$],
+                                     output logic [BEAT_BYTES-1:0] fail_q[$]);
+    logic [    BEAT_W-1:0] d;
+    logic [BEAT_BYTES-1:0] f;
+    data_q.delete();
+    fail_q.delete();
+    for (int unsigned b = 0; b < beats; b++) begin
+      for (int i = 0; i < BEAT_BYTES; i++) begin
+        d[8*i+:8] = region[b*BEAT_BYTES+i];
+        f[i]      = region_fail[b*BEAT_BYTES+i];
+      end
+      data_q.push_back(d);
+      fail_q.push_back(f);
+    end
+  endfunction
+
+  task automatic drive_beat(burst_hdr_t h, logic [BEAT_W-1:0] d, logic [BEAT_BYTES-1:0] f,
+                            bit first, bit last, bit cut);
+    region_valid <= 1'b1;
+    region_hdr   <= h;
+    region_cut   <= cut;
+    dec_valid    <= 1'b1;
+    dec_first    <= first;
+    dec_last     <= last;
+    dec_data     <= d;
+    dec_fail     <= f;
+    dec_suspect  <= '0;
+    dec_kept     <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic drive_idle();
+    dec_valid    <= 1'b0;
+    dec_first    <= 1'b0;
+    dec_last     <= 1'b0;
+    dec_fail     <= '0;
+    region_valid <= 1'b0;
+    region_cut   <= 1'b0;
+  endtask
+
+  // The decoder's outputs of a burst whose sections and IR entries the model expects
+  function automatic void expect_burst_ends(int unsigned ir_count);
+    if (harq) begin
+      exp_ir_total += ir_count;
+      exp_ir_ends.push_back('{ir_total: exp_ir_total, timed: 1'b0, earliest: 0, latest: 0});
+      exp_ir_end++;
+      exp_ack_hdr_ok++;
+    end
+  endfunction
+
+  // A burst with FEC off cut off after cut_beat region beats, so that its zero beat is region beat
+  // cut_beat. With follow, the next burst's region starts in the cycle after the zero beat, with
+  // up to three new fragments.
+  task automatic cut_burst(frag_spec_t specs[$], int unsigned ack_len, int unsigned req_len,
+                           int unsigned ir_count, int unsigned cut_beat, bit follow);
+    burst_hdr_t                  cut_hdr;
+    burst_hdr_t                  next_hdr;
+    logic       [    BEAT_W-1:0] cut_data  [$];
+    logic       [BEAT_BYTES-1:0] cut_fail  [$];
+    logic       [    BEAT_W-1:0] next_data [$];
+    logic       [BEAT_BYTES-1:0] next_fail [$];
+    frag_spec_t                  next_specs[$];
+    int unsigned                 next_ack;
+    int unsigned                 done_before;
+    region_mode = MODE_OFF;
+    room_level <= 1'b1;
+    hold_ok    <= store_ready;
+    build_region(ack_len, req_len, ir_count, specs, harq, 1'b1, cut_beat);
+    take_beats(cut_beat, cut_data, cut_fail);
+    cut_hdr = region_header(ack_len, req_len, ir_count);
+    expect_burst_ends(ir_count);
+    if (follow) begin
+      repeat (1 + rnd(3)) begin
+        next_specs.push_back(data_frag(next_seq, 0));
+        next_seq++;
+      end
+      next_ack = 4 * rnd(60);
+      build_region(next_ack, harq ? 12 : 0, 0, next_specs, harq, 1'b1);
+      take_beats(region.size() / BEAT_BYTES, next_data, next_fail);
+      next_hdr = region_header(next_ack, harq ? 12 : 0, 0);
+      expect_burst_ends(0);
+    end
+    done_before = got_done;
+    hdr_valid <= 1'b1;
+    hdr_ok    <= 1'b1;
+    @(posedge clk);
+    hdr_valid <= 1'b0;
+    wait_cycles(3);
+    foreach (cut_data[b]) begin
+      drive_beat(cut_hdr, cut_data[b], cut_fail[b], b == 0, 1'b0, 1'b0);
+    end
+    rx_end    <= 1'b1;
+    rx_region <= 1'b1;
+    drive_beat(cut_hdr, '0, '0, cut_beat == 0, 1'b1, 1'b1);
+    rx_end    <= 1'b0;
+    rx_region <= 1'b0;
+    if (follow) begin
+      hdr_valid <= 1'b1;
+      foreach (next_data[b]) begin
+        drive_beat(next_hdr, next_data[b], next_fail[b], b == 0, b == next_data.size() - 1, 1'b0);
+        hdr_valid <= 1'b0;
+      end
+      drive_idle();
+      wait_cycles(2);
+      rx_end    <= 1'b1;
+      rx_region <= 1'b1;
+      @(posedge clk);
+      rx_end    <= 1'b0;
+      rx_region <= 1'b0;
+    end else begin
+      drive_idle();
+    end
+    wait_done(done_before, follow ? 2 : 1);
+    region_mode = MODE_RS239;
+  endtask
+
+  // An undamaged fragment of len bytes
+  function automatic frag_spec_t sized_frag(int unsigned seq, int unsigned len);
+    frag_spec_t fs;
+    fs = data_frag(seq, 0);
+    fs.len = len;
+    return fs;
+  endfunction
+
+  // The region beat after the last beat of the header at off
+  function automatic int unsigned after_header(int unsigned off);
+    return (off + CODE_BLOCK_BYTES - 1) / BEAT_BYTES + 1;
+  endfunction
+
+  // Region beats of the slots after sections bytes, with END
+  function automatic int unsigned region_beats(frag_spec_t specs[$], int unsigned sections);
+    int unsigned off;
+    off = sections;
+    foreach (specs[k]) begin
+      off += specs[k].is_skip ? SLOT_MIN_BYTES : slot_len(specs[k].len);
+    end
+    return (off + CODE_BLOCK_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
+  endfunction
+
+  // The cuts of one link: inside an accepted fragment, a duplicate and one without room, before a
+  // header, in the fill of a short fragment, and each of them again as the next region starts
+  // while the header of the fragment at the cut still decodes
+  task automatic cut_cases();
+    frag_spec_t  specs[$];
+    int unsigned ack_len;
+    int unsigned req_len;
+    int unsigned copy_seq;
+    int unsigned cls;
+    req_len = harq ? 12 : 0;
+    for (int follow = 0; follow < 2; follow++) begin
+      // a first fragment received whole, then a copy of it cut inside its payload
+      ack_len = 44;
+      specs.delete();
+      specs.push_back(sized_frag(next_seq, 1024));
+      copy_seq = next_seq;
+      next_seq++;
+      region_mode = MODE_OFF;
+      build_region(ack_len, req_len, 0, specs, harq, 1'b1);
+      send_region(ack_len, req_len, 0, 1'b0);
+      region_mode = MODE_RS239;
+      if (!is_received(copy_seq)) begin
+        fail($sformatf("seq %0d of the duplicate case not received", copy_seq));
+      end
+      for (int c = 0; c < 3; c++) begin
+        specs.delete();
+        specs.push_back(sized_frag((c == 0) ? copy_seq : next_seq, 1024));
+        cls = specs[0].cls;
+        if (c != 0) begin
+          next_seq++;
+        end
+        for (int k = 0; k < 2; k++) begin
+          specs.push_back(sized_frag(next_seq, 1 + rnd(700)));
+          next_seq++;
+        end
+        ack_len = harq ? 4 * rnd(8) : 4 * rnd(60);
+        if (c == 2) begin
+          noroom_cls = cls;
+          free_blks[cls] = '0;
+        end
+        cut_burst(specs, ack_len, req_len, 0,
+                  follow ? after_header(ack_len + req_len) :
+                  (ack_len + req_len + CODE_BLOCK_BYTES + 512) / BEAT_BYTES, follow == 1);
+        noroom_cls = -1;
+        free_blks[cls] = BLK_CNT_W'(WINDOW / 2);
+      end
+
+      // the first header not whole, after a short ACK section
+      specs.delete();
+      specs.push_back(sized_frag(next_seq, 200));
+      next_seq++;
+      cut_burst(specs, 48, req_len, 0, 1, follow == 1);
+
+      // a short fragment whole, the cut in its fill, and a SKIP cut in its fill
+      specs.delete();
+      specs.push_back(sized_frag(next_seq, 1 + rnd(12)));
+      next_seq++;
+      specs.push_back(sized_frag(next_seq, 100));
+      next_seq++;
+      cut_burst(specs, 0, req_len, 0, 1, follow == 1);
+      specs.delete();
+      specs.push_back(skip_frag(next_seq));
+      next_seq++;
+      specs.push_back(sized_frag(next_seq, 100));
+      next_seq++;
+      cut_burst(specs, 0, req_len, 0, 1 + rnd(3), follow == 1);
+
+      // a cut after END
+      specs.delete();
+      specs.push_back(sized_frag(next_seq, 1 + rnd(300)));
+      next_seq++;
+      ack_len = 4 * rnd(60);
+      cut_burst(specs, ack_len, req_len, 0, region_beats(specs, ack_len + req_len), follow == 1);
+    end
+  endtask
+
+  // Random cuts: copies of older seqs, a class without room, SKIPs, cuts anywhere or just after a
+  // header, and the next region at once or not. With HARQ the cut falls after the IR section.
+  task automatic random_cuts(int unsigned bursts);
+    frag_spec_t  specs[$];
+    frag_spec_t  fs;
+    int unsigned ack_len;
+    int unsigned req_len;
+    int unsigned ir_count;
+    int unsigned sections;
+    int unsigned beats;
+    int unsigned first_beat;
+    int unsigned cut_beat;
+    int unsigned pick;
+    for (int unsigned n = 0; n < bursts; n++) begin
+      specs.delete();
+      repeat (1 + rnd(4)) begin
+        pick = rnd(6);
+        if (pick == 0 && next_seq > 0) begin
+          fs = sized_frag(next_seq - 1 - rnd((next_seq < 12) ? next_seq : 12), 1 + rnd(1100));
+        end else if (pick == 1) begin
+          fs = skip_frag(next_seq);
+          next_seq++;
+        end else begin
+          fs = sized_frag(next_seq, (rnd(3) == 0) ? 1 + rnd(60) : 1 + rnd(1100));
+          next_seq++;
+        end
+        specs.push_back(fs);
+      end
+      ack_len  = 4 * rnd(60);
+      req_len  = harq ? 12 + 4 * rnd(10) : 0;
+      ir_count = harq ? rnd(3) : 0;
+      sections = ack_len + req_len + IR_ENTRY_BYTES * ir_count;
+      beats = region_beats(specs, sections);
+      first_beat = harq ? (sections + BEAT_BYTES - 1) / BEAT_BYTES : 0;
+      if (rnd(3) == 0) begin
+        cut_beat = after_header(sections) + rnd(3);
+      end else begin
+        cut_beat = first_beat + rnd(beats + 1 - first_beat);
+      end
+      if (cut_beat > beats) begin
+        cut_beat = beats;
+      end
+      noroom_cls = (rnd(4) == 0) ? int'(rnd(NUM_CLASSES)) : -1;
+      if (noroom_cls >= 0) begin
+        free_blks[noroom_cls] = '0;
+      end
+      cut_burst(specs, ack_len, req_len, ir_count, cut_beat, rnd(2) == 1);
+      if (noroom_cls >= 0) begin
+        free_blks[noroom_cls] = BLK_CNT_W'(WINDOW / 2);
+      end
+      noroom_cls = -1;
+    end
   endtask
 
   // A burst whose header is judged and that sends no region
@@ -1002,6 +1362,16 @@ module tb_rxchk_harq;
         fail($sformatf("%s: counter %0d is %0d, expected %0d", what, i, got_cnt[i], exp_cnt[i]));
       end
     end
+    if (got_la_frags != exp_la_frags || got_la_failed != exp_la_failed) begin
+      fail($sformatf(
+           "%s: %0d fragments checked and %0d failed for adaptation, expected %0d and %0d",
+           what,
+           got_la_frags,
+           got_la_failed,
+           exp_la_frags,
+           exp_la_failed
+           ));
+    end
   endtask
 
   // SCENARIOS
@@ -1107,6 +1477,9 @@ module tb_rxchk_harq;
     hdr_valid         = 1'b0;
     hdr_ok            = 1'b0;
     region_valid      = 1'b0;
+    region_cut        = 1'b0;
+    region_mode       = MODE_RS239;
+    noroom_cls        = -1;
     region_hdr        = '0;
     rx_end            = 1'b0;
     rx_region         = 1'b0;
@@ -1264,6 +1637,19 @@ module tb_rxchk_harq;
     check_events("after link-down");
     check_bitmaps(next_seq, "after link-down");
 
+    // Cut bursts with FEC off count one failure each, with HARQ active and without
+    cut_cases();
+    random_cuts(40);
+    check_events("cut bursts with HARQ");
+    check_bitmaps(next_seq, "cut bursts with HARQ");
+    link_event(1'b0, 1'b0);
+    link_event(1'b1, 1'b0);
+    next_seq = 0;
+    cut_cases();
+    random_cuts(40);
+    check_events("cut bursts");
+    check_bitmaps(next_seq, "cut bursts");
+
     // The run must have met every case it is meant to check
     if (rule_a_holds == 0 || rule_b_holds == 0 || shared_holds == 0 || kept_fail_refused == 0 ||
         store_refused == 0 ||
@@ -1286,6 +1672,14 @@ module tb_rxchk_harq;
            got_cnt[CNT_HELD_RELEASED]
            ));
     end
+    if (cut_in_taken == 0 || cut_in_dup == 0 || cut_in_noroom == 0 || cut_in_fill == 0 ||
+        cut_before_hdr == 0 || cut_after_end == 0 || cut_marks == 0) begin
+      fail("cut cases not met");
+    end
+    $display(
+        "tb_rxchk_harq: cuts inside %0d accepted fragments, %0d duplicates and %0d without room, %0d in a fill, %0d before a header, %0d after END, %0d while the header at the cut decoded",
+        cut_in_taken, cut_in_dup, cut_in_noroom, cut_in_fill, cut_before_hdr, cut_after_end,
+        cut_marks);
     $display(
         "tb_rxchk_harq: %0d held over failed bytes (%0d in a beat shared with a block not kept), %0d over suspect bytes, %0d failed and not held (%0d for a full held queue, %0d of them in the cycle after the filling hold, %0d for the reorder store), %0d lost with room, %0d holds in consecutive cycles, %0d suspect delivered, %0d duplicates, %0d recovered, %0d released, %0d IR ends",
         rule_a_holds, shared_holds, rule_b_holds, kept_fail_refused, full_refused, filled_refused,
