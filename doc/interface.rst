@@ -374,8 +374,8 @@ Each class's frames are packed back to back, each preceded by a 4-byte delimiter
 frame length in bytes and bit 16 is set when the client marked the frame bad (tuser on its last beat)
 or the frame is longer than ``MAX_FRAME``. The other bits are zero. Fragment payloads are cut from
 this stream at the fragment length, or shorter when the class is flushed: after ``FLUSH_IDLE``
-cycles without input, and at the class's first cycle without an input beat after a burst that may
-carry fragments is prepared. A frame over ``MAX_FRAME``
+cycles without input, and at the first cycle, after a burst that may carry fragments is prepared, in
+which no beat of the class is waiting in the block. A frame over ``MAX_FRAME``
 is cut at ``MAX_FRAME`` bytes and the rest of it is discarded.
 
 ACK section
@@ -1018,8 +1018,8 @@ The two domains exchange each access through a request level and an acknowledgme
 domain resets only its own side. After a reset of either domain the bridge realigns the two sides
 with one more handshake before it takes the next access, so an access is never repeated, and an
 access that was refused or cut off is never taken for a later one. From the first pclk edge after
-``rst_n`` falls, an access is refused with PSLVERR until the second pclk edge after the fifth clk
-edge that follows the rise of ``rst_n``. A later access is held (``pready`` low) until the
+``rst_n`` falls, an access is refused with PSLVERR up to and including the second pclk edge after the
+fifth clk edge that follows the rise of ``rst_n``. A later access is held (``pready`` low) until the
 realignment is done, and is then performed normally. An access in the first cycles after
 ``presetn`` rises is held in the same way. A reset of either domain must follow the release of the
 previous reset by at least 12 cycles of the slower clock, with both clocks running.
