@@ -10,14 +10,16 @@ run reads "Open planted faults" the same way.
 Failing tests
 -------------
 
-The full list was not run whole on the current RTL. One test of CI's list fails on it:
+No test of CI's list is known to fail. The full list was not run whole on the current RTL. Of its
+rows that were run, one fails:
 
-- ``harq_req_cut`` (``PARAMS=min``): at seed 2 on the merged RTL of this revision, B recovers one
-  held fragment that the testbench's HARQ model expects to be released, so counter 39 reads 1,977
-  against 1,976 and counter 40 reads 0 against 1 at cycle 476,159, with no design assertion
-  failure. The test passed on the branch of the FEC-off cut fix alone (474,281 cycles). Which of
-  the merged changes moves it, and whether the design or the model is right, was not analysed.
-  This is a test that passed before and fails now.
+- ``harq_keep_full`` (``PARAMS=default``): at seed 1 B's answer in burst 18 lists seqs 343 to 365
+  in its request section, which the testbench's HARQ model takes as recovered and in effect by
+  then, so it reports 23 listed seqs and a request it expected empty at cycle 66,873, with no
+  design assertion failure. The test passed on the branch of the FEC-off cut fix alone (171,989
+  cycles) and fails on the APB bridge's branch alone, whose register accesses move the link-up
+  from cycle 3,786 to 3,797. Whether the design or the model is right was not analysed. This is a
+  test that passed before and fails now.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
@@ -168,9 +170,14 @@ Weaknesses found in the design
   mapper assumes blocks in increasing order within a burst,
   a replay started only while its pipeline is empty, no record loaded into the bank being
   replayed, and at most 15 records over one block (all asserted, not handled). A done record of
-  the patch mapper names every record over the lane's first-to-last byte span, so a record shorter
-  than a beat can be named by a lane that holds none of its bytes and, if that codeword fails, be
-  released when it need not be.
+  the patch mapper names every record over the lane's first-to-last byte span. For a payload and
+  CRC field shorter than a beat in the first or last data beat of a block, or across two blocks,
+  the span leaves out the kept lanes of its beats that start after it or end before it, which the
+  specification counts among the codewords that decide its verdict. If one of them fails again
+  while the CRC matches, the record is recovered where the specification releases it. The
+  testbench's model decides by the specification. In the 60 top-level HARQ rows of both lists run
+  on this revision, a count added to the model for the purpose and not kept found no held fragment
+  that the two sets would decide differently.
 - While two bursts with a region are unfinished in the receive check, as when a burst is cut off
   by the next header and the receive check is still behind, the HARQ receiver takes no hold. The
   fragments of the cut burst that arrive then, and any early ones of the burst after it, are

@@ -304,6 +304,7 @@ class bnh_harq_view;
   int corrections[int];
   byte unsigned err[int][int];  // true error pattern by key and exponent position
   byte unsigned fix[int][int];  // miscorrected: pattern the decoder applied
+  byte unsigned refix[int][int];  // pattern applied by a replay that decoded wrongly
   bit bad_block[int];  // blocks with a codeword not decoded right
 
   function int cw_state(int key);
@@ -427,7 +428,28 @@ class bnh_harq_view;
     byte unsigned ehat[int];
     if (!err.exists(key) || err[key].size() <= t + 8) return 0;
     e = err[key];
-    return bnh_rs_ref::decode(e, 2 * t + 16, ehat) ? 1 : 2;
+    if (!bnh_rs_ref::decode(e, 2 * t + 16, ehat)) return 2;
+    refix[key] = ehat;
+    return 1;
+  endfunction
+
+  // Region byte in the reorder store after the replay: a kept codeword's bytes are those of its
+  // replay, which starts again from the bytes received
+  function byte unsigned replayed(int off, ref bit kept[int], ref int outcome[int]);
+    int key;
+    int beat;
+    int pos;
+    int slot;
+    byte unsigned b;
+    bnh_harq_geom::locate(p.mode, off, key, beat, pos, slot);
+    if (!kept.exists(key) || !outcome.exists(key) || outcome[key] == 2) return post(off);
+    b = p.region[off];
+    if (!clean_copy && p.rec.as_sent.exists(beat)) b = p.rec.as_sent[beat][8*pos+:8];
+    if (outcome[key] == 1) begin
+      if (err[key].exists(255 - slot)) b ^= err[key][255-slot];
+      if (refix[key].exists(255 - slot)) b ^= refix[key][255-slot];
+    end
+    return b;
   endfunction
 endclass
 
@@ -437,7 +459,9 @@ class bnh_harq_held;
   int cls;
   int class_seq;
   int keys[$];  // codewords under the payload and the CRC field
-  bit rest_right;  // every codeword under it that was not kept ends decoded right
+  int decide[$];  // kept codewords that decide its verdict
+  int off;  // region offset of the first payload byte
+  int len;
   int state;  // 0 waiting, 1 recovered, 2 released, 3 skipped, 4 flushed
 endclass
 
@@ -790,17 +814,23 @@ class bnh_harq_dir;
             h.seq = seq;
             h.cls = int'(fr.h.cls);
             h.class_seq = int'(fr.h.class_seq);
-            h.rest_right = 1;
+            h.off = fr.off + 32;
+            h.len = len;
             foreach (keys[key]) begin
               h.keys.push_back(key);
-              if (!k.kept.exists(key) && v.cw_state(key) != 0) h.rest_right = 0;
+              if (k.kept.exists(key)) h.decide.push_back(key);
             end
             // Asked for: every kept codeword of the blocks from its first payload byte to the
-            // last byte of its CRC field, whichever lanes its own bytes fall in
+            // last byte of its CRC field, whichever lanes its own bytes fall in. Those of a
+            // payload and CRC field shorter than a beat also decide its verdict, because each of
+            // its beats holds every lane of its block.
             for (int blk = (fr.off + 32) / bnh_harq_geom::block_bytes(p.mode);
                  blk <= (fr.off + 35 + padded) / bnh_harq_geom::block_bytes(p.mode); blk++)
               for (int lane = 0; lane < bnh_harq_geom::depth; lane++)
-                if (k.kept.exists(blk * 16 + lane)) k.asked[blk*16+lane] = 1;
+                if (k.kept.exists(blk * 16 + lane)) begin
+                  k.asked[blk*16+lane] = 1;
+                  if (padded + 4 < 64 && !keys.exists(blk * 16 + lane)) h.decide.push_back(blk * 16 + lane);
+                end
             k.held.push_back(h);
             held_by_seq[seq] = h;
             pending++;
@@ -949,8 +979,20 @@ class bnh_harq_dir;
       bit good;
       h = w.held[i];
       if (h.state != 0) continue;
-      good = h.rest_right && with_entry != 0;
-      foreach (h.keys[j]) if (w.kept.exists(h.keys[j]) && outcome[h.keys[j]] != 0) good = 0;
+      // Recovered when none of its deciding codewords failed again and the CRC-32 of the
+      // payload after the replay equals its CRC field after the replay
+      good = with_entry != 0;
+      foreach (h.decide[j]) if (outcome.exists(h.decide[j]) && outcome[h.decide[j]] == 2) good = 0;
+      if (good) begin
+        bit [31:0] s;
+        bit [31:0] field;
+        int crc_off;
+        s = 32'hFFFFFFFF;
+        for (int j = 0; j < h.len; j++) s = bnh_codec::crc32_step(s, w.v.replayed(h.off + j, w.kept, outcome));
+        crc_off = h.off + ((h.len + 3) & ~3);
+        for (int j = 0; j < 4; j++) field[8*j+:8] = w.v.replayed(crc_off + j, w.kept, outcome);
+        good = ~s == field;
+      end
       verdict_due[h.seq] = t_done;
       verdict_cnt[h.seq] = good ? CNT_HELD_RECOVERED : CNT_HELD_RELEASED;
       // A verdict that lands after the end of the burst heard waits for our answer's sections
