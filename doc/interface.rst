@@ -636,7 +636,7 @@ A burst received with FEC off has no codewords, so its figures come from elsewhe
 A burst with FEC off that is cut off before its END header counts one failure, which is also one
 fragment checked: a failed fragment header (counter 8) when the cut falls before a fragment header
 has arrived whole, or a failed fragment (counter 9) when it falls inside a fragment whose header
-decoded. This is the counterpart of the unfinished IRS block that a cut-off coded burst counts as
+decoded, also one dropped as a duplicate or for lack of room. This is the counterpart of the unfinished IRS block that a cut-off coded burst counts as
 ``IRS_DEPTH`` failed codewords. An ACK-section failure counts for the burst that carried the
 section, also when the burst was cut off right after it, or ended on the section's last beat, and the section's check
 ends after the burst.
