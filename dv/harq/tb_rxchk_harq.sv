@@ -94,7 +94,7 @@ module tb_rxchk_harq;
   logic          [           SEQ_W-1:0]                ack_end;
   logic                                                ack_done;
   logic                                                sec_taken;
-  logic          [          SEQ_W-1:0]                held_end;
+  logic          [           SEQ_W-1:0]                held_end;
   logic                                                la_valid;
   logic                                                la_hdr_ok;
   fec_mode_e                                           la_mode;
@@ -104,7 +104,7 @@ module tb_rxchk_harq;
   cnt_inc_t                                            cnt;
 
   // The planner copies our sections a few cycles after each done pulse; late verdicts wait for it
-  logic [3:0] taken_pipe_q;
+  logic          [                 3:0]                taken_pipe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,7 +317,7 @@ module tb_rxchk_harq;
         got_cnt[lane] += longint'(cnt[lane]);
       end
       if (la_valid) begin
-        got_la_frags  += longint'(la_frags);
+        got_la_frags += longint'(la_frags);
         got_la_failed += longint'(la_frags_failed);
       end
       if (u_dut.u_parse.cut_mark) begin
@@ -464,6 +464,7 @@ module tb_rxchk_harq;
   bit           region_suspect[$];
   bit           region_kept   [$];  // from a kept codeword
   bit           region_drop   [$];  // from a block whose failed or suspect codewords were not kept
+  int unsigned  next_seq;
 
   function automatic void put_header(int unsigned off, frag_hdr_t f);
     bit [255:0] blk;
@@ -568,7 +569,8 @@ module tb_rxchk_harq;
     int unsigned off;
     int unsigned limit;
     bit          taken;
-    int unsigned slots[$];
+    bit          copied;  // a copy of a resolved or held seq
+    int unsigned slots                                       [$];
     frag_hdr_t   f;
     region.delete();
     region_fail.delete();
@@ -645,7 +647,8 @@ module tb_rxchk_harq;
         cut_before_hdr++;
         return;
       end
-      taken = 1'b0;
+      taken  = 1'b0;
+      copied = is_received(frags[k].seq) || is_held(frags[k].seq);
       if (frags[k].is_skip) begin
         exp_cnt[CNT_SKIP_RCVD]++;
         if (!is_received(frags[k].seq)) begin
@@ -654,7 +657,7 @@ module tb_rxchk_harq;
           held[frags[k].seq] = 1'b0;
         end
         continue;
-      end else if (is_received(frags[k].seq) || is_held(frags[k].seq)) begin
+      end else if (copied) begin
         exp_cnt[CNT_DUP_DROP]++;
       end else if (int'(frags[k].cls) == noroom_cls) begin
         exp_cnt[CNT_RX_NOSPACE]++;
@@ -669,8 +672,7 @@ module tb_rxchk_harq;
         end
         if (taken) begin
           cut_in_taken++;
-        end else if (int'(frags[k].cls) == noroom_cls && !is_received(frags[k].seq) &&
-                     !is_held(frags[k].seq)) begin
+        end else if (int'(frags[k].cls) == noroom_cls && !copied) begin
           cut_in_noroom++;
         end else begin
           cut_in_dup++;
@@ -691,7 +693,11 @@ module tb_rxchk_harq;
 
   // The one failure of a cut burst: a failed fragment header, or a failed fragment
   function automatic void cut_failure(bit header);
-    exp_cnt[header ? CNT_FHDR_FAIL : CNT_CRC_FAIL]++;
+    if (header) begin
+      exp_cnt[CNT_FHDR_FAIL]++;
+    end else begin
+      exp_cnt[CNT_CRC_FAIL]++;
+    end
     exp_la_frags++;
     exp_la_failed++;
   endfunction
@@ -953,15 +959,16 @@ module tb_rxchk_harq;
   // up to three new fragments.
   task automatic cut_burst(frag_spec_t specs[$], int unsigned ack_len, int unsigned req_len,
                            int unsigned ir_count, int unsigned cut_beat, bit follow);
-    burst_hdr_t                  cut_hdr;
-    burst_hdr_t                  next_hdr;
-    logic       [    BEAT_W-1:0] cut_data  [$];
-    logic       [BEAT_BYTES-1:0] cut_fail  [$];
-    logic       [    BEAT_W-1:0] next_data [$];
-    logic       [BEAT_BYTES-1:0] next_fail [$];
-    frag_spec_t                  next_specs[$];
-    int unsigned                 next_ack;
-    int unsigned                 done_before;
+    burst_hdr_t                   cut_hdr;
+    burst_hdr_t                   next_hdr;
+    logic        [    BEAT_W-1:0] cut_data    [$];
+    logic        [BEAT_BYTES-1:0] cut_fail    [$];
+    logic        [    BEAT_W-1:0] next_data   [$];
+    logic        [BEAT_BYTES-1:0] next_fail   [$];
+    frag_spec_t                   next_specs  [$];
+    int unsigned                  next_ack;
+    int unsigned                  next_frags;
+    int unsigned                  done_before;
     region_mode = MODE_OFF;
     room_level <= 1'b1;
     hold_ok    <= store_ready;
@@ -970,7 +977,8 @@ module tb_rxchk_harq;
     cut_hdr = region_header(ack_len, req_len, ir_count);
     expect_burst_ends(ir_count);
     if (follow) begin
-      repeat (1 + rnd(3)) begin
+      next_frags = 1 + rnd(3);
+      repeat (next_frags) begin
         next_specs.push_back(data_frag(next_seq, 0));
         next_seq++;
       end
@@ -1041,11 +1049,12 @@ module tb_rxchk_harq;
   // header, in the fill of a short fragment, and each of them again as the next region starts
   // while the header of the fragment at the cut still decodes
   task automatic cut_cases();
-    frag_spec_t  specs[$];
+    frag_spec_t specs[$];
     int unsigned ack_len;
     int unsigned req_len;
     int unsigned copy_seq;
     int unsigned cls;
+    int unsigned cut_beat;
     req_len = harq ? 12 : 0;
     for (int follow = 0; follow < 2; follow++) begin
       // a first fragment received whole, then a copy of it cut inside its payload
@@ -1077,9 +1086,12 @@ module tb_rxchk_harq;
           noroom_cls = cls;
           free_blks[cls] = '0;
         end
-        cut_burst(specs, ack_len, req_len, 0,
-                  follow ? after_header(ack_len + req_len) :
-                  (ack_len + req_len + CODE_BLOCK_BYTES + 512) / BEAT_BYTES, follow == 1);
+        if (follow == 1) begin
+          cut_beat = after_header(ack_len + req_len);
+        end else begin
+          cut_beat = (ack_len + req_len + CODE_BLOCK_BYTES + 512) / BEAT_BYTES;
+        end
+        cut_burst(specs, ack_len, req_len, 0, cut_beat, follow == 1);
         noroom_cls = -1;
         free_blks[cls] = BLK_CNT_W'(WINDOW / 2);
       end
@@ -1116,8 +1128,8 @@ module tb_rxchk_harq;
   // Random cuts: copies of older seqs, a class without room, SKIPs, cuts anywhere or just after a
   // header, and the next region at once or not. With HARQ the cut falls after the IR section.
   task automatic random_cuts(int unsigned bursts);
-    frag_spec_t  specs[$];
-    frag_spec_t  fs;
+    frag_spec_t specs[$];
+    frag_spec_t fs;
     int unsigned ack_len;
     int unsigned req_len;
     int unsigned ir_count;
@@ -1126,9 +1138,11 @@ module tb_rxchk_harq;
     int unsigned first_beat;
     int unsigned cut_beat;
     int unsigned pick;
+    int unsigned frags;
     for (int unsigned n = 0; n < bursts; n++) begin
       specs.delete();
-      repeat (1 + rnd(4)) begin
+      frags = 1 + rnd(4);
+      repeat (frags) begin
         pick = rnd(6);
         if (pick == 0 && next_seq > 0) begin
           fs = sized_frag(next_seq - 1 - rnd((next_seq < 12) ? next_seq : 12), 1 + rnd(1100));
@@ -1141,8 +1155,8 @@ module tb_rxchk_harq;
         end
         specs.push_back(fs);
       end
-      ack_len  = 4 * rnd(60);
-      req_len  = harq ? 12 + 4 * rnd(10) : 0;
+      ack_len = 4 * rnd(60);
+      req_len = harq ? 12 + 4 * rnd(10) : 0;
       ir_count = harq ? rnd(3) : 0;
       sections = ack_len + req_len + IR_ENTRY_BYTES * ir_count;
       beats = region_beats(specs, sections);
@@ -1375,7 +1389,6 @@ module tb_rxchk_harq;
   endtask
 
   // SCENARIOS
-  int unsigned next_seq;
   int unsigned held_seqs[$];
 
   function automatic frag_spec_t data_frag(int unsigned seq, int unsigned scenario);
