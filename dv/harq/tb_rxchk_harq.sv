@@ -94,7 +94,7 @@ module tb_rxchk_harq;
   logic          [           SEQ_W-1:0]                ack_end;
   logic                                                ack_done;
   logic                                                sec_taken;
-  logic          [           SEQ_W-1:0]                held_end;
+  logic          [          SEQ_W-1:0]                held_end;
   logic                                                la_valid;
   logic                                                la_hdr_ok;
   fec_mode_e                                           la_mode;
@@ -104,7 +104,7 @@ module tb_rxchk_harq;
   cnt_inc_t                                            cnt;
 
   // The planner copies our sections a few cycles after each done pulse; late verdicts wait for it
-  logic          [                 3:0]                taken_pipe_q;
+  logic [3:0] taken_pipe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -569,8 +569,8 @@ module tb_rxchk_harq;
     int unsigned off;
     int unsigned limit;
     bit          taken;
-    bit          copied;  // a copy of a resolved or held seq
-    int unsigned slots                                       [$];
+    bit          copied;
+    int unsigned slots[$];
     frag_hdr_t   f;
     region.delete();
     region_fail.delete();
