@@ -30,10 +30,12 @@ Targets and checks not yet met or not yet run
   level. The combined decode of one lane is not proved against the syndrome definition; the replay
   decoder's testbench checks it against vectors from galois and reedsolo. No planted-fault rows
   were drawn on the RTL of this change.
-- ``make synth`` on the current RTL and constraints (1,676,629 cells) misses the clock by 161 ps in
-  the HARQ receiver's request builder (``u_harq_rx.u_req.u_crc.crc_in_first_q`` to its CRC state),
-  and by 196 ps in its scan with the earlier constraints, so the miss is the RTL's. It is not
-  mended. The README's synthesis and gate-level rows are those of the release 1.0 RTL.
+- ``make synth`` on the current RTL and constraints (1,681,409 cells) misses the clock by 124 ps in
+  the HARQ receiver's request builder, from ``u_harq_rx.u_req.u_scan.s1_open_q`` to its scan
+  register ``cur_q``. Two runs on the RTL before the receive check's cut counting missed by 161 ps
+  (the request builder's CRC) and, with the earlier constraints, by 196 ps (its scan), so the miss
+  is the RTL's. It is not mended. ``make gl`` was not run on the current RTL, and the README's
+  gate-level row is that of the release 1.0 RTL.
 - The HARQ receiver's equivalence check ran out of its 1,200 s budget in ``make pnr-harq_rx``
   (exit 2). Run by hand with 3,600 s it proved the routed netlist equal (exit 0, about 11 minutes);
   the make row still fails on it.
@@ -54,7 +56,9 @@ Targets and checks not yet met or not yet run
   miss is setup at both corners, with no router DRC violation, no unrouted net and the routed
   netlist proved equal to the RTL: burst unit -327.7 ps at WC and -187.4 ps at BC (TNS -13,414 ps
   at WC), header front end -285.0 and -165.4 (TNS -27,529), ingress -255.0 and -149.6, receive
-  check -187.4 and -118.4, reorder store -170.9 and -110.5, transmit store -157.8 and -103.0,
+  check -196.2 and -121.8 (TNS -737.4, laid out again on its current RTL, 75,962 cells and 24
+  macros, the worst paths from its inputs to ``rxc_hqr_verdict_ready``, ``rxc_hqr_held_rd_gnt``
+  and ``rxc_ack_bm_rd_gnt``, its own register paths with 337.7 ps to spare), reorder store -170.9 and -110.5, transmit store -157.8 and -103.0,
   encoder -116.8 and -81.8, HARQ sender -92.0 and -70.1, the HARQ sender also missing hold at BC by
   1.1 ps, and the HARQ receiver -276.0 and -172.7, whose equivalence check also ended without an
   answer (exit 2) (``make pnr-UNIT``). Under the earlier budgets, which gave each unit 70 % of the period on

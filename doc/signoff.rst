@@ -429,17 +429,17 @@ commit.
      - pass
    * - ``bnh_rxchk``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - cd32b2f
-     - 75,879 + 24
-     - -187.4 / -716.9
-     - 34.3 / 0.0
-     - -118.4 / -456.0
-     - 8.1 / 0.0
+     - db05d37
+     - 75,962 + 24
+     - -196.2 / -737.4
+     - 43.2 / 0.0
+     - -121.8 / -463.8
+     - 11.5 / 0.0
      - 0
      - 0
-     - 1,476
+     - 1,263
      - pass
-     - 503
+     - 261
      - fail
    * - ``bnh_reorder``
      - BUF_BYTES=65536 NUM_CLASSES=4
@@ -645,9 +645,9 @@ registers, meets setup and hold at both corners in every unit.
      - -165.4
    * - ``bnh_rxchk``
      - 4
-     - ``hqr_rxc_verdict_valid`` to ``rxc_hqr_held_rd_gnt``
-     - -187.4
-     - -118.4
+     - ``bst_rxc_linkup`` to ``rxc_hqr_verdict_ready``
+     - -196.2
+     - -121.8
    * - ``bnh_reorder``
      - 2
      - ``bst_ror_linkup`` to ``ror_hqr_patch_ready``

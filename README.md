@@ -117,14 +117,15 @@ patches the held payloads in the reorder store, updates their CRCs by linearity 
 releases them. Thirteen units now make the block: the HARQ sender `bnh_harq_tx` and receiver
 `bnh_harq_rx` joined the eleven. With HARQ off the block behaves as release 1.0. The HARQ targets
 of goodput at 5e-4, recovery at 1e-3 and the replay rate are met. The HARQ closure is not
-finished: synthesis, gate level and the adaptation target with HARQ on are not done, and nine
-unit layouts miss the clock under the sign-off constraints (`doc/known_issues.rst`).
+finished: synthesis misses the clock by 124 ps, gate level and the adaptation target with HARQ on
+are not done, and nine unit layouts miss the clock under the sign-off constraints
+(`doc/known_issues.rst`).
 
 ## Measured results
 
 Every figure was measured in the simulator or the named tool, with the make target given, on the
-current RTL unless its row says otherwise. The synthesis and gate-level rows were measured on the
-release 1.0 RTL. The rows of the driver's configuration, adaptation, the mode step, the binomial
+current RTL unless its row says otherwise. The gate-level row was measured on the release 1.0 RTL.
+The rows of the driver's configuration, adaptation, the mode step, the binomial
 check, the 1 KiB ACK latency, DRR and the replay rate were measured before this revision's fixes to
 the APB bridge, the burst unit's answer, the decoder's kept mark and the receive check's cut counting,
 and their figures were not taken again. The regression runs each test at the seeds of
@@ -141,8 +142,8 @@ and their figures were not taken again. The regression runs each test at the see
 | The same with 1 KiB fragments | at most 384 cycles | 163 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_1k SEED=1` |
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
 | DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled, a pick within 4 cycles of a request | 18 of 18 bursts filled, shares 0.143, 0.286, 0.571 for quanta 1:2:4; the pick bound is asserted in every run | `make test TEST=drr_min_quantum SEED=1` |
-| Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner (release 1.0 RTL) | 2,604 ps | met with 270 ps to spare by the layout estimate, 1,178,744 cells; the sign-off build meets it with 174 ps (`make gl-netlist`) | `make synth` |
-| Unit layouts at the sign-off build, both corners, equivalence, on the current RTL and constraints (both delays of a clk port from the clock's arrival at a register of the unit, unit port budgets of half a period on each side, clk and pclk paths bounded to one period) | every unit passes | 11 of 20 rows pass every check: registers 25,654 cells (+72.2 ps at WC), ACK unit 91,777 and 24 macros (+78.6 ps), the whole decoder flat at `IRS_DEPTH=8` 379,458 and 22 (+112.6 ps), its packer, its four lane modules, the replay decoder, adaptation and the reset synchronizer. The HARQ receiver, 357,069 cells and 32 macros, misses setup by 276.0 ps at WC (172.7 at BC), and its equivalence check ended without an answer (exit 2). Eight more miss setup at both corners, with no router DRC violation, no unrouted net and the equivalence check passing: burst unit -327.7 ps at WC (-187.4 at BC), header front end -285.0 (-165.4), ingress -255.0 (-149.6), receive check -187.4 (-118.4), reorder store -170.9 (-110.5), transmit store -157.8 (-103.0), encoder -116.8 (-81.8) and HARQ sender -92.0 (-70.1, and hold -1.1 ps at BC). One layout each on these constraints; the misses are in `doc/known_issues.rst` | `make pnr` (`make pnr-UNIT` for each row) |
+| Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | missed by 124 ps by the layout estimate, 1,681,409 cells, in the HARQ receiver's request builder (`tools/synth_summary.txt`); release 1.0's RTL met it with 270 ps to spare | `make synth` |
+| Unit layouts at the sign-off build, both corners, equivalence, on the current RTL and constraints (both delays of a clk port from the clock's arrival at a register of the unit, unit port budgets of half a period on each side, clk and pclk paths bounded to one period) | every unit passes | 11 of 20 rows pass every check: registers 25,654 cells (+72.2 ps at WC), ACK unit 91,777 and 24 macros (+78.6 ps), the whole decoder flat at `IRS_DEPTH=8` 379,458 and 22 (+112.6 ps), its packer, its four lane modules, the replay decoder, adaptation and the reset synchronizer. The HARQ receiver, 357,069 cells and 32 macros, misses setup by 276.0 ps at WC (172.7 at BC), and its equivalence check ended without an answer (exit 2). Eight more miss setup at both corners, with no router DRC violation, no unrouted net and the equivalence check passing: burst unit -327.7 ps at WC (-187.4 at BC), header front end -285.0 (-165.4), ingress -255.0 (-149.6), receive check -196.2 (-121.8, laid out again on its current RTL), reorder store -170.9 (-110.5), transmit store -157.8 (-103.0), encoder -116.8 (-81.8) and HARQ sender -92.0 (-70.1, and hold -1.1 ps at BC). One layout each on these constraints; the misses are in `doc/known_issues.rst` | `make pnr` (`make pnr-UNIT` for each row) |
 | Gate level, sign-off netlist (release 1.0 RTL) | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
 | Line and branch coverage of the RTL, the HARQ units included | at least 90 % of each, every cover point of the test plan | 92.1 % of lines (4,040 of 4,385) and 94.0 % of branches (2,501 of 2,662), one top-level model at `min` and the decoder's testbench at depth 8 (`dv/coverage/notes.rst` gives the earlier per-unit figures); the merge of the cover points with the regression's and the proofs' is CI's last step | `make coverage` |
 | Planted faults | every row killed, at most two waived | 46 rows drawn, 36 with their line (the lines of m08 and m17 are gone): 31 killed, 2 proved equivalent (m38, m46), 2 waived (m09, m32), 1 open and listed (m39 on the HARQ sender), missed | `make mutants` |
@@ -161,9 +162,10 @@ corruption or hang. Since then the main branch carries incremental-redundancy HA
 end, the adaptation fix for a late section failure, and fixes to the APB bridge's reset crossings,
 a LINK_EN clear undone within a burst, the answer after a cut burst, HARQ at a link-down, the kept
 mark of a beat shared by two blocks and the counts of a cut FEC-off burst. Version 1.1 (HARQ) is
-not declared: one planted fault is open, synthesis and gate level were not run on the current
-RTL, nine unit layouts miss the clock under the sign-off constraints, and the adaptation target
-and every requirement target with HARQ on were not measured (`doc/known_issues.rst`).
+not declared: one planted fault is open, synthesis misses the clock by 124 ps, gate level was not
+run on the current RTL, nine unit layouts miss the clock under the sign-off constraints, and the
+adaptation target and every requirement target with HARQ on were not measured
+(`doc/known_issues.rst`).
 
 ## Known issues
 
