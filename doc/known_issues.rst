@@ -10,16 +10,7 @@ run reads "Open planted faults" the same way.
 Failing tests
 -------------
 
-No test of CI's list is known to fail. The full list was not run whole on the current RTL. Of its
-rows that were run, one fails:
-
-- ``harq_keep_full`` (``PARAMS=default``): at seed 1 B's answer in burst 18 lists seqs 343 to 365
-  in its request section, which the testbench's HARQ model takes as recovered and in effect by
-  then, so it reports 23 listed seqs and a request it expected empty at cycle 66,873, with no
-  design assertion failure. The test passed on the branch of the FEC-off cut fix alone (171,989
-  cycles) and fails on the APB bridge's branch alone, whose register accesses move the link-up
-  from cycle 3,786 to 3,797. Whether the design or the model is right was not analysed. This is a
-  test that passed before and fails now.
+No test of CI's list is known to fail. The full list was not run whole on the current RTL.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------

@@ -502,11 +502,16 @@ class bnh_harq_dir;
   bnh_harq_request req_pred;  // null: empty, or only undecided seqs
   int req_num;  // burst_num of the request due
   bit may_list[int];  // seqs whose verdict may land before the request is built
-  int deferred[int];  // verdicts held back until our answer's sections: 1 recovered, 2 released
+  int deferred[int];  // verdicts our next answer lists: 1 recovered, 2 released
+  longint deferred_due[int];  // and the cycle by which each surely landed
   bnh_harq_held deferred_rec[int];  // their held records
   int undecided[int];  // verdicts that may land before or after the end of the burst heard
+  longint undecided_due[int];
+  int carried[int];  // verdicts listed by our last answer, maybe still in the replay
+  longint carried_due[int];
+  longint heard_end;  // last beat of the last burst heard
   int settled[int];  // verdicts in effect at our next answer
-  longint verdict_due[int];  // cycle by which the verdicts of the last wait surely landed
+  longint verdict_due[int];  // cycle by which a verdict not yet seen in effect surely landed
   int verdict_cnt[int];  // and the counter of each
 
   // Sender
@@ -541,7 +546,7 @@ class bnh_harq_dir;
   longint cov_skips_held_back;  // SKIPs of a held seq met while its verdict was held back
   longint cov_recovered_unlisted;  // recovered seqs neither acknowledged nor listed
   longint cov_mode_changes;  // IR bursts in another mode than the burst they serve
-  longint cov_held_back;  // verdicts listed once more in the answer to the burst that ended the wait
+  longint cov_held_back;  // verdicts listed again by an answer after the wait ended
   longint cov_in_time;  // verdicts checked as in effect at an answer
 
   function new(int d, int buf_bytes, int num_classes);
@@ -580,9 +585,15 @@ class bnh_harq_dir;
     req_pred = null;
     may_list.delete();
     deferred.delete();
+    deferred_due.delete();
     deferred_rec.delete();
     undecided.delete();
+    undecided_due.delete();
+    carried.delete();
+    carried_due.delete();
     settled.delete();
+    verdict_due.delete();
+    verdict_cnt.delete();
     sent_by_num.delete();
     last_sent_num = -1;
     serve_due = 0;
@@ -606,6 +617,21 @@ class bnh_harq_dir;
     p = v.p;
     if (!active) return;
     if (!v.exact) inexact($sformatf("header of burst %0d near the code's limit", p.rec.index));
+
+    heard_end = v.t_last;
+
+    // A verdict that our last answer listed is in effect at the next one when it surely landed
+    // before the end of this burst. A long replay runs on past it, so the answer may list the
+    // verdict again.
+    foreach (carried[s])
+      if (carried_due[s] < v.t_last) settled[s] = carried[s];
+      else begin
+        undecided[s] = carried[s];
+        undecided_due[s] = carried_due[s];
+      end
+    carried.delete();
+    carried_due.delete();
+
     if (!v.hdr_ok) begin
       // No decoded header: the wait goes on, and the request that follows is not predicted
       req_due = 0;
@@ -698,8 +724,15 @@ class bnh_harq_dir;
     if (wait_for != null && p.mode != wait_for.mode && p.ir.size() != 0 && v.rx.size() > 1)
       cov_mode_changes++;
     may_list.delete();
-    verdict_due.delete();
-    verdict_cnt.delete();
+    foreach (undecided[s]) may_list[s] = 1;
+    begin
+      int landed[$];
+      foreach (verdict_due[s]) if (verdict_due[s] < v.t_first) landed.push_back(s);
+      foreach (landed[i]) begin
+        verdict_due.delete(landed[i]);
+        verdict_cnt.delete(landed[i]);
+      end
+    end
     if (wait_for != null) end_wait(wait_for, v);
     wait_for = k.kept.size() != 0 ? k : null;
 
@@ -720,18 +753,6 @@ class bnh_harq_dir;
         if (fr.h.ftype == FRAG_END) break;
         if (fr.slot_end > v.nblocks * bnh_harq_geom::block_bytes(p.mode) && p.mode != 0) break;
         if (!v.block_good(fr.off)) break;
-        // The wait ended at the IR section, before the fragments, but a verdict may still land
-        // after this one was heard. A copy is then taken as dropped, which keeps the counts lower
-        // bounds, and a SKIP may have ended the record before its verdict.
-        if (verdict_due.exists(seq) && frag_time(v, fr.off) < verdict_due[seq]) begin
-          inexact($sformatf("seq %0d heard again in burst %0d while its verdict may be pending", seq, p.rec.index));
-          if (fr.h.ftype == FRAG_SKIP) begin
-            lo[verdict_cnt[seq]]--;
-            resolved[seq] = 1;
-          end else if (arq != null) arq.sure.delete(seq);
-          verdict_due.delete(seq);
-          continue;
-        end
         // A verdict held back until our answer's sections has not taken effect, so the record
         // still holds the seq: a copy is dropped as a duplicate, and a SKIP ends the record
         // instead of its verdict
@@ -742,6 +763,18 @@ class bnh_harq_dir;
             cov_copies_held_back++;
             if (arq != null) arq.sure.delete(seq);
           end
+          continue;
+        end
+        // The wait ended at the IR section, before the fragments, but a verdict may still land
+        // after this one was heard. A copy is then taken as dropped, which keeps the counts lower
+        // bounds, and a SKIP may have ended the record before its verdict.
+        if (verdict_due.exists(seq) && frag_time(v, fr.off) < verdict_due[seq]) begin
+          inexact($sformatf("seq %0d heard again in burst %0d while its verdict may be pending", seq, p.rec.index));
+          if (fr.h.ftype == FRAG_SKIP) begin
+            lo[verdict_cnt[seq]]--;
+            resolved[seq] = 1;
+          end else if (arq != null) arq.sure.delete(seq);
+          verdict_due.delete(seq);
           continue;
         end
         if (fr.h.ftype == FRAG_SKIP) begin
@@ -998,10 +1031,12 @@ class bnh_harq_dir;
       // A verdict that lands after the end of the burst heard waits for our answer's sections
       if (t_ir >= v.t_last) begin
         deferred[h.seq] = good ? 1 : 2;
+        deferred_due[h.seq] = t_done;
         deferred_rec[h.seq] = h;
       end else if (with_entry == 0 && t_done < v.t_last) settled[h.seq] = good ? 1 : 2;
       else begin
         undecided[h.seq] = good ? 1 : 2;
+        undecided_due[h.seq] = t_done;
         may_list[h.seq] = 1;
       end
       if (good) begin
@@ -1044,12 +1079,23 @@ class bnh_harq_dir;
             break;
           end
 
-    // An undecided verdict that this answer lists was held back, and one that it leaves out has
-    // taken effect
+    // Listed by our last answer, and no burst heard since
+    foreach (carried[s]) begin
+      undecided[s] = carried[s];
+      undecided_due[s] = carried_due[s];
+    end
+    carried.delete();
+    carried_due.delete();
+
+    // An undecided verdict that this answer lists had not taken effect, and one that it leaves out
+    // has
     foreach (undecided[s])
-      if (p.req != null && p.req.ok && p.req.lists(s)) deferred[s] = undecided[s];
-      else if (!settled.exists(s)) settled[s] = undecided[s];
+      if (p.req != null && p.req.ok && p.req.lists(s)) begin
+        deferred[s] = undecided[s];
+        deferred_due[s] = undecided_due[s];
+      end else if (!settled.exists(s)) settled[s] = undecided[s];
     undecided.delete();
+    undecided_due.delete();
 
     // Verdicts in effect: a recovered seq is acknowledged, and no such seq is listed again
     if (exact)
@@ -1067,9 +1113,20 @@ class bnh_harq_dir;
       end
     cov_in_time += settled.size();
     cov_held_back += deferred.size();
+    foreach (settled[s]) begin
+      verdict_due.delete(s);
+      verdict_cnt.delete(s);
+    end
     settled.delete();
-    foreach (deferred[s]) settled[s] = deferred[s];
+
+    // A listed verdict was held back from the end of the burst heard, or is still in the replay,
+    // which stalls while verdicts wait for our sections, so that wait is added to its bound
+    foreach (deferred[s]) begin
+      carried[s] = deferred[s];
+      carried_due[s] = deferred_due[s] + (bnh_log::cycle - heard_end);
+    end
     deferred.delete();
+    deferred_due.delete();
     deferred_rec.delete();
 
     if (!req_due) return;
@@ -1232,7 +1289,7 @@ class bnh_harq_dir;
 
   function string cover_line();
     return $sformatf(
-        "HARQ %s: held %0d recovered %0d released %0d skipped %0d, suspects kept %0d, not kept %0d, entries rejected %0d, failed again %0d, not asked for %0d, asked for by a block span alone %0d, waits without an entry %0d, requests checked %0d, IR sections checked %0d, verdicts checked in effect %0d, held back a turn %0d, copies %0d and SKIPs %0d met while held back%s",
+        "HARQ %s: held %0d recovered %0d released %0d skipped %0d, suspects kept %0d, not kept %0d, entries rejected %0d, failed again %0d, not asked for %0d, asked for by a block span alone %0d, waits without an entry %0d, requests checked %0d, IR sections checked %0d, verdicts checked in effect %0d, listed again after the wait %0d, copies %0d and SKIPs %0d met while held back%s",
         name, cov_held, cov_recovered, cov_released, cov_skipped, cov_suspect_kept, cov_not_kept,
         cov_entries_rejected, cov_failed_again, cov_not_asked, cov_span_only, cov_no_entry, cov_requests_checked, cov_ir_checked, cov_in_time, cov_held_back,
         cov_copies_held_back, cov_skips_held_back,
