@@ -30,17 +30,20 @@ Targets and checks not yet met or not yet run
 - The HARQ receiver's equivalence check ran out of its 1,200 s budget in ``make pnr-harq_rx``
   (exit 2). Run by hand with 3,600 s it proved the routed netlist equal (exit 0, about 11 minutes);
   the make row still fails on it.
-- The run of ``.ci/run`` on the final tree was made on a machine loaded by layouts and synthesis:
-  3,945 s and 18,359 CPU seconds over its steps, the regression alone 9,659 against 4,502 on the
-  previous tree's idle run. Whether the tree keeps within the 10,000 CPU seconds on an idle machine
-  is therefore not known. The proofs rose from 363 to 921 CPU seconds, most of it the APB bridge's
-  safety proof (584 s wall), and CI's list gained 12 rows.
-- The run of ``.ci/run`` pinned to two cores (``taskset -c 0,1``, ``nproc`` 2, a clean clone, an
-  empty HOME) was made once, on an earlier tree of this change, while other jobs loaded the other
-  six cores. It finished in 3,902 s (65 minutes), within the 100, with 7,677 CPU seconds over its
-  steps, but two steps failed there: coverage, where the five HARQ rows crashed in Verilator on a
-  null reference in the testbench's HARQ model (since mended), and the planted faults, on m22 (since
-  listed as open). It was not repeated on the final tree, whose run on eight cores is in the README.
+- CI exceeds its CPU budget. ``.ci/run`` on a clean clone of the final RTL, with an empty HOME and
+  no other job on eight cores, passed in 2,598 s (43 minutes, against the 30 aimed at) with 18,650
+  CPU seconds over its steps, against the 10,000 allowed: lint 661, elaboration 38, proofs 872,
+  planted faults 2,772, coverage 4,322 and the regression 9,985, of which 1,408 are the Verilator
+  build of the ``small_deep`` model for the regression's one Verilator row. The run of the tree before
+  this revision's fixes, on a loaded machine, gave 18,359, so the rise over the 9,195 of an idle
+  run of a still earlier tree is the trees', not the machine's load. The regression's CPU seconds doubled while CI's list grew from
+  130 to 144 rows; which rows or simulation slow-downs account for the rest was not analysed, and
+  nothing was trimmed.
+- ``.ci/run`` pinned to two cores (``taskset -c 0,1``) was made once, on an earlier tree, while
+  other jobs loaded the other six cores: 3,902 s (65 minutes) with 7,677 CPU seconds, with two
+  steps failing that have since been mended or listed (coverage's HARQ rows, m22). It was not
+  repeated on the final tree, and with the CPU seconds above it is not expected to finish within
+  the 100 minutes allowed on two cores.
 - ``make pnr`` misses the clock in nine of its 20 rows under the sign-off constraints, in which the
   two sides of a path between units share one period and both delays of a port count from the
   clock's arrival at a register of the unit. Each was laid out once on these constraints, and every

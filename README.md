@@ -69,32 +69,30 @@ CI runs `.ci/run`: the proofs beside `make lint` and `make elab`, then `make cov
 mutants` and `make test` side by side, and a last step that merges the cover points of the coverage
 runs, the regression and the proofs. Each step prints its wall and CPU seconds. CI must finish
 within 100 minutes on two cores, aims at 30 minutes on eight and at most 10,000 CPU seconds over
-its steps. `make test` in CI runs CI's list (142 rows: every test once but three that repeat a
+its steps. `make test` in CI runs CI's list (144 rows: every test once but three that repeat a
 cheaper row's check, every build at least once, the HARQ unit testbenches at two builds, and
 `harq_recover` at `small_deep` in Verilator). A test runs there at the default build only where it
 measures a target or needs the 2 MiB sizes, and otherwise at `min` or, with four classes,
-`small_deep`. The full list (284 rows) runs with `make test LIST=full` outside CI. `make coverage`
+`small_deep`. The full list (288 rows) runs with `make test LIST=full` outside CI. `make coverage`
 builds one top-level model, at `min`, and the decoder's testbench at depth 8.
 
-The run below was made on a clean clone of the final RTL with an empty HOME, on eight cores that
-unit layouts and synthesis were loading at the same time, which inflates both wall and CPU seconds.
-The regression, which CI runs at a lower priority, took more than twice its CPU seconds of the
-previous tree's idle run (4,502), so the sum over the steps, 18,359 CPU seconds, says little about
-the 10,000 allowed, and a run on an idle machine was not made of this tree. The run of the previous
-tree on an idle machine took 1,328 s and 9,195 CPU seconds. No run on two cores was made of this
-tree. The run failed on one regression row, `harq_req_cut` at `min` seed 2, which is now listed
-in the known issues.
+The run below was made on a clean clone of the final RTL (the commits after it change documents
+only) with an empty HOME, on eight cores with no other job. It passed, but its 18,650 CPU seconds
+over the steps are far above the 10,000 allowed, and its 43 minutes above the 30 aimed at. The
+regression alone took 9,985 CPU seconds, 1,408 of them the Verilator build of the `small_deep`
+model for its one Verilator row. No run on two cores was made of this tree; at these CPU seconds it
+is not expected to finish within 100 minutes there (known issues).
 
-| Step | 8 cores, loaded (`bash .ci/run`, `nproc` 8): wall, CPU seconds |
+| Step | 8 cores, idle (`bash .ci/run`, `nproc` 8): wall, CPU seconds |
 |---|---|
-| `make lint` (five builds and the HARQ units) | 388, 706 |
-| `make elab` | 59, 27 |
-| `make formal` (beside lint and elab) | 1,402, 921 |
-| `make mutants` | 2,186, 2,825, passed |
-| `make coverage` | 2,571, 4,221, passed |
-| `make test` | 3,557, 9,659 (143 runs, one failure: `harq_req_cut` at `min` seed 2, since listed) |
-| cover points merged | 1, 0 (every point hit) |
-| whole run | 3,945 s (66 minutes), 18,359 CPU seconds, failed on the row above |
+| `make lint` (five builds and the HARQ units) | 238, 661 |
+| `make elab` | 38, 38 |
+| `make formal` (beside lint and elab) | 694, 872 |
+| `make mutants` | 1,135, 2,772, passed |
+| `make coverage` | 1,550, 4,322, passed |
+| `make test` | 2,361, 9,985 (145 runs, no unexpected failure) |
+| cover points merged | 0, 0 (every point hit) |
+| whole run | 2,598 s (43 minutes), 18,650 CPU seconds, passed |
 
 ## Features that work
 
@@ -145,13 +143,13 @@ and their figures were not taken again. The regression runs each test at the see
 | Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | missed by 124 ps by the layout estimate, 1,681,409 cells, in the HARQ receiver's request builder (`tools/synth_summary.txt`); release 1.0's RTL met it with 270 ps to spare | `make synth` |
 | Unit layouts at the sign-off build, both corners, equivalence, on the current RTL and constraints (both delays of a clk port from the clock's arrival at a register of the unit, unit port budgets of half a period on each side, clk and pclk paths bounded to one period) | every unit passes | 11 of 20 rows pass every check: registers 25,654 cells (+72.2 ps at WC), ACK unit 91,777 and 24 macros (+78.6 ps), the whole decoder flat at `IRS_DEPTH=8` 379,458 and 22 (+112.6 ps), its packer, its four lane modules, the replay decoder, adaptation and the reset synchronizer. The HARQ receiver, 357,069 cells and 32 macros, misses setup by 276.0 ps at WC (172.7 at BC), and its equivalence check ended without an answer (exit 2). Eight more miss setup at both corners, with no router DRC violation, no unrouted net and the equivalence check passing: burst unit -327.7 ps at WC (-187.4 at BC), header front end -285.0 (-165.4), ingress -255.0 (-149.6), receive check -196.2 (-121.8, laid out again on its current RTL), reorder store -170.9 (-110.5), transmit store -157.8 (-103.0), encoder -116.8 (-81.8) and HARQ sender -92.0 (-70.1, and hold -1.1 ps at BC). One layout each on these constraints; the misses are in `doc/known_issues.rst` | `make pnr` (`make pnr-UNIT` for each row) |
 | Gate level, sign-off netlist (release 1.0 RTL) | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
-| Line and branch coverage of the RTL, the HARQ units included | at least 90 % of each, every cover point of the test plan | 92.1 % of lines (4,040 of 4,385) and 94.0 % of branches (2,501 of 2,662), one top-level model at `min` and the decoder's testbench at depth 8 (`dv/coverage/notes.rst` gives the earlier per-unit figures); the merge of the cover points with the regression's and the proofs' is CI's last step | `make coverage` |
+| Line and branch coverage of the RTL, the HARQ units included | at least 90 % of each, every cover point of the test plan | 92.2 % of lines (4,054 of 4,399) and 93.9 % of branches (2,506 of 2,668), one top-level model at `min` and the decoder's testbench at depth 8 (`dv/coverage/notes.rst` gives the earlier per-unit figures); the merge of the cover points with the regression's and the proofs' is CI's last step | `make coverage` |
 | Planted faults | every row killed, at most two waived | 46 rows drawn, 36 with their line (the lines of m08 and m17 are gone): 31 killed, 2 proved equivalent (m38, m46), 2 waived (m09, m32), 1 open and listed (m39 on the HARQ sender), missed | `make mutants` |
 | Proofs | every task decided and passing | every task passes, with the HARQ held queue (14 cycles) and the reorder store's held slots (18 cycles) as bounded tasks with cover tasks; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
 | HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 107.13 Gbps at seed 1 (HARQ off 70.10 Gbps); seed 2 (106.52, HARQ off 62.42) was measured on the RTL before the fixes of this revision | `make test TEST=harq_goodput_5e4` (seeds 1 and 2) |
 | HARQ recovery, BER 1e-3, RS(255,239) fixed | at least 99 % of failed codewords recovered, resends at most 10 % of HARQ off, goodput not below HARQ off | 100 % (18 of 18 failed codewords recovered), 0 fragments sent again against 81 with HARQ off, 108.78 Gbps against 105.15 | `make test TEST=harq_recovery_1e3` |
 | HARQ replay rate, patch writes and CRC updates included, receive stream running | one kept codeword per 36 cycles or better at t = 3 and 8, per 52 at t = 16 | replay decoder alone 32.00, 33.00 and 49.00 cycles per codeword at t = 3, 8 and 16 with the patch side always ready, up to 34.53 at t = 8 with it ready half the time; the HARQ receiver with patch writes and CRC updates and the patch port ready in half the cycles 30.27 to 31.13, 32.79 to 33.40 and 48.40 to 49.00 (worst of each build, seeds 1 to 3, both builds); met, but only while the reorder store takes a patch in about a third of the cycles or more (known issues) | `make test TEST=harq_replay`, `make harq-rx SEED=1` (2, 3) |
-| Regression | no unexpected failure | CI's list, 142 rows (143 runs): one failure, `harq_req_cut` at `min` seed 2 (listed), every other row passed; the full list was not run whole on the current RTL | `make test`, `make test LIST=full` |
+| Regression | no unexpected failure | CI's list, 144 rows (145 runs): every row passed; the full list was not run whole on the current RTL | `make test`, `make test LIST=full` |
 
 ## Release
 
