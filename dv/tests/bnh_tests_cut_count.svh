@@ -21,6 +21,35 @@
     return cause;
   endfunction
 
+  // LA_FAIL_LIMIT exactly at a FEC-off burst's failed fraction, or one step below it
+  function int cct_limit(bnh_la_figures fig, bit below);
+    longint num;
+    longint den;
+    int limit;
+    num = fig.failed_fragments + fig.cut + fig.ack_failed;
+    den = fig.fragments + fig.cut + 1;
+    limit = int'((num * 65536 + den - 1) / den) - int'(below);
+    if (limit > 'hFFFF) limit = 'hFFFF;
+    if (limit < 0) limit = 0;
+    return limit;
+  endfunction
+
+  // The reference model's row for the burst at this limit, against B's answer and STATUS
+  function int cct_row(string tag, bnh_la_figures fig, int limit, int req_mode, bit [1:0] status_mode,
+                       output string fraction);
+    bnh_la_ref la;
+    int exp_row;
+    la = new();
+    la.fail_limit = limit;
+    la.hold_bursts = '{255, 255, 255, 255};
+    la.reset(0);
+    exp_row = la.evaluate(fig);
+    fraction = la.fraction_text();
+    audit_eq({tag, " B's row asked for"}, exp_row, req_mode);
+    audit_eq({tag, " B STATUS mode requested"}, exp_row, int'(status_mode));
+    return exp_row;
+  endfunction
+
   // A's FEC-off DATA bursts of 1 KiB fragments, each cut after n region beats (n = 0 to 40, and
   // 215 to 217 around a fragment boundary) with
   // no bb_rx_last, so that RX_HOLD_MAX ends it at B. B must count one failure for each: counter
@@ -104,7 +133,7 @@
     bnh_parsed pp;
     bnh_parsed pb;
     bnh_la_figures fig;
-    bnh_la_ref la;
+    string fraction;
     longint c0[5];
     longint c1[5];
     longint exp_delta[5];
@@ -150,15 +179,7 @@
     fig.cut_in_fragment = (cause == 9);
     fig.fragments = whole;
     fig.ack_failed = (heard < int'(pp.hdr.ack_len));
-    begin
-      longint num;
-      longint den;
-      num = fig.cut + fig.ack_failed;
-      den = whole + fig.cut + 1;
-      limit = int'((num * 65536 + den - 1) / den) - int'(below);
-      if (limit > 'hFFFF) limit = 'hFFFF;
-      if (limit < 0) limit = 0;
-    end
+    limit = cct_limit(fig, below);
     env.apb[SIDE_B].write(REG_LA_FAIL_LIMIT, 32'(limit));
     parsed_b = env.bursts_parsed[SIDE_B];
     wait_parsed(SIDE_B, parsed_b, 400000, pb);
@@ -187,13 +208,7 @@
     for (int i = 0; i < 5; i++) audit_eq({tag, " B ", names[i]}, exp_delta[i], c1[i] - c0[i]);
 
     // Adaptation: the reference model's row at this limit
-    la = new();
-    la.fail_limit = limit;
-    la.hold_bursts = '{255, 255, 255, 255};
-    la.reset(0);
-    exp_row = la.evaluate(fig);
-    audit_eq({tag, " B's row asked for"}, exp_row, int'(pb.hdr.req_mode));
-    audit_eq({tag, " B STATUS mode requested"}, exp_row, int'(status[21:20]));
+    exp_row = cct_row(tag, fig, limit, int'(pb.hdr.req_mode), status[21:20], fraction);
     if (cause != 0) audit_eq({tag, " row with the limit below the fraction"}, below ? 1 : 0, exp_row);
   endtask
 
@@ -284,7 +299,7 @@
     bnh_parsed pc;
     bnh_parsed pa;
     bnh_la_figures fig;
-    bnh_la_ref la;
+    string fraction;
     byte unsigned slot[$];
     longint c0[6];
     longint c1[6];
@@ -329,13 +344,7 @@
     fig.cut_in_fragment = 1;
     fig.fragments = 0;
     fig.ack_failed = 0;
-    begin
-      longint num;
-      longint den;
-      num = fig.failed_fragments + fig.cut + fig.ack_failed;
-      den = fig.fragments + fig.cut + 1;
-      limit = int'((num * 65536 + den - 1) / den) - int'(below);
-    end
+    limit = cct_limit(fig, below);
     env.apb[SIDE_B].write(REG_LA_FAIL_LIMIT, 32'(limit));
     wait_parsed(SIDE_B, parsed_b, 400000, pm);
     bursts_a = env.ch.bursts[SIDE_A];
@@ -380,14 +389,8 @@
                 $sformatf("seq %0d still resolved", x), pc.ack_ok ? "missing" : "no section");
 
     // Adaptation: the reference model's row at this limit
-    la = new();
-    la.fail_limit = limit;
-    la.hold_bursts = '{255, 255, 255, 255};
-    la.reset(0);
-    exp_row = la.evaluate(fig);
+    exp_row = cct_row(tag, fig, limit, int'(pc.hdr.req_mode), status[21:20], fraction);
     audit_eq({tag, " row with the limit below the fraction"}, below ? 1 : 0, exp_row);
-    audit_eq({tag, " B's row asked for"}, exp_row, int'(pc.hdr.req_mode));
-    audit_eq({tag, " B STATUS mode requested"}, exp_row, int'(status[21:20]));
   endtask
 
   // Tests of this group, dispatched by name

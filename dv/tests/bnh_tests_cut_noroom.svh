@@ -116,7 +116,7 @@
     bnh_parsed pb;
     bnh_frag first;
     bnh_la_figures fig;
-    bnh_la_ref la;
+    string fraction;
     bit [31:0] irq;
     bit [31:0] status;
     longint parsed_b;
@@ -203,15 +203,9 @@
     fig.mode = 0;
     fig.cut = 1;
     fig.cut_in_fragment = 1;
-    la = new();
-    la.fail_limit = limit;
-    la.hold_bursts = '{255, 255, 255, 255};
-    la.reset(0);
-    exp_row = la.evaluate(fig);
+    exp_row = cct_row(tag, fig, limit, int'(pb.hdr.req_mode), status[21:20], fraction);
     bnh_log::info($sformatf("%s: limit %0d/65536, fraction %s, B asks for %0d, model row %0d", tag, limit,
-                            la.fraction_text(), pb.hdr.req_mode, exp_row));
-    audit_eq({tag, " B's row asked for"}, exp_row, int'(pb.hdr.req_mode));
-    audit_eq({tag, " B STATUS mode requested"}, exp_row, int'(status[21:20]));
+                            fraction, pb.hdr.req_mode, exp_row));
   endtask
 
   // FEC off, HARQ inactive, 1 KiB fragments. B's class c has 32 blocks of receive capacity, but
