@@ -458,20 +458,22 @@ waits for 96 region beats to be prepared. The initiator times out after ``TIMEOU
 which must cover the peer's longest burst plus two turnarounds, a preamble and that delay of 1,400
 cycles. The responder times out after ``TIMEOUT_RESP``, which must be at least
 ``2 * TIMEOUT_INIT`` plus a preamble, an ACK_REQ burst and a turnaround, so that the two never expire
-together. On a timeout a block sends an ACK_REQ burst (header, ACK section and END). After ``TRIES``
-timeouts in a row without a good burst header heard, it declares link-down. While
-``CTRL.LINK_EN`` is clear the response timer is stopped and cleared, so no timeout is counted.
+together. On a timeout a linked block sends an ACK_REQ burst (header, ACK section and END). After
+``TRIES`` timeouts in a row without a good burst header of the current epoch heard, it declares
+link-down. While ``CTRL.LINK_EN`` is clear the response timer is stopped and cleared, so no
+timeout is counted.
 
 Link-up and link-down
 ~~~~~~~~~~~~~~~~~~~~~
 
-With ``CTRL.LINK_EN`` set, the initiator picks a new epoch (the previous one plus one) and sends SETUP.
-Its ACK section carries its per-class receive capacities. It repeats SETUP with the same epoch on each
-timeout, and after ``TRIES`` of them starts again with a new epoch. The responder answers a SETUP whose
-ACK section passed its CRC with SETUP_ACK after the turnaround, carrying its own capacities. A SETUP
-whose section failed is not answered, and neither end comes up. The initiator comes up on a
-SETUP_ACK of its current epoch whose section passed its CRC, and the responder on the SETUP it
-answers. Link-up therefore completes only when both ends hold valid capacities.
+With ``CTRL.LINK_EN`` set, the initiator picks a new epoch (the previous one plus one) and sends
+SETUP. Its ACK section carries its per-class receive capacities. It repeats SETUP with the same
+epoch on each timeout, and after ``TRIES`` timeouts of that epoch, whatever it hears between them,
+starts again with a new epoch. The responder answers a SETUP whose ACK section passed its CRC with
+SETUP_ACK after the turnaround, carrying its own capacities. A SETUP whose section failed is not
+answered, and neither end comes up. The initiator comes up on a SETUP_ACK of its current epoch whose
+section passed its CRC, and the responder on the SETUP it answers. Link-up therefore completes only
+when both ends hold valid capacities.
 
 While linked, a SETUP that repeats the current epoch before any DATA burst of that epoch was heard is
 answered again without other effect. Any other SETUP (a new epoch, or the current one after DATA) is a
@@ -938,16 +940,15 @@ byte of its CRC field. Such a codeword is dropped when the wait for IR ends, wit
 without replay time, even if an entry came for it, and it is not counted as failed again. No held
 fragment depends on it.
 
-The codewords that decide a held fragment's verdict are the kept codewords that hold bytes of its
-payload or CRC field, and for a fragment shorter than a beat also the other kept lanes of its beats.
-When the last of them is done, and the last patch write into its payload has been written, its
-verdict follows. It is recovered when
-none of those codewords failed again and the updated CRC equals the updated CRC field: its bitmap
-bit is set as for a good fragment and the reorder store delivers it in order. Otherwise it is
-released: its slot stays a hole, its blocks are freed, and it is sent again after the next ACK.
-The replay sustains one kept codeword per 36 cycles at RS(255,249) and RS(255,239) and per 52 at
-RS(255,223), its patch writes and CRC updates included, while the receive stream writes the
-reorder store.
+The codewords that decide a held fragment's verdict are the kept codewords of the blocks it lies
+over, except those whose data bytes in such a block all lie before its first payload byte or all
+after the last byte of its CRC field. When the last of them is done, and the last patch write into
+its payload has been written, its verdict follows. It is recovered when none of those codewords
+failed again and the updated CRC equals the updated CRC field: its bitmap bit is set as for a good
+fragment and the reorder store delivers it in order. Otherwise it is released: its slot stays a
+hole, its blocks are freed, and it is sent again after the next ACK. The replay sustains one kept
+codeword per 36 cycles at RS(255,249) and RS(255,239) and per 52 at RS(255,223), its patch writes
+and CRC updates included, while the receive stream writes the reorder store.
 
 End of holding
 ~~~~~~~~~~~~~~
@@ -1186,7 +1187,7 @@ ignore writes. Every access completes without error, except while clk is in rese
      - TRIES
      - RW
      - 4
-     - 7:0 unanswered timeouts before link-down
+     - 7:0 timeouts in a row before link-down, or before a new epoch while setting up
    * - 0x06C
      - RX_HOLD_MAX
      - RW
@@ -1294,9 +1295,10 @@ The counters that could be read more than one way count these events:
   (2) counts every later transmission of a DATA fragment. A fragment that goes out three times adds
   one to the first and two to the second. SKIP headers count only as SKIPs sent (18).
 - Timeouts (11) counts every expiry of the response timer, the ``TRIES``-th in a row included. Of
-  ``TRIES`` timeouts in a row, the first ``TRIES - 1`` are each answered with an ACK_REQ burst while
-  linked, or with the same SETUP again while setting up. The ``TRIES``-th sends no ACK_REQ: a linked
-  block declares link-down, and a block setting up starts the next epoch with a new SETUP.
+  ``TRIES`` timeouts in a row (of one epoch while setting up), the first ``TRIES - 1`` are each
+  answered with an ACK_REQ burst while linked, or with the same SETUP again while setting up. The
+  ``TRIES``-th sends no ACK_REQ: a linked block declares link-down, and a block setting up starts
+  the next epoch with a new SETUP.
 - Link-downs (12) counts each passage of the link from up to down: ``TRIES`` timeouts while
   linked, ``CTRL.LINK_EN`` cleared while linked, and a restart, which takes the link down before it
   comes up again with the new epoch. A SETUP epoch given up while setting up is not a link-down,

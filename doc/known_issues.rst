@@ -124,6 +124,13 @@ Weaknesses found in the design
   span (in a block of the fragment's span but under none of its bytes): the count of such
   codewords was 0 in every HARQ test run. The request builder's and the kept store's testbenches
   drive such spans.
+- No top-level test is known to hold a fragment whose verdict is decided by a kept codeword
+  that holds none of its bytes (a payload and CRC field shorter than a beat, with another kept
+  lane of its block failing again). The patch mapper's testbench checks the records that each
+  codeword's done record names by this rule, with fragments of 1 to 64 bytes among its own.
+- No test counts timeouts of one SETUP epoch with good burst headers heard between them, or a row
+  of timeouts while linked with only another epoch's headers heard: ``link_tries`` loses every
+  burst while it counts.
 - ``harq_recovery_1e3`` takes the codewords recovered as counter 36 less counter 44. Since counter
   44 leaves out kept codewords not asked for and those of a wait without accepted entries, these
   count as recovered in its figure, which can therefore overstate the recovery.
@@ -161,17 +168,9 @@ Weaknesses found in the design
   TEST=rxchk_harq``).
 - The decoder's HARQ store assumes that a block's offers leave before its slot is needed again
   (four block slots at depth 16, eight at depth 8, asserted in the decoder's checker). The patch
-  mapper assumes blocks in increasing order within a burst,
-  a replay started only while its pipeline is empty, no record loaded into the bank being
-  replayed, and at most 15 records over one block (all asserted, not handled). A done record of
-  the patch mapper names every record over the lane's first-to-last byte span. For a payload and
-  CRC field shorter than a beat in the first or last data beat of a block, or across two blocks,
-  the span leaves out the kept lanes of its beats that start after it or end before it, which the
-  specification counts among the codewords that decide its verdict. If one of them fails again
-  while the CRC matches, the record is recovered where the specification releases it. The
-  testbench's model decides by the specification. In the 60 top-level HARQ rows of both lists run
-  on this revision, a count added to the model for the purpose and not kept found no held fragment
-  that the two sets would decide differently.
+  mapper assumes blocks in increasing order within a burst, a replay started only while its
+  pipeline is empty, no record loaded into the bank being replayed, and at most 15 records over
+  one block (all asserted, not handled).
 - While two bursts with a region are unfinished in the receive check, as when a burst is cut off
   by the next header and the receive check is still behind, the HARQ receiver takes no hold. The
   fragments of the cut burst that arrive then, and any early ones of the burst after it, are

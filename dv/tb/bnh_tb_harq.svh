@@ -167,6 +167,8 @@ class bnh_harq_geom;
   static int depth;
   static int beat_of[4][$];
   static int pos_of[4][$];
+  static int lane_lo[4][16];  // block offset of each lane's first and last data byte
+  static int lane_hi[4][16];
 
   static function void build(int irs_depth);
     int p;
@@ -187,6 +189,16 @@ class bnh_harq_geom;
             pos_of[m].push_back(i);
           end
         end
+      for (int lane = 0; lane < 16; lane++) begin
+        lane_lo[m][lane] = -1;
+        lane_hi[m][lane] = -1;
+      end
+      for (int j = 0; j < pos_of[m].size(); j++) begin
+        int lane;
+        lane = pos_of[m][j] / p;
+        if (lane_lo[m][lane] < 0) lane_lo[m][lane] = j;
+        lane_hi[m][lane] = j;
+      end
     end
   endfunction
 
@@ -854,15 +866,20 @@ class bnh_harq_dir;
               if (k.kept.exists(key)) h.decide.push_back(key);
             end
             // Asked for: every kept codeword of the blocks from its first payload byte to the
-            // last byte of its CRC field, whichever lanes its own bytes fall in. Those of a
-            // payload and CRC field shorter than a beat also decide its verdict, because each of
-            // its beats holds every lane of its block.
+            // last byte of its CRC field, whichever lanes its own bytes fall in. Each of them
+            // also decides its verdict unless its bytes in that block all lie before the first
+            // payload byte or all after the last byte of the CRC field.
             for (int blk = (fr.off + 32) / bnh_harq_geom::block_bytes(p.mode);
                  blk <= (fr.off + 35 + padded) / bnh_harq_geom::block_bytes(p.mode); blk++)
               for (int lane = 0; lane < bnh_harq_geom::depth; lane++)
                 if (k.kept.exists(blk * 16 + lane)) begin
+                  int base;
+                  base = blk * bnh_harq_geom::block_bytes(p.mode);
                   k.asked[blk*16+lane] = 1;
-                  if (padded + 4 < 64 && !keys.exists(blk * 16 + lane)) h.decide.push_back(blk * 16 + lane);
+                  if (!keys.exists(blk * 16 + lane) &&
+                      base + bnh_harq_geom::lane_hi[p.mode][lane] >= fr.off + 32 &&
+                      base + bnh_harq_geom::lane_lo[p.mode][lane] <= fr.off + 35 + padded)
+                    h.decide.push_back(blk * 16 + lane);
                 end
             k.held.push_back(h);
             held_by_seq[seq] = h;
