@@ -30,20 +30,13 @@ Targets and checks not yet met or not yet run
 - The HARQ receiver's equivalence check ran out of its 1,200 s budget in ``make pnr-harq_rx``
   (exit 2). Run by hand with 3,600 s it proved the routed netlist equal (exit 0, about 11 minutes);
   the make row still fails on it.
-- CI exceeds its CPU budget. ``.ci/run`` on a clean clone of the final RTL, with an empty HOME and
-  no other job on eight cores, passed in 2,598 s (43 minutes, against the 30 aimed at) with 18,650
-  CPU seconds over its steps, against the 10,000 allowed: lint 661, elaboration 38, proofs 872,
-  planted faults 2,772, coverage 4,322 and the regression 9,985, of which 1,408 are the Verilator
-  build of the ``small_deep`` model for the regression's one Verilator row. The run of the tree before
-  this revision's fixes, on a loaded machine, gave 18,359, so the rise over the 9,195 of an idle
-  run of a still earlier tree is the trees', not the machine's load. The regression's CPU seconds doubled while CI's list grew from
-  130 to 144 rows; which rows or simulation slow-downs account for the rest was not analysed, and
-  nothing was trimmed.
-- ``.ci/run`` pinned to two cores (``taskset -c 0,1``) was made once, on an earlier tree, while
-  other jobs loaded the other six cores: 3,902 s (65 minutes) with 7,677 CPU seconds, with two
-  steps failing that have since been mended or listed (coverage's HARQ rows, m22). It was not
-  repeated on the final tree, and with the CPU seconds above it is not expected to finish within
-  the 100 minutes allowed on two cores.
+- CI's CPU seconds are at its budget. ``.ci/run`` on clean clones of the final tree, with an empty
+  HOME and no other job, passed on eight cores in 1,387 s with 9,758 CPU seconds over its steps
+  (lint 410, elaboration 18, proofs 431, planted faults 1,467, coverage 2,407, regression 5,025),
+  and pinned to two cores (``taskset -c 0,1``) in 5,170 s (86 minutes, within the 100 allowed) with
+  10,279, over the 10,000 allowed. Of the regression's 5,025 on eight cores, 737 are the Verilator
+  build of the ``small_deep`` model for its one Verilator row. A change that adds rows or slows the
+  simulator goes over the budget on either machine.
 - ``make pnr`` misses the clock in nine of its 20 rows under the sign-off constraints, in which the
   two sides of a path between units share one period and both delays of a port count from the
   clock's arrival at a register of the unit. Each was laid out once on these constraints, and every

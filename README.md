@@ -76,23 +76,22 @@ measures a target or needs the 2 MiB sizes, and otherwise at `min` or, with four
 `small_deep`. The full list (288 rows) runs with `make test LIST=full` outside CI. `make coverage`
 builds one top-level model, at `min`, and the decoder's testbench at depth 8.
 
-The run below was made on a clean clone of the final RTL (the commits after it change documents
-only) with an empty HOME, on eight cores with no other job. It passed, but its 18,650 CPU seconds
-over the steps are far above the 10,000 allowed, and its 43 minutes above the 30 aimed at. The
-regression alone took 9,985 CPU seconds, 1,408 of them the Verilator build of the `small_deep`
-model for its one Verilator row. No run on two cores was made of this tree; at these CPU seconds it
-is not expected to finish within 100 minutes there (known issues).
+The runs below were made on clean clones of the final tree (the commits after it change documents
+only) with an empty HOME and no other job on the machine, one on all eight cores and one pinned to
+two. Both passed. On eight cores the run took 23 minutes and 9,758 CPU seconds over its steps,
+within the 30 minutes aimed at and the 10,000 allowed. On two it took 86 minutes, within the 100
+allowed, but its 10,279 CPU seconds are over the 10,000 (known issues).
 
-| Step | 8 cores, idle (`bash .ci/run`, `nproc` 8): wall, CPU seconds |
-|---|---|
-| `make lint` (five builds and the HARQ units) | 238, 661 |
-| `make elab` | 38, 38 |
-| `make formal` (beside lint and elab) | 694, 872 |
-| `make mutants` | 1,135, 2,772, passed |
-| `make coverage` | 1,550, 4,322, passed |
-| `make test` | 2,361, 9,985 (145 runs, no unexpected failure) |
-| cover points merged | 0, 0 (every point hit) |
-| whole run | 2,598 s (43 minutes), 18,650 CPU seconds, passed |
+| Step | 8 cores (`bash .ci/run`): wall, CPU seconds | 2 cores (`taskset -c 0,1 bash .ci/run`): wall, CPU seconds |
+|---|---|---|
+| `make lint` (five builds and the HARQ units) | 148, 410 | 285, 395 |
+| `make elab` | 19, 18 | 50, 16 |
+| `make formal` (beside lint and elab) | 327, 431 | 820, 460 |
+| `make mutants` | 621, 1,467, passed | 2,330, 1,568, passed |
+| `make coverage` | 842, 2,407, passed | 2,460, 2,559, passed |
+| `make test` | 1,239, 5,025 (145 runs, no unexpected failure) | 4,885, 5,281 (145 runs, no unexpected failure) |
+| cover points merged | 0, 0 (every point hit) | 0, 0 (every point hit) |
+| whole run | 1,387 s (23 minutes), 9,758 CPU seconds, passed | 5,170 s (86 minutes), 10,279 CPU seconds, passed |
 
 ## Features that work
 
