@@ -861,26 +861,28 @@ class bnh_harq_dir;
             h.class_seq = int'(fr.h.class_seq);
             h.off = fr.off + 32;
             h.len = len;
-            foreach (keys[key]) begin
-              h.keys.push_back(key);
-              if (k.kept.exists(key)) h.decide.push_back(key);
-            end
+            foreach (keys[key]) h.keys.push_back(key);
             // Asked for: every kept codeword of the blocks from its first payload byte to the
             // last byte of its CRC field, whichever lanes its own bytes fall in. Each of them
-            // also decides its verdict unless its bytes in that block all lie before the first
-            // payload byte or all after the last byte of the CRC field.
-            for (int blk = (fr.off + 32) / bnh_harq_geom::block_bytes(p.mode);
-                 blk <= (fr.off + 35 + padded) / bnh_harq_geom::block_bytes(p.mode); blk++)
-              for (int lane = 0; lane < bnh_harq_geom::depth; lane++)
-                if (k.kept.exists(blk * 16 + lane)) begin
-                  int base;
-                  base = blk * bnh_harq_geom::block_bytes(p.mode);
-                  k.asked[blk*16+lane] = 1;
-                  if (!keys.exists(blk * 16 + lane) &&
-                      base + bnh_harq_geom::lane_hi[p.mode][lane] >= fr.off + 32 &&
-                      base + bnh_harq_geom::lane_lo[p.mode][lane] <= fr.off + 35 + padded)
-                    h.decide.push_back(blk * 16 + lane);
-                end
+            // also decides its verdict unless its data bytes in that block all lie before the
+            // first payload byte or all after the last byte of the CRC field, which takes in
+            // every kept codeword under its own bytes.
+            begin
+              int bb;
+              int first;
+              int last;
+              bb = bnh_harq_geom::block_bytes(p.mode);
+              first = fr.off + 32;
+              last = fr.off + 35 + padded;
+              for (int blk = first / bb; blk <= last / bb; blk++)
+                for (int lane = 0; lane < bnh_harq_geom::depth; lane++)
+                  if (k.kept.exists(blk * 16 + lane)) begin
+                    k.asked[blk*16+lane] = 1;
+                    if (blk * bb + bnh_harq_geom::lane_hi[p.mode][lane] >= first &&
+                        blk * bb + bnh_harq_geom::lane_lo[p.mode][lane] <= last)
+                      h.decide.push_back(blk * 16 + lane);
+                  end
+            end
             k.held.push_back(h);
             held_by_seq[seq] = h;
             pending++;
