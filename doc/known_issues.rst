@@ -30,13 +30,14 @@ Targets and checks not yet met or not yet run
 - The HARQ receiver's equivalence check ran out of its 1,200 s budget in ``make pnr-harq_rx``
   (exit 2). Run by hand with 3,600 s it proved the routed netlist equal (exit 0, about 11 minutes);
   the make row still fails on it.
-- CI's CPU seconds are at or over its budget. ``.ci/run`` on clean clones of the final tree, with
-  an empty HOME and no other job, passed on eight cores in 1,569 s with 10,980 CPU seconds over its
-  steps (lint 388, elaboration 16, proofs 688, planted faults 1,565, coverage 2,496, regression
-  5,827), and in 1,387 s with 9,758 in an earlier run of the same RTL and tests; pinned to two
-  cores (``taskset -c 0,1``) it passed in 5,170 s (86 minutes, within the 100 allowed) with 10,279.
-  The allowed sum is 10,000. The Verilator build of the ``small_deep`` model for the regression's
-  one Verilator row takes about 740 of them. Nothing was trimmed.
+- CI's CPU seconds are at or over its budget. ``.ci/run`` on a clean clone of the final tree, with
+  an empty HOME and no other job, passed on eight cores in 1,506 s with 10,625 CPU seconds over its
+  steps (lint 396, elaboration 17, proofs 615, planted faults 1,584, coverage 2,512, regression
+  5,501); two earlier runs of the same RTL took 10,980 and 9,758. Pinned to two cores
+  (``taskset -c 0,1``), the tree before the last testbench commit passed in 5,170 s (86 minutes,
+  within the 100 allowed) with 10,279. The allowed sum is 10,000. The Verilator build of the
+  ``small_deep`` model for the regression's one Verilator row takes about 740 of them. Nothing was
+  trimmed.
 - ``make pnr`` misses the clock in nine of its 20 rows under the sign-off constraints, in which the
   two sides of a path between units share one period and both delays of a port count from the
   clock's arrival at a register of the unit. Each was laid out once on these constraints, and every
