@@ -117,6 +117,7 @@ endef
 
 # Reference of the RTL and the job for the routed netlist. The checker refuses
 # inputs in its own folder, so they lie one folder below. Only exit 0 passes.
+# It searches on as many threads as the layout had.
 # $(1): top, $(2): parameter assignments, $(3): folder of this layout, $(4): clocks
 define pnr_equivalence
 rm -rf $(3)/eq && mkdir -p $(3)/eq/in && \
@@ -137,7 +138,8 @@ $(GATESYN) ref --top $(1) $(foreach a,$(2),-G $(a)) $(foreach l,$(SYNTH_LIBS),--
   echo "hints: ['in/stages']"; \
   echo "report_json: 'report.json'"; \
   echo "log_file: 'eqcheck.log'"; \
-  echo "budget_wall_s: $(PNR_EQ_BUDGET)"; } > $(3)/eq/job.yaml && \
+  echo "budget_wall_s: $(PNR_EQ_BUDGET)"; \
+  echo "threads: $(PNR_CORES)"; } > $(3)/eq/job.yaml && \
 rc=0; ( cd $(3)/eq && $(EQCHECK) --config job.yaml > run.log 2>&1 ) || rc=$$?; \
 echo $$rc > $(3)/eq/exit_code; \
 grep -h 'Verdict' $(3)/eq/run.log | sed 's/.*Verdict: //' | head -n 1 > $(3)/eq/verdict.txt; \
