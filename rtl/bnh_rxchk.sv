@@ -104,6 +104,23 @@ module bnh_rxchk
 
   assign clear = bst_rxc_linkup || bst_rxc_linkdown;
 
+  // LEVELS OF THE LAST CYCLE
+  // The ports to the HARQ receiver are driven from registers, so they take the HARQ level one cycle
+  // late. The level moves only in the cycle of a link event, in which the receiver drops its reads
+  // and verdicts and this unit drops every verdict.
+  logic harq_q;
+  logic verdict_offered;  // a late verdict was on offer
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      harq_q          <= 1'b0;
+      verdict_offered <= 1'b0;
+    end else begin
+      harq_q          <= bst_all_harq;
+      verdict_offered <= hqr_rxc_verdict_valid;
+    end
+  end
+
   // RUNNING BEAT NUMBER
   logic [ABS_W-1:0] abs_beat;
 
@@ -177,14 +194,15 @@ module bnh_rxchk
   logic [    FRAG_BLKS_W-1:0]                fh_blocks;
   logic                                      fh_room;
 
-  assign fh_data = fh_valid && fh_good && (fh.ftype == FRAG_DATA) && !clear;
-  assign fh_skip = fh_valid && fh_good && (fh.ftype == FRAG_SKIP) && !clear;
+  assign fh_data = fh_valid && fh_good && (fh.ftype == FRAG_DATA);
+  assign fh_skip = fh_valid && fh_good && (fh.ftype == FRAG_SKIP);
   assign fh_fail = fh_valid && !fh_good;
   assign fh_blocks = len_blocks(fh.len_m1);
   assign fh_room = {1'b0, ror_rxc_free_blks[fh.cls]} >=
                    ({1'b0, inflight[fh.cls]} + (BLK_CNT_W + 1)'(fh_blocks));
 
   // BITMAP
+  // A header check in the cycle of a link event still holds the port, and the bitmap drops it
   logic             hres_valid;
   logic             hres_skip;
   logic             hres_accept;
@@ -207,7 +225,7 @@ module bnh_rxchk
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (clear),
-      .harq        (bst_all_harq),
+      .harq        (harq_q),
       .hop_valid   (fh_data || fh_skip),
       .hop_skip    (fh_skip),
       .hop_room    (fh_room),
@@ -221,6 +239,7 @@ module bnh_rxchk
       .vop_hold    (vop_hold),
       .vop_seq     (vop_seq),
       .late_slot   (late_slot),
+      .lop_ready   (rxc_hqr_verdict_ready),
       .lop_valid   (lop_valid),
       .lop_seq     (hqr_rxc_verdict.seq),
       .lop_deliver (hqr_rxc_verdict.deliver),
@@ -260,7 +279,7 @@ module bnh_rxchk
       p1_valid <= 1'b0;
       p2_valid <= 1'b0;
     end else begin
-      p1_valid <= fh_data || fh_skip;
+      p1_valid <= (fh_data || fh_skip) && !clear;
       p2_valid <= p1_valid && !clear;
     end
   end
@@ -394,6 +413,9 @@ module bnh_rxchk
   // the ACK and request sections that answer it, so that both are built from one state of the two
   // bitmaps. Otherwise a seq recovered between the two builds reads as neither received nor held,
   // and the peer sends it again.
+  // The ready is built from registers, so a verdict is taken from the cycle after it is first
+  // offered, and the read grants leave every cycle of that ready to it. A verdict taken in the
+  // cycle of a link event is dropped here, as the HARQ receiver drops its queue then.
   logic done_fire;
   logic late_hold_q;
 
@@ -409,9 +431,9 @@ module bnh_rxchk
     end
   end
 
-  assign rxc_hqr_verdict_ready = bst_all_harq && late_slot && !clear && !late_hold_q &&
-                                 !done_fire && (!rxc_ror_late_valid || ror_rxc_late_ready);
-  assign lop_valid = hqr_rxc_verdict_valid && rxc_hqr_verdict_ready;
+  assign rxc_hqr_verdict_ready = harq_q && verdict_offered && late_slot && !late_hold_q &&
+                                 !done_fire && !rxc_ror_late_valid;
+  assign lop_valid = hqr_rxc_verdict_valid && rxc_hqr_verdict_ready && !clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

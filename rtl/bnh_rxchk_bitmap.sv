@@ -28,6 +28,7 @@ module bnh_rxchk_bitmap
 
     // Late verdicts on held seqs, taken only while late_slot is high
     output logic             late_slot,
+    input  logic             lop_ready,    // a late verdict can be taken now, so the reads wait
     input  logic             lop_valid,
     input  logic [SEQ_W-1:0] lop_seq,
     input  logic             lop_deliver,
@@ -204,6 +205,12 @@ module bnh_rxchk_bitmap
     r_addr = (r_kind == OP_BASE) ? base_req_word : r_seq[WIN_W:6];
   end
 
+  // The read ports are granted from registers only. A cycle offered to a late verdict goes to
+  // none of them, even when no verdict is taken in it.
+  logic port_free;
+
+  assign port_free = !hop_valid && (vq_count == '0) && !base_req && !lop_ready;
+
   // BITMAP RAM
   logic         ram_wr_en;
   word_t        ram_wr_addr;
@@ -212,7 +219,7 @@ module bnh_rxchk_bitmap
   word_t        ack_addr;
 
   assign ack_addr   = ack_rd_addr[WORD_AW-1:0];
-  assign ack_rd_gnt = !r_valid;
+  assign ack_rd_gnt = port_free;
 
   bnh_ram_1r1w #(
       .DEPTH(WORDS),
@@ -239,7 +246,7 @@ module bnh_rxchk_bitmap
   logic          held_rd_take;
 
   assign held_addr    = held_rd_addr[WORD_AW-1:0];
-  assign held_rd_gnt  = harq && !r_valid;
+  assign held_rd_gnt  = harq && port_free;
   assign held_rd_take = harq && held_rd_en;
 
   bnh_ram_1r1w #(

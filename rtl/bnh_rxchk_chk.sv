@@ -74,6 +74,7 @@ module bnh_rxchk_chk
     input logic hold_valid,
     input logic verdict_hold,
     input logic verdict_ok,
+    input logic late_offer,  // late verdict on offer
     input logic late_in,  // late verdict taken
     input harq_verdict_t late_in_verdict,
     input logic late_out_valid,
@@ -185,11 +186,11 @@ module bnh_rxchk_chk
   ));
 
   // The port is the builder's in every cycle without a header check, queued
-  // verdict or base step, and a granted read of the word written in its cycle
-  // returns that write
+  // verdict, base step or late verdict's turn, and a granted read of the word
+  // written in its cycle returns that write
   builder_read_granted_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ack_rd_en && !hop_valid && (vq_count == '0) && !base_req |-> ack_rd_gnt);
+      ack_rd_en && !hop_valid && (vq_count == '0) && !base_req && !verdict_ready |-> ack_rd_gnt);
 
   builder_read_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -362,6 +363,16 @@ module bnh_rxchk_chk
   verdict_after_hold :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_hold |-> $past(hold_valid));
 
+  // The ports to the HARQ receiver take the HARQ level of the last cycle, which is safe only
+  // because the level moves with a link event
+  harq_moves_with_link :
+  assert property (@(posedge clk) disable iff (!rst_n) (harq != $past(harq)) |-> clear);
+
+  // The late verdict port is ready only for a verdict on offer, so its turn on the bitmap's port
+  // is not lost
+  late_ready_on_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_ready |-> (late_offer || clear));
+
   // Every late verdict taken is shown once to the reorder store and held there until taken,
   // unless a link event drops it with everything else
   late_not_overwritten :
@@ -480,6 +491,7 @@ bind bnh_rxchk bnh_rxchk_chk #(
     .hold_valid      (rxc_hqr_hold_valid),
     .verdict_hold    (rxc_ror_verdict_hold),
     .verdict_ok      (rxc_ror_verdict_ok),
+    .late_offer      (hqr_rxc_verdict_valid),
     .late_in         (lop_valid),
     .late_in_verdict (hqr_rxc_verdict),
     .late_out_valid  (rxc_ror_late_valid),

@@ -67,6 +67,7 @@ module bnh_rxchk_bitmap_fv
       .vop_hold    (1'b0),
       .vop_seq     (vop_seq),
       .late_slot   (),
+      .lop_ready   (1'b0),
       .lop_valid   (1'b0),
       .lop_seq     ('0),
       .lop_deliver (1'b0),
