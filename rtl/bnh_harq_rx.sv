@@ -372,7 +372,7 @@ module bnh_harq_rx
       .hrx_hqr_hdr         (hrx_hqr_hdr),
       .dec_hqr_valid       (dec_hqr_valid),
       .dec_hqr_cw          (dec_hqr_cw),
-      .rxc_hqr_hold_valid  (rxc_hqr_hold_valid),
+      .rxc_hqr_hold_valid  (rxc_hqr_hold_valid && hqr_rxc_hold_room),
       .rxc_hqr_hold        (rxc_hqr_hold),
       .rxc_hqr_ack_done    (rxc_hqr_ack_done),
       .rxc_hqr_ack_hdr_ok  (rxc_hqr_ack_hdr_ok),

@@ -110,8 +110,10 @@ module bnh_harq_rx_chk
   assign bank_live = live_count_q[replay_bank];
 
   // INTAKE
+  // A hold is an offer, taken exactly when the queue has room and no link-down drops it
   a_room_respected :
-  assert property (@(posedge clk) disable iff (in_reset) rxc_hqr_hold_valid |-> hqr_rxc_hold_room);
+  assert property (@(posedge clk) disable iff (in_reset)
+      hold_take == (rxc_hqr_hold_valid && hqr_rxc_hold_room && !link_flush));
 
   a_hold_new_record :
   assert property (@(posedge clk) disable iff (in_reset) hold_take |-> !live_q[hold_idx]);

@@ -107,16 +107,20 @@ module bnh_rxchk
   // LEVELS OF THE LAST CYCLE
   // The ports to the HARQ receiver are driven from registers, so they take the HARQ level one cycle
   // late. The level moves only in the cycle of a link event, in which the receiver drops its reads
-  // and verdicts and this unit drops every verdict.
+  // and verdicts and this unit drops every hold and verdict. The reorder store's readiness for
+  // holds rises once after reset and never falls, so its copy is never ahead of it.
   logic harq_q;
+  logic hold_ok_q;
   logic verdict_offered;  // a late verdict was on offer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       harq_q          <= 1'b0;
+      hold_ok_q       <= 1'b0;
       verdict_offered <= 1'b0;
     end else begin
       harq_q          <= bst_all_harq;
+      hold_ok_q       <= ror_rxc_hold_ok;
       verdict_offered <= hqr_rxc_verdict_valid;
     end
   end
@@ -332,10 +336,6 @@ module bnh_rxchk
   // PAYLOAD PATH
   logic data_busy;
   logic frag_void;
-  logic hold_room;
-
-  // A fragment is held only while both the held queue and the reorder store can take it
-  assign hold_room = hqr_rxc_hold_room && ror_rxc_hold_ok;
 
   bnh_rxchk_data #(
       .ABS_W     (ABS_W),
@@ -370,7 +370,8 @@ module bnh_rxchk
       .verdict_valid(rxc_ror_verdict_valid),
       .verdict_ok   (rxc_ror_verdict_ok),
       .verdict_hold (rxc_ror_verdict_hold),
-      .hold_room    (hold_room),
+      .hold_ok      (hold_ok_q),
+      .hold_room    (hqr_rxc_hold_room),
       .hold_valid   (rxc_hqr_hold_valid),
       .hold         (rxc_hqr_hold),
       .vop_valid    (vop_valid),

@@ -349,19 +349,27 @@ module bnh_rxchk_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       bitmap_op |-> ((received_word & held_word) == '0));
 
-  // Room and readiness are those of the hold's own cycle
-  hold_only_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> (hold_room && harq));
+  // A hold is offered, and taken with the held queue's room of its own cycle outside a link
+  // event. Exactly the holds taken are held.
+  logic hold_take;
+
+  assign hold_take = hold_valid && hold_room && !clear;
+
+  hold_only_with_harq :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> $past(harq));
+
+  hold_taken_with_harq :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> harq);
 
   hold_only_when_store_ready :
   assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> hold_ok);
 
   hold_then_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hold_valid |=> (verdict_valid && !verdict_ok && verdict_hold));
+      hold_take |=> (verdict_valid && !verdict_ok && verdict_hold));
 
   verdict_after_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_hold |-> $past(hold_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_hold |-> $past(hold_take));
 
   // The ports to the HARQ receiver take the HARQ level of the last cycle, which is safe only
   // because the level moves with a link event

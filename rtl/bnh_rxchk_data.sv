@@ -41,7 +41,8 @@ module bnh_rxchk_data
     output logic                  verdict_ok,
     output logic                  verdict_hold,
 
-    // Held fragments
+    // Held fragments, offered and taken by the held queue while it has room
+    input  logic      hold_ok,     // the reorder store takes held fragments
     input  logic      hold_room,
     output logic      hold_valid,
     output hold_rec_t hold,
@@ -483,13 +484,15 @@ module bnh_rxchk_data
                      (s3_fail || (!crc_good && s3_marks.suspect && !s3_marks.suspect_unkept));
 
   // HOLD
-  // The hold takes the held queue's room of its own cycle, which already counts a hold of the
-  // cycle before, so holds can come in consecutive cycles. The verdicts follow a cycle later.
+  // The hold is offered from registers, and the held queue takes it with the room of its own
+  // cycle, which already counts a hold of the cycle before, so holds can come in consecutive
+  // cycles. A fragment is held only when taken, and its verdicts follow a cycle later.
   logic             h_valid;
   logic             h_want;
   logic             h_ok;
   logic             h_void;
   logic [SEQ_W-1:0] h_seq;
+  logic             hold_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -510,7 +513,8 @@ module bnh_rxchk_data
     end
   end
 
-  assign hold_valid = h_want && hold_room && harq && !clear;
+  assign hold_valid = h_want && hold_ok;
+  assign hold_take  = hold_valid && hold_room && !clear;
 
   // VERDICT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -525,11 +529,11 @@ module bnh_rxchk_data
     end else begin
       verdict_valid <= h_valid;
       verdict_ok    <= h_ok && !h_void && !clear;
-      verdict_hold  <= hold_valid;
+      verdict_hold  <= hold_take;
       vop_valid     <= h_valid && !h_void && !clear;
       if (h_valid) begin
         vop_ok   <= h_ok;
-        vop_hold <= hold_valid;
+        vop_hold <= hold_take;
         vop_seq  <= h_seq;
       end
     end

@@ -283,10 +283,14 @@ module tb_rxchk_harq;
   int          holds_paired;  // holds in consecutive cycles
   int          filled_refused;  // refused in the cycle after the hold that filled the queue
 
+  // A hold is offered, and taken with room outside a link event
+  logic        hold_take;
+
   assign hold_room = room_level && (held_used < held_cap);
+  assign hold_take = hold_valid && hold_room && !linkup && !linkdown;
 
   always @(posedge clk) begin
-    if (rst_n && hold_valid && hold_room) begin
+    if (rst_n && hold_take) begin
       held_used <= held_used + 1;
     end
   end
@@ -327,19 +331,16 @@ module tb_rxchk_harq;
         hold_hist[i] = hold_hist[i-1];
       end
       hold_hist[0] = '{
-          valid: hold_valid,
+          valid: hold_take,
           room: hold_room,
           full: room_level && !hold_room,
           after_hold: last_hold,
           rec: hold
       };
-      if (hold_valid && !hold_room) begin
-        fail("hold while the held queue has no room");
-      end
-      if (hold_valid && last_hold) begin
+      if (hold_take && last_hold) begin
         holds_paired++;
       end
-      last_hold = hold_valid;
+      last_hold = hold_take;
       if (hold_hist[HOLD_AHEAD].valid && !(verdict_valid && verdict_hold && !verdict_ok)) begin
         fail("hold record without a held verdict to the reorder store");
       end

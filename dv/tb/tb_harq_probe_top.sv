@@ -14,6 +14,8 @@ module tb_harq_probe_top
     input logic                                               hrx_hqr_start,
     input burst_hdr_t                                         hrx_hqr_hdr,
     input logic                                               rxc_hqr_hold_valid,
+    input logic                                               hqr_rxc_hold_room,
+    input logic                                               bst_all_linkdown,
     input logic                                               rxc_hqr_ir_end,
     input logic                                               rxc_ack_done,
     input logic          [NUM_CLASSES_MAX-1:0][BLK_CNT_W-1:0] ror_rxc_free_blks,
@@ -44,7 +46,8 @@ module tb_harq_probe_top
       end
       if (bb_rx_valid && bb_rx_last)
         bnh_harq_probe::add(side, "rx_last", bnh_harq_probe::heard_num[side]);
-      if (rxc_hqr_hold_valid) bnh_harq_probe::add(side, "hold", bnh_harq_probe::heard_num[side]);
+      if (rxc_hqr_hold_valid && hqr_rxc_hold_room && !bst_all_linkdown)
+        bnh_harq_probe::add(side, "hold", bnh_harq_probe::heard_num[side]);
       if (rxc_hqr_ir_end) bnh_harq_probe::add(side, "ir_end", bnh_harq_probe::heard_num[side]);
 
       // Store room and freed blocks when the ACK section for the burst heard is built
@@ -88,6 +91,8 @@ bind bnh_top tb_harq_probe_top u_harq_probe_top (
     .hrx_hqr_start     (hrx_hqr_start),
     .hrx_hqr_hdr       (hrx_hqr_hdr),
     .rxc_hqr_hold_valid(rxc_hqr_hold_valid),
+    .hqr_rxc_hold_room (hqr_rxc_hold_room),
+    .bst_all_linkdown  (bst_all_linkdown),
     .rxc_hqr_ir_end    (rxc_hqr_ir_end),
     .rxc_ack_done      (rxc_ack_done),
     .ror_rxc_free_blks (ror_rxc_free_blks),
