@@ -154,12 +154,8 @@ Weaknesses found in the design
   duplicates while held, which costs bandwidth only. The request builder's testbench reaches the cut
   (16 to 28 sections per seed at 2 MiB, ``make harq-rx-req SEED=n``), but no top-level test does,
   and the top-level model still expects every held seq in the ranges.
-- The receive check's hold depends on ``hqr_rxc_hold_room`` in the same cycle, so the held queue's
-  record count and bank state in the HARQ receiver reach its take through one gate in the receive
-  check within a cycle. Synthesis has not been run on this path. No top-level test is known to hold
-  in consecutive cycles (``harq_recover`` and ``harq_held_full`` at ``min`` seed 2 gave the same
-  counts and cycles as before the change), so only the unit testbench covers it (``make test
-  TEST=rxchk_harq``).
+- No top-level test is known to hold in consecutive cycles, so only the receive check's testbench
+  covers a hold taken in the cycle after another (``make test TEST=rxchk_harq``).
 - The decoder's HARQ store assumes that a block's offers leave before its slot is needed again
   (four block slots at depth 16, eight at depth 8, asserted in the decoder's checker). The patch
   mapper assumes blocks in increasing order within a burst, a replay started only while its

@@ -328,9 +328,11 @@ is. The table fixes the connections that the units on either side rely on.
      - Codewords kept and failed codewords not kept, per block. bnh_harq_rx puts them in counters 36
        and 37.
    * - ``rxc_hqr_hold_valid``, ``rxc_hqr_hold`` (``hold_rec_t``)
-     - Event: a fragment is held. It comes one cycle before the fragment's verdict to bnh_reorder
-       (``rxc_ror_verdict_hold``), in region order, and only while ``hqr_rxc_hold_room`` and
-       ``ror_rxc_hold_ok`` are high in the same cycle.
+     - Offer to hold a fragment, driven from registers, one cycle before the fragment's verdict to
+       bnh_reorder, in region order, and only while ``ror_rxc_hold_ok`` was high in the cycle
+       before. bnh_harq_rx takes it when ``hqr_rxc_hold_room`` is high in the same cycle and no
+       link-down comes with it. The receive check holds the fragment (``rxc_ror_verdict_hold``)
+       by the same rule, so an offer that is not taken is dropped on both sides.
    * - ``hqr_rxc_hold_room``
      - The held queue takes a record now. It falls in the cycle after the hold that fills the
        queue, so holds can come in consecutive cycles. It is low while the burst that the receive
@@ -378,7 +380,9 @@ is. The table fixes the connections that the units on either side rely on.
        every held record that the flush does not end, and only after every patch write of its
        payload was taken by bnh_reorder. bnh_rxchk takes none from the cycle before its
        ``rxc_ack_done`` until the next ``bst_hqr_req_taken`` (its input ``bst_rxc_sec_taken``), so
-       that the ACK and request sections are built from one state of its two bitmaps. It sets
+       that the ACK and request sections are built from one state of its two bitmaps. Its ready
+       comes from registers, so it takes a verdict from the cycle after the verdict is first
+       offered, and drops one taken in a link event cycle. It sets
        the bitmap bit of a recovered seq that is still held, clears the held bit, counts the verdict
        unless a SKIP resolved the seq first, and passes it on to bnh_reorder.
    * - ``rxc_ror_verdict_hold``
@@ -791,10 +795,11 @@ The window cells also carry the decoder's kept and suspect flags of each byte, b
 while HARQ is inactive, which widens a cell to 720 bits. The payload walk shifts them with the
 failure flags and gathers three more flags over the payload and the CRC field: a failed byte that
 was not kept, a suspect byte, and a suspect byte that was not kept. The hold rule is then decided with the CRC compare,
-and the record is registered. The hold goes out in the next cycle, and only if
-``hqr_rxc_hold_room`` and ``ror_rxc_hold_ok`` are high in that cycle. The verdicts to bnh_reorder
-and to the bitmap follow a cycle later, with ``rxc_ror_verdict_hold`` set exactly when the hold went
-out. The record's offset is the header offset plus 32 and its CRC is the CRC-32 computed for the
+and the record is registered. The hold is offered in the next cycle if ``ror_rxc_hold_ok`` was
+high in the cycle before, and it is taken if ``hqr_rxc_hold_room`` is high in that cycle and no
+link event comes with it. The verdicts to bnh_reorder and to the bitmap follow a cycle later, with
+``rxc_ror_verdict_hold`` set exactly when the hold was taken. The offer does not wait for the room,
+because a port of the receive check must not depend on its inputs in the same cycle. The record's offset is the header offset plus 32 and its CRC is the CRC-32 computed for the
 verdict, so both are taken from the fragment as received.
 
 Verdicts come in consecutive cycles when a fragment of one walk step follows a longer one. The room
@@ -817,8 +822,11 @@ cycle as it sets the receive bit. A hold sets the held bit and moves end like a 
 the request section built from ``[base, end)`` names every held seq.
 
 A late verdict from bnh_harq_rx is one more kind of access to the bitmap RAMs, below header checks
-and queued verdicts and above base steps. It is taken when that slot is free and the one-entry
-register towards bnh_reorder is empty or being emptied, so one verdict a cycle can pass. A recovered
+and queued verdicts and above base steps. It is taken when that slot is free, the one-entry
+register towards bnh_reorder is empty, and the verdict was already on offer in the cycle before.
+The ready then comes from registers, and the builder's reads and the held bitmap reads are not
+granted in a cycle of that ready. bnh_reorder takes a late verdict at most every third cycle, so the
+wait for an empty register costs no verdict rate. A recovered
 seq that is still held gets its receive bit and loses its held bit, a released one loses its held
 bit, and counters 39 and 40 count only these. A verdict on a seq that a SKIP resolved first changes
 no bit and counts nothing. Every verdict is passed on, and a link event drops the one waiting.
