@@ -352,15 +352,39 @@ module bnh_reorder_rx
   end
 
   assign rx_sl_wr_valid[0] = vd_keep || vd_lost;
-  assign rx_sl_wr_cls[0] = vd.frag.cls;
-  assign rx_sl_wr_seq[0] = vd.frag.class_seq;
-  assign rx_sl_wr_slot[0] = vd_slot;
+  assign rx_sl_wr_cls[0]   = vd.frag.cls;
+  assign rx_sl_wr_seq[0]   = vd.frag.class_seq;
+  assign rx_sl_wr_slot[0]  = vd_slot;
 
-  assign rx_sl_wr_valid[1] = rxc_ror_skip_valid && link_up && !flush &&
-      (32'(rxc_ror_skip.cls) < NUM_CLASSES);
-  assign rx_sl_wr_cls[1] = rxc_ror_skip.cls;
-  assign rx_sl_wr_seq[1] = rxc_ror_skip.class_seq;
-  assign rx_sl_wr_slot[1] = skip_slot;
+  // A SKIP is registered here, because the HARQ part's late verdict and patch
+  // readies depend on it and must come from flops. It reaches the slot maps
+  // one cycle later.
+  logic                skip_valid_q;
+  logic  [CLASS_W-1:0] skip_cls_q;
+  logic  [  SEQ_W-1:0] skip_seq_q;
+  slot_t               skip_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_valid_q <= 1'b0;
+    end else begin
+      skip_valid_q <= rxc_ror_skip_valid && link_up && !flush &&
+          (32'(rxc_ror_skip.cls) < NUM_CLASSES);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rxc_ror_skip_valid) begin
+      skip_cls_q  <= rxc_ror_skip.cls;
+      skip_seq_q  <= rxc_ror_skip.class_seq;
+      skip_slot_q <= skip_slot;
+    end
+  end
+
+  assign rx_sl_wr_valid[1] = skip_valid_q;
+  assign rx_sl_wr_cls[1]   = skip_cls_q;
+  assign rx_sl_wr_seq[1]   = skip_seq_q;
+  assign rx_sl_wr_slot[1]  = skip_slot_q;
 
   // HELD FRAGMENTS
   // A held fragment keeps its blocks and its reservation, and no slot is
