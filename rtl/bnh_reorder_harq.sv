@@ -174,6 +174,10 @@ module bnh_reorder_harq
   logic                              lk0_late;
   logic                              lk0_patch;
   logic                              lk0_valid;
+  logic                              skip_look;
+  logic                              late_wait;  // a late verdict was on offer and not taken
+  logic                              late_ready;
+  logic                              patch_ready;
   lk_t                               lk0;
   logic                              skip_direct;
   logic                              l1_valid;
@@ -243,17 +247,33 @@ module bnh_reorder_harq
   // A SKIP goes straight to the slot maps while nothing is held, as without
   // HARQ. A late verdict waits until every patch accepted before it is
   // written, and holds off new patches so that they drain.
+  //
+  // Both readies come from flops, and never in one cycle. A late verdict is
+  // taken from its second cycle on offer, once patches have been held off,
+  // so that a patch taken in its first cycle is counted and written first.
   assign late_busy = (l1_valid && (l1.kind == LK_LATE)) || (l2_valid && (l2.kind == LK_LATE));
   assign skip_direct = (held_cnt == '0) && !l1_valid && !l2_valid;
-  assign lk0_skip = rx_hq_skip_valid && !skip_direct && !flush;
-  assign lk0_late = rxc_ror_late_valid && !lk0_skip && (patch_cnt == '0) && !late_busy &&
-      !fr_valid && !ini_busy && !flush;
-  assign lk0_patch = hqr_ror_patch_valid && !lk0_skip && !rxc_ror_late_valid && pd_ready &&
-      !ini_busy && !flush;
+  assign skip_look = rx_hq_skip_valid && !skip_direct;
+  assign late_ready = late_wait && !skip_look && (patch_cnt == '0) && !late_busy && !fr_valid &&
+      !ini_busy;
+  assign patch_ready = !late_wait && !skip_look && pd_ready && !ini_busy;
+  assign lk0_skip = skip_look && !flush;
+  assign lk0_late = rxc_ror_late_valid && late_ready && !flush;
+  assign lk0_patch = hqr_ror_patch_valid && patch_ready && !flush;
   assign lk0_valid = lk0_skip || lk0_late || lk0_patch;
-  assign ror_rxc_late_ready = lk0_late;
-  assign ror_hqr_patch_ready = lk0_patch;
+  assign ror_rxc_late_ready = late_ready;
+  assign ror_hqr_patch_ready = patch_ready;
   assign patch_take = lk0_patch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_wait <= 1'b0;
+    end else if (flush) begin
+      late_wait <= 1'b0;
+    end else begin
+      late_wait <= rxc_ror_late_valid && !late_ready;
+    end
+  end
 
   always_comb begin
     lk0 = '0;
