@@ -876,14 +876,17 @@ wider word or more write ports. An entry counts only when its record is valid an
 class and class_seq, so stale entries are harmless.
 
 SKIPs, late verdicts and patches share one three-stage lookup (table, record, action), in that
-priority. While no record is held and the lookup is empty, a SKIP goes straight to the slot maps
-with its old timing, and with no hold and no patch every output keeps its old cycle. A SKIP that
-finds a held record only marks it skipped. A late verdict is taken only when every accepted patch
-has been written, and new patches wait while a verdict is offered so that the patches drain. The
-verdict then writes the slot (recovered), frees the chain (released), or frees the chain and writes
-a SKIP slot (skipped, whatever the verdict), and returns the record index. Its free enters the
-allocator's receive queue in a cycle without a receive free, and it returns the reservation like
-any failed fragment. Credit is returned when delivery passes the slot, as for any slot.
+priority. A SKIP is registered at the store's edge, so the late verdict and patch readies are
+decided from flops alone, and a link event in the cycle of a take drops what was taken. While no
+record is held and the lookup is empty, a SKIP goes straight to the slot maps, one cycle after the
+receive check sent it. A SKIP that finds a held record only marks it skipped. Patches are refused
+from the cycle after a late verdict is first offered, and the verdict is taken from that cycle on
+once every accepted patch has been written, so the two readies are never high together and the
+patches drain. The verdict then writes the slot (recovered), frees the chain (released), or frees
+the chain and writes a SKIP slot (skipped, whatever the verdict), and returns the record index. Its
+free enters the allocator's receive queue in a cycle without a receive free, and it returns the
+reservation like any failed fragment. Credit is returned when delivery passes the slot, as for any
+slot.
 
 Beat b of a held payload lies in block ``b / 4`` of the record's list, so the record read gives the
 store address and no chain is walked. A patch whose record is missing or whose beat lies past the
