@@ -248,9 +248,10 @@ module bnh_reorder_harq
   // HARQ. A late verdict waits until every patch accepted before it is
   // written, and holds off new patches so that they drain.
   //
-  // Both readies come from flops, and never in one cycle. A late verdict is
-  // taken from its second cycle on offer, once patches have been held off,
-  // so that a patch taken in its first cycle is counted and written first.
+  // Both readies come from flops and are never high together. Patches are
+  // refused from the second cycle a late verdict is on offer, and the verdict
+  // is taken from then on, after any patch taken in its first cycle is
+  // written. A flush in the cycle of a take drops what was taken.
   assign late_busy = (l1_valid && (l1.kind == LK_LATE)) || (l2_valid && (l2.kind == LK_LATE));
   assign skip_direct = (held_cnt == '0) && !l1_valid && !l2_valid;
   assign skip_look = rx_hq_skip_valid && !skip_direct;
