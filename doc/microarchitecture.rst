@@ -318,8 +318,8 @@ is. The table fixes the connections that the units on either side rely on.
        with ``bst_all_linkdown``. Every HARQ unit is idle while it is low. ``bst_hqt_en`` is this
        signal.
    * - ``bst_hrx_harq``
-     - The same level for the header front end. While it is high, a DATA or ACK_REQ header may carry
-       a non-zero ``req_len`` and ``ir_count``.
+     - The same level for the header front end, which registers it. While the registered level is
+       high, a DATA or ACK_REQ header may carry a non-zero ``req_len`` and ``ir_count``.
    * - ``hrx_hqr_start``, ``hrx_hqr_hdr``
      - Pulse with the header of every burst whose header decoded and whose region goes to the
        decoder, at least one cycle before that region's ``hrx_dec_first``, so that
@@ -614,7 +614,10 @@ new ``bb_rx_first``.
 
 Each header copy is also checked against the HARQ field rules. The ``harq`` bit is allowed only in
 SETUP and SETUP_ACK, and a non-zero ``req_len`` or ``ir_count`` only in DATA and ACK_REQ while
-``bst_hrx_harq`` is high. Otherwise those bits fail the copy like a spare bit. ``hrx_hqr_start`` and
+``bst_hrx_harq`` is high. Otherwise those bits fail the copy like a spare bit. The rules read
+``bst_hrx_harq`` from a register, so that no path runs from it to ``hrx_hqr_start`` or
+``hrx_hqr_hdr``. The level changes only at link-up and link-down, so a header decided in the cycle
+after a change is judged as one decided a cycle earlier would have been. ``hrx_hqr_start`` and
 ``hrx_hqr_hdr`` come straight from the decoders' decision, in the cycle in which the region's first
 beat leaves the delay line, so the start comes one cycle ahead of ``hrx_dec_first``. A header beat
 that carried ``bb_rx_last`` sends no region and gives no start.

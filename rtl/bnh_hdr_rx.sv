@@ -160,6 +160,20 @@ module bnh_hdr_rx
   burst_hdr_t       hdr_pick;
   logic       [5:0] bits_pick;
 
+  // HARQ LEVEL
+  // Taken from a flop, so that the HARQ start and header do not pass the
+  // input. It changes only at link-up and link-down, and a header decided in
+  // the cycle after a change is judged like one decided a cycle earlier.
+  logic             harq_level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      harq_level <= 1'b0;
+    end else begin
+      harq_level <= bst_hrx_harq;
+    end
+  end
+
   // FIELD RULES
   // The harq bit belongs to SETUP and SETUP_ACK, and a request or IR section
   // only to DATA and ACK_REQ while HARQ is active. Otherwise those bits fail
@@ -173,8 +187,8 @@ module bnh_hdr_rx
         ((harq && !setup_type) || (fields[HARQ_BIT-1:SECTION_LSB] == '0));
   endfunction
 
-  assign copy_a_good = dec_a_ok && fields_legal(dec_a_fields, bst_hrx_harq);
-  assign copy_b_good = dec_b_ok && fields_legal(dec_b_fields, bst_hrx_harq);
+  assign copy_a_good = dec_a_ok && fields_legal(dec_a_fields, harq_level);
+  assign copy_b_good = dec_b_ok && fields_legal(dec_b_fields, harq_level);
   assign hdr_good = copy_a_good || copy_b_good;
 
   always_comb begin

@@ -94,15 +94,19 @@ module bnh_hdr_rx_chk
     hrx_hdr_valid && hrx_hdr_ok |-> hrx_hdr_spare == '0);
 
   // HARQ FIELDS
-  // The decision is registered, so the HARQ level it used is last cycle's
+  // The front end registers the HARQ level and the decision, so the level
+  // that a decision used is the one of two cycles ago
   logic harq_q;
+  logic harq_qq;
   logic setup_type;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      harq_q <= 1'b0;
+      harq_q  <= 1'b0;
+      harq_qq <= 1'b0;
     end else begin
-      harq_q <= bst_hrx_harq;
+      harq_q  <= bst_hrx_harq;
+      harq_qq <= harq_q;
     end
   end
 
@@ -114,7 +118,7 @@ module bnh_hdr_rx_chk
 
   hdr_sections_a :
   assert property (@(posedge clk) disable iff (!armed)
-    hrx_hdr_valid && hrx_hdr_ok && (hrx_hdr_sections != '0) |-> harq_q && !setup_type);
+    hrx_hdr_valid && hrx_hdr_ok && (hrx_hdr_sections != '0) |-> harq_qq && !setup_type);
 
   // The HARQ receive start comes with a good decision, at least a cycle
   // before the region's first beat
