@@ -159,9 +159,11 @@ There is no ready, because the store always accepts.
        marks the first codeword sent for the burst (lane 0 of block 0 when HARQ was on throughout).
        Nothing is sent for the header beat or with FEC off.
    * - ``hqt_enc_en``
-     - HARQ active on the link. A block's values are sent only if it was high for every beat of the
-       block, and a drain stops in the first cycle it is low. While it is low the evaluators hold.
-       Every other output of the encoder is the same, cycle for cycle, whatever its level.
+     - HARQ active on the link, from a flop of the sender. A block's values are sent only if it was
+       high for every beat of the block, and a drain stops in the cycle after the first cycle it is
+       low, so it can still give a value in that cycle. ``enc_hqt_valid`` comes from the drain flop
+       alone. While the enable is low the evaluators hold. Every other output of the encoder is the
+       same, cycle for cycle, whatever its level.
 
 The evaluators take each beat from the output register as the baseband accepts it, so they sit
 beside the parity loop and not behind it. For each lane and root r, a beat of symbols s_0 to
@@ -260,7 +262,8 @@ is. The table fixes the connections that the units on either side rely on.
        order. ``first`` marks a burst's first codeword, and the store switches banks on it. There is
        no ready: the drain of a block takes ``IRS_DEPTH`` cycles, less than a block period.
    * - ``hqt_enc_en``
-     - HARQ active on the link. While low the evaluators hold and nothing is sent.
+     - ``bst_hqt_en`` a cycle later. While low the evaluators hold, and a drain under way gives one
+       more value at most, in the first cycle that it is low.
    * - ``dec_hqr_valid``, ``dec_hqr_cw`` (``keep_cw_t``)
      - One failed or suspect codeword a cycle, with its ``2t + 16`` syndromes of the word as
        received and a suspect's first correction. No ready: the kept store has room for every
@@ -283,7 +286,10 @@ is. The table fixes the connections that the units on either side rely on.
        (released). It passes through the receive check's normal verdict path.
    * - ``bst_hqt_en``
      - HARQ active on the link. While low the sender stores nothing, its list is empty and it
-       offers no entry. ``hqt_enc_en`` follows it.
+       offers no entry. ``hqt_enc_en`` is its flop. The level never changes while our burst's beats
+       go out, so the encoder's extra cycle only lets a drain run on after a link-down. The sender
+       drops every value that comes while ``bst_hqt_en`` or ``hqt_enc_en`` is low, which keeps the
+       store exactly as with the enable passed straight through.
    * - ``bst_hqt_burst_sent``, ``bst_hqt_sent_num``, ``bst_hqt_sent_epoch``
      - One pulse for each burst we send, with its burst_num and epoch, no later than its header
        beat and so before the encoder's first values of that burst. The next ``first`` ties the

@@ -95,7 +95,18 @@ module bnh_harq_tx
   logic clr;
 
   assign clr = bst_all_linkdown || !bst_hqt_en;
-  assign hqt_enc_en = bst_hqt_en;
+
+  // The encoder's enable comes from a flop, so that bst_hqt_en does not pass
+  // this unit. The level never changes while our burst's beats go out. A drain
+  // that meets a fall of bst_hqt_en can give two more values, and the write
+  // drops both by clr and the registered enable.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hqt_enc_en <= 1'b0;
+    end else begin
+      hqt_enc_en <= bst_hqt_en;
+    end
+  end
 
   // BURSTS SENT AND BANKS
   // A burst is announced with its header beat, before its first values. The
@@ -122,7 +133,7 @@ module bnh_harq_tx
     if (!rst_n) begin
       wr_valid <= 1'b0;
     end else begin
-      wr_valid <= enc_hqt_valid && !clr;
+      wr_valid <= enc_hqt_valid && hqt_enc_en && !clr;
     end
   end
 

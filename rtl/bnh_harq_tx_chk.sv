@@ -13,6 +13,7 @@ module bnh_harq_tx_chk
     // Neighbours
     input logic bst_hqt_en,
     input logic bst_all_linkdown,
+    input logic hqt_enc_en,
     input logic bst_hqt_burst_sent,
     input logic enc_hqt_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -35,6 +36,7 @@ module bnh_harq_tx_chk
 
     // Inside
     input logic                  clr,
+    input logic                  wr_valid,
     input logic                  wr_first,
     input logic                  wr_bank_write,      // a codeword pair goes into a bank
     input logic                  wr_bank_now,
@@ -75,11 +77,12 @@ module bnh_harq_tx_chk
   // One codeword a cycle, lanes of a block back to back in order, and a
   // burst's first codeword only after the burst was announced. HARQ becomes
   // inactive only at a link-down, which clears both banks, so a drain may stop
-  // there. A drain never resumes: it always starts at lane 0.
+  // there, in the cycle after the encoder's enable, a flop of bst_hqt_en, is
+  // low. A drain never resumes: it always starts at lane 0.
   enc_lanes_back_to_back :
   assert property (@(posedge clk) disable iff (in_reset)
-      enc_hqt_valid && (enc_hqt_values.lane != LANE_IDX_W'(IRS_DEPTH - 1)) |=>
-      !bst_hqt_en || (enc_hqt_valid && (enc_hqt_values.lane == $past(
+      enc_hqt_valid && hqt_enc_en && (enc_hqt_values.lane != LANE_IDX_W'(IRS_DEPTH - 1)) |=>
+      (enc_hqt_valid && (enc_hqt_values.lane == $past(
       enc_hqt_values.lane
   ) + LANE_IDX_W'(1)) && (enc_hqt_values.block == $past(
       enc_hqt_values.block
@@ -208,6 +211,10 @@ module bnh_harq_tx_chk
   nothing_stored_while_inactive :
   assert property (@(posedge clk) disable iff (in_reset) !bst_hqt_en |-> !wr_bank_write);
 
+  // Values drained while the encoder's enable is low are dropped
+  drain_after_fall_dropped :
+  assert property (@(posedge clk) disable iff (in_reset) !hqt_enc_en |=> !wr_valid);
+
   // SERVED REQUESTS
   served_after_a_pass :
   assert property (@(posedge clk) disable iff (in_reset) served |-> req_done && req_pass);
@@ -295,6 +302,7 @@ bind bnh_harq_tx bnh_harq_tx_chk #(
     .rst_n                 (rst_n),
     .bst_hqt_en            (bst_hqt_en),
     .bst_all_linkdown      (bst_all_linkdown),
+    .hqt_enc_en            (hqt_enc_en),
     .bst_hqt_burst_sent    (bst_hqt_burst_sent),
     .enc_hqt_valid         (enc_hqt_valid),
     .enc_hqt_values        (enc_hqt_values),
@@ -313,6 +321,7 @@ bind bnh_harq_tx bnh_harq_tx_chk #(
     .hqt_bst_ir_last       (hqt_bst_ir_last),
     .bst_hqt_ir_ready      (bst_hqt_ir_ready),
     .clr                   (clr),
+    .wr_valid              (wr_valid),
     .wr_first              (wr_first),
     .wr_bank_write         (wr_store && wr_odd),
     .wr_bank_now           (wr_bank_now),

@@ -521,7 +521,9 @@ module bnh_irs_enc
     end
   end
 
-  assign enc_hqt_valid = ir_drain_q && hqt_enc_en;
+  // The valid comes from the drain flop alone, so that the enable does not pass this unit. A value
+  // can then follow in the first cycle that the enable is low, and the sender drops it.
+  assign enc_hqt_valid = ir_drain_q;
   assign enc_hqt_values = '{
           first: ir_first_q,
           mode: ir_mode_q,

@@ -133,9 +133,15 @@ module bnh_irs_enc_chk
       ir_load |-> !ir_drain_q || (ir_lane_q == LANE_LAST))
   else $error("bnh_irs_enc: block values taken before the last block drained");
 
+  // The drain flop gives the valid, so a drain stops one cycle after HARQ goes off
   a_ir_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) enc_hqt_valid |-> hqt_enc_en)
+  assert property (@(posedge clk) disable iff (!rst_n) enc_hqt_valid |-> $past(hqt_enc_en))
   else $error("bnh_irs_enc: redundancy values sent with HARQ off");
+
+  a_ir_drain_stops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_hqt_valid && !hqt_enc_en |=> !enc_hqt_valid)
+  else $error("bnh_irs_enc: drain goes on with HARQ off");
 
   // Every lane index is legal at the largest depth
   if (IRS_DEPTH < IRS_DEPTH_MAX) begin : g_lane_range
@@ -207,7 +213,7 @@ module bnh_irs_enc_chk
 
   a_ir_block_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_due_q |-> !hqt_enc_en || (enc_hqt_valid && (enc_hqt_lane == '0)))
+      drain_due_q |-> enc_hqt_valid && (enc_hqt_lane == '0))
   else $error("bnh_irs_enc: values of a whole block not sent after its last beat");
 
   a_ir_block_only :

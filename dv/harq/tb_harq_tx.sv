@@ -271,9 +271,19 @@ module tb_harq_tx;
   int unsigned ready_pct;
   logic        ready_hold;
 
+  logic        en_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_q <= 1'b0;
+    end else begin
+      en_q <= bst_hqt_en;
+    end
+  end
+
   always @(posedge clk) begin
-    if (hqt_enc_en !== bst_hqt_en) begin
-      $error("tb_harq_tx: the encoder's HARQ enable does not follow the link's");
+    if (hqt_enc_en !== en_q) begin
+      $error("tb_harq_tx: the encoder's HARQ enable does not follow the link's a cycle later");
       errors++;
     end
     if (rst_n && hqt_bst_ir_valid && bst_hqt_ir_ready) begin
@@ -316,11 +326,13 @@ module tb_harq_tx;
   endtask
 
   // Our burst: announced with its header, then the encoder's values block by block. With cut_lane
-  // set, the link goes down after the burst's last beat, which stops the drain of the last block
-  // at that lane.
+  // set, the link goes down after the burst's last beat, in the drain of the last block at that
+  // lane. The encoder sees the enable a cycle late and stops a cycle after that, so its drain gives
+  // that lane and the next, and nothing stores them. HARQ comes back after cut_low cycles, a
+  // single one at a restart.
   int unsigned stat_cut_drains;
 
-  task automatic send_burst(fec_mode_e mode, int nblocks, int cut_lane = -1);
+  task automatic send_burst(fec_mode_e mode, int nblocks, int cut_lane = -1, int cut_low = 1);
     int num;
     num = burst_num;
     burst_num = (burst_num + 1) % 65536;
@@ -344,18 +356,30 @@ module tb_harq_tx;
       for (int l = 0; l < IRS_DEPTH; l++) begin
         values_t v;
         if ((b == nblocks - 1) && (l == cut_lane)) begin
-          enc_hqt_valid = 1'b0;
           bst_hqt_en = 1'b0;
           harq_on = 1'b0;
           bst_all_linkdown = 1'b1;
           model_clear();
-          @(negedge clk);
-          bst_all_linkdown = 1'b0;
-          repeat (2 + int'(rnd(10))) @(negedge clk);
-          bst_hqt_en = 1'b1;
+          for (int k = 0; k < 2 || k < cut_low; k++) begin
+            if (k == cut_low) begin
+              bst_hqt_en = 1'b1;
+              m_epoch = (m_epoch + 1) % 256;
+              bst_all_epoch = EPOCH_W'(m_epoch);
+            end
+            enc_hqt_valid = (k < 2) && (l + k < IRS_DEPTH);
+            enc_hqt_values.first = 1'b0;
+            enc_hqt_values.lane = LANE_IDX_W'(l + k);
+            enc_hqt_values.values = rnd_values();
+            @(negedge clk);
+            bst_all_linkdown = 1'b0;
+          end
+          enc_hqt_valid = 1'b0;
+          if (!bst_hqt_en) begin
+            bst_hqt_en = 1'b1;
+            m_epoch = (m_epoch + 1) % 256;
+            bst_all_epoch = EPOCH_W'(m_epoch);
+          end
           harq_on = 1'b1;
-          m_epoch = (m_epoch + 1) % 256;
-          bst_all_epoch = EPOCH_W'(m_epoch);
           stat_cut_drains++;
           return;
         end
@@ -1115,7 +1139,8 @@ module tb_harq_tx;
     // DRAIN CUT BY A LINK-DOWN RIGHT AFTER OUR BURST'S LAST BEAT, THEN A BURST SERVED
     stat_cut_drains = 0;
     for (int r = 0; r < 4; r++) begin
-      send_burst(fec_mode_e'(1 + rnd(3)), 1 + int'(rnd(4)), 1 + int'(rnd(IRS_DEPTH - 1)));
+      send_burst(fec_mode_e'(1 + rnd(3)), 1 + int'(rnd(4)), 1 + int'(rnd(IRS_DEPTH - 1)),
+                 (r % 2 == 0) ? 1 : 3 + int'(rnd(10)));
       check_count("after a drain cut by link-down");
       send_burst(fec_mode_e'(1 + rnd(3)), 1 + int'(rnd(6)));
       check_count("after the burst that follows a cut drain");

@@ -294,9 +294,10 @@ module tb_irs_enc;
       end
 
       // Port against the model
-      if (enc_hqt_valid !== (drn_active && hqt_enc_en)) begin
-        $error("tb_irs_enc: cycle %0d: valid %0b, expected %0b (drain %0b, HARQ %0b)", cyc,
-               enc_hqt_valid, drn_active && hqt_enc_en, drn_active, hqt_enc_en);
+      // A drain gives its lane in the first cycle with HARQ off too, and stops after it
+      if (enc_hqt_valid !== drn_active) begin
+        $error("tb_irs_enc: cycle %0d: valid %0b, expected %0b (HARQ %0b)", cyc, enc_hqt_valid,
+               drn_active, hqt_enc_en);
         errors++;
       end else if (enc_hqt_valid) begin
         burst_t  bu;
