@@ -159,9 +159,11 @@ There is no ready, because the store always accepts.
        marks the first codeword sent for the burst (lane 0 of block 0 when HARQ was on throughout).
        Nothing is sent for the header beat or with FEC off.
    * - ``hqt_enc_en``
-     - HARQ active on the link. A block's values are sent only if it was high for every beat of the
-       block, and a drain stops in the first cycle it is low. While it is low the evaluators hold.
-       Every other output of the encoder is the same, cycle for cycle, whatever its level.
+     - HARQ active on the link, from a flop of the sender. A block's values are sent only if it was
+       high for every beat of the block, and a drain stops in the cycle after the first cycle it is
+       low, so it can still give a value in that cycle. ``enc_hqt_valid`` comes from the drain flop
+       alone. While the enable is low the evaluators hold. Every other output of the encoder is the
+       same, cycle for cycle, whatever its level.
 
 The evaluators take each beat from the output register as the baseband accepts it, so they sit
 beside the parity loop and not behind it. For each lane and root r, a beat of symbols s_0 to
@@ -260,7 +262,8 @@ is. The table fixes the connections that the units on either side rely on.
        order. ``first`` marks a burst's first codeword, and the store switches banks on it. There is
        no ready: the drain of a block takes ``IRS_DEPTH`` cycles, less than a block period.
    * - ``hqt_enc_en``
-     - HARQ active on the link. While low the evaluators hold and nothing is sent.
+     - ``bst_hqt_en`` a cycle later. While low the evaluators hold, and a drain under way gives one
+       more value at most, in the first cycle that it is low.
    * - ``dec_hqr_valid``, ``dec_hqr_cw`` (``keep_cw_t``)
      - One failed or suspect codeword a cycle, with its ``2t + 16`` syndromes of the word as
        received and a suspect's first correction. No ready: the kept store has room for every
@@ -283,7 +286,10 @@ is. The table fixes the connections that the units on either side rely on.
        (released). It passes through the receive check's normal verdict path.
    * - ``bst_hqt_en``
      - HARQ active on the link. While low the sender stores nothing, its list is empty and it
-       offers no entry. ``hqt_enc_en`` follows it.
+       offers no entry. ``hqt_enc_en`` is its flop. The level never changes while our burst's beats
+       go out, so the encoder's extra cycle only lets a drain run on after a link-down. The sender
+       drops every value that comes while ``bst_hqt_en`` or ``hqt_enc_en`` is low, which keeps the
+       store exactly as with the enable passed straight through.
    * - ``bst_hqt_burst_sent``, ``bst_hqt_sent_num``, ``bst_hqt_sent_epoch``
      - One pulse for each burst we send, with its burst_num and epoch, no later than its header
        beat and so before the encoder's first values of that burst. The next ``first`` ties the
@@ -318,8 +324,8 @@ is. The table fixes the connections that the units on either side rely on.
        with ``bst_all_linkdown``. Every HARQ unit is idle while it is low. ``bst_hqt_en`` is this
        signal.
    * - ``bst_hrx_harq``
-     - The same level for the header front end. While it is high, a DATA or ACK_REQ header may carry
-       a non-zero ``req_len`` and ``ir_count``.
+     - The same level for the header front end, which registers it. While the registered level is
+       high, a DATA or ACK_REQ header may carry a non-zero ``req_len`` and ``ir_count``.
    * - ``hrx_hqr_start``, ``hrx_hqr_hdr``
      - Pulse with the header of every burst whose header decoded and whose region goes to the
        decoder, at least one cycle before that region's ``hrx_dec_first``, so that
@@ -618,7 +624,10 @@ new ``bb_rx_first``.
 
 Each header copy is also checked against the HARQ field rules. The ``harq`` bit is allowed only in
 SETUP and SETUP_ACK, and a non-zero ``req_len`` or ``ir_count`` only in DATA and ACK_REQ while
-``bst_hrx_harq`` is high. Otherwise those bits fail the copy like a spare bit. ``hrx_hqr_start`` and
+``bst_hrx_harq`` is high. Otherwise those bits fail the copy like a spare bit. The rules read
+``bst_hrx_harq`` from a register, so that no path runs from it to ``hrx_hqr_start`` or
+``hrx_hqr_hdr``. The level changes only at link-up and link-down, so a header decided in the cycle
+after a change is judged as one decided a cycle earlier would have been. ``hrx_hqr_start`` and
 ``hrx_hqr_hdr`` come straight from the decoders' decision, in the cycle in which the region's first
 beat leaves the delay line, so the start comes one cycle ahead of ``hrx_dec_first``. A header beat
 that carried ``bb_rx_last`` sends no region and gives no start.
