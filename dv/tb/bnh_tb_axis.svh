@@ -53,6 +53,8 @@ class bnh_axis_source;
   int max_len = 9000;
   int bad_pct = 0;
   int idle_pct = 10;  // chance of a gap before a beat
+  bit alternate;  // a new beat only every other cycle, so that tvalid toggles while it is taken
+  bit phase;
   int frames_to_send = 0;
   bit use_randomize = 0;  // draw lengths with randomize() instead of $urandom
   bnh_frame directed[$];  // sent first, as given
@@ -207,7 +209,8 @@ class bnh_axis_source;
       end
       pause_at_beat = -1;
     end
-    if (cur == null || $urandom_range(99) < idle_pct) begin
+    phase = !phase;
+    if (cur == null || (alternate ? !phase : $urandom_range(99) < idle_pct)) begin
       drive_idle();
       return;
     end
@@ -234,6 +237,7 @@ class bnh_axis_sink;
   string name;
 
   int ready_pct = 100;
+  bit toggle;  // tready inverted every cycle
   bit stalled;
   bit in_reset;
   bit ready_in_reset;  // offer tready while in reset
@@ -294,6 +298,7 @@ class bnh_axis_sink;
       held_last = vif.tlast;
       held_user = vif.tuser;
     end
-    vif.tready <= !stalled && ($urandom_range(99) < ready_pct);
+    if (toggle) vif.tready <= !stalled && !vif.tready;
+    else vif.tready <= !stalled && ($urandom_range(99) < ready_pct);
   endtask
 endclass
