@@ -498,6 +498,7 @@ class bnh_arq_dir;
   int window;
   int num_classes;
   int fixed_mode = -1;  // -1 adaptive
+  int mode_alt = -1;  // a second mode allowed while a FEC write lands, -1 none
   int frag_max = 4096;
 
   // Link
@@ -828,11 +829,11 @@ class bnh_arq_dir;
     end
     if (p.hdr.btype == BURST_ACK_REQ && p.has_frags())
       bnh_log::error({tag, " ACK_REQ"}, "no fragments", $sformatf("%0d", p.frags.size()));
-    if (fixed_mode >= 0 && p.has_frags() && p.mode != fixed_mode)
+    if (fixed_mode >= 0 && p.has_frags() && p.mode != fixed_mode && p.mode != mode_alt)
       bnh_log::error({tag, " mode"}, $sformatf("fixed mode %0d", fixed_mode), $sformatf("%0d", p.mode));
     if (fixed_mode < 0 && p.has_frags() && req_mode_heard >= 0) begin
       modes_checked++;
-      if (p.mode != req_mode_heard)
+      if (p.mode != req_mode_heard && p.mode != mode_alt)
         bnh_log::error({tag, " mode"}, $sformatf("requested mode %0d", req_mode_heard), $sformatf("%0d", p.mode));
     end
 
