@@ -1132,6 +1132,7 @@ class bnh_tests;
 `include "bnh_tests_harq_edge.svh"
 `include "bnh_tests_burst_race.svh"
 `include "bnh_tests_apb_reset.svh"
+`include "bnh_tests_ldn_decision.svh"
 
   task run();
     bit found;
@@ -1167,6 +1168,7 @@ class bnh_tests;
     if (!found) run_harq_edge(found);
     if (!found) run_burst_race(found);
     if (!found) run_apb_reset(found);
+    if (!found) run_ldn_decision(found);
     if (!found)
     case (name)
       "regs": t_regs();
