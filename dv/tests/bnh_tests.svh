@@ -1133,6 +1133,7 @@ class bnh_tests;
 `include "bnh_tests_burst_race.svh"
 `include "bnh_tests_apb_reset.svh"
 `include "bnh_tests_ldn_decision.svh"
+`include "bnh_tests_tight_pace.svh"
 
   task run();
     bit found;
@@ -1169,6 +1170,7 @@ class bnh_tests;
     if (!found) run_burst_race(found);
     if (!found) run_apb_reset(found);
     if (!found) run_ldn_decision(found);
+    if (!found) run_tight_pace(found);
     if (!found)
     case (name)
       "regs": t_regs();
