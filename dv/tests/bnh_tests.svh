@@ -1134,6 +1134,7 @@ class bnh_tests;
 `include "bnh_tests_apb_reset.svh"
 `include "bnh_tests_ldn_decision.svh"
 `include "bnh_tests_tight_pace.svh"
+`include "bnh_tests_live_regs.svh"
 
   task run();
     bit found;
@@ -1171,6 +1172,7 @@ class bnh_tests;
     if (!found) run_apb_reset(found);
     if (!found) run_ldn_decision(found);
     if (!found) run_tight_pace(found);
+    if (!found) run_live_regs(found);
     if (!found)
     case (name)
       "regs": t_regs();
