@@ -1135,6 +1135,7 @@ class bnh_tests;
 `include "bnh_tests_ldn_decision.svh"
 `include "bnh_tests_tight_pace.svh"
 `include "bnh_tests_live_regs.svh"
+`include "bnh_tests_harq_ldn_replay.svh"
 
   task run();
     bit found;
@@ -1173,6 +1174,7 @@ class bnh_tests;
     if (!found) run_ldn_decision(found);
     if (!found) run_tight_pace(found);
     if (!found) run_live_regs(found);
+    if (!found) run_harq_ldn_replay(found);
     if (!found)
     case (name)
       "regs": t_regs();
