@@ -114,6 +114,11 @@
                             t_done - t_issue, answer == null ? "A went down at once" :
                             $sformatf("A's burst %0d of %0d beats from cycle %0d", answer.index, answer.beats.size(),
                                       answer.t_start)));
+    // A clear done before the turnaround has passed landed before the decision, so nothing goes out
+    if (t_done + 2 < t_rx + env.ch.turnaround_cycles)
+      expect_true(answer == null, {tag, " A after a clear done before its turnaround ended"}, "no burst",
+                  $sformatf("burst %0d from cycle %0d", answer == null ? -1 : answer.index,
+                            answer == null ? -1 : answer.t_start));
     if (answer != null) begin
       expect_true(!answer.cut, {tag, " A's decided burst"}, "sent up to bb_tx_last", "cut");
       p = env.last_parsed[SIDE_A];
