@@ -252,6 +252,11 @@ PNR_harq_rx          := bnh_harq_rx BUF_BYTES=65536 IRS_DEPTH=8
 PNR_CLOCKS_csr       := clk pclk
 # The platform's grid needs a die some 20 um wide, more than two flops fill
 PNR_ENV_rst_sync     := CORE_UTILIZATION= DIE_AREA="0 0 24 24" CORE_AREA="2 2 22 22"
+# The reorder store's receive data go from its input ports through one gate to
+# the write register, and after detailed routing the tree reaches that group of
+# flops about 12 ps later than repair estimated (-1.3 ps at WC and -3.3 at BC
+# with 10 ps), so its hold is repaired to 25 ps
+PNR_ENV_reorder      := HOLD_SLACK_MARGIN=25
 # The whole decoder is about twice the largest unit, so its equivalence check
 # gets a longer budget
 pnr-dec: PNR_EQ_BUDGET = 3600

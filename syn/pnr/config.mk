@@ -32,7 +32,8 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
 # Hold is repaired to 10 ps above zero, because the fast corner is signed off
-# from the routed parasitics and not from the estimate that repair uses
-export HOLD_SLACK_MARGIN  = 10
+# from the routed parasitics and not from the estimate that repair uses. A unit
+# whose hold moves further after detailed routing asks for more (Makefile)
+export HOLD_SLACK_MARGIN ?= 10
 export POST_CTS_TCL       = $(abspath $(PNR_DIR)hold_repair.tcl)
 export SETUP_SLACK_MARGIN = 0
