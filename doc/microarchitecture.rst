@@ -267,6 +267,7 @@ is. The table fixes the connections that the units on either side rely on.
        offer, because the decoder keeps a block only within ``hqr_dec_limit``.
    * - ``hqr_dec_en``, ``hqr_dec_limit``
      - HARQ active, and the kept codewords the store can take in this burst, steady during a burst.
+       ``hqr_dec_en`` is ``bst_all_harq`` itself, which is already low in a link-down cycle.
        The decoder counts the burst's kept codewords from the burst's first beat and keeps a
        block's failed and suspect codewords all or none.
    * - ``dec_rxc_kept``, ``dec_rxc_suspect``

@@ -24,7 +24,6 @@ module bnh_harq_rx
     input logic hrx_hqr_end_region, // with end: the burst sent a region to the decoder
 
     // Decoder
-    output logic                        hqr_dec_en,
     output logic     [  KEEP_CNT_W-1:0] hqr_dec_limit,
     input  logic                        dec_hqr_valid,
     input  keep_cw_t                    dec_hqr_cw,
@@ -104,8 +103,6 @@ module bnh_harq_rx
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [BURST_NUM_W-1:0] kept_replay_burst_num;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign hqr_dec_en = bst_all_harq && !bst_all_linkdown;
 
   bnh_harq_kept #(
       .BUF_BYTES(BUF_BYTES),

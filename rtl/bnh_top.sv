@@ -273,7 +273,6 @@ module bnh_top
   // HARQ RECEIVER
   logic hrx_hqr_start;
   burst_hdr_t hrx_hqr_hdr;
-  logic hqr_dec_en;
   logic [KEEP_CNT_W-1:0] hqr_dec_limit;
   logic [BEAT_BYTES-1:0] dec_rxc_suspect;
   logic [BEAT_BYTES-1:0] dec_rxc_kept;
@@ -608,7 +607,7 @@ module bnh_top
       .hrx_dec_last       (hrx_dec_last),
       .hrx_dec_trunc      (hrx_dec_trunc),
       .hrx_dec_mode       (hrx_dec_mode),
-      .hqr_dec_en         (hqr_dec_en),
+      .hqr_dec_en         (bst_all_harq),
       .hqr_dec_limit      (hqr_dec_limit),
       .dec_rxc_valid      (dec_rxc_valid),
       .dec_rxc_data       (dec_rxc_data),
@@ -841,7 +840,6 @@ module bnh_top
       .hrx_hqr_hdr_ok       (hrx_hdr_ok),
       .hrx_hqr_end          (hrx_rx_end),
       .hrx_hqr_end_region   (hrx_rx_end_region),
-      .hqr_dec_en           (hqr_dec_en),
       .hqr_dec_limit        (hqr_dec_limit),
       .dec_hqr_valid        (dec_hqr_valid),
       .dec_hqr_cw           (dec_hqr_cw),

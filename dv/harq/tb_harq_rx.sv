@@ -42,7 +42,6 @@ module tb_harq_rx;
   logic                                 hrx_hqr_hdr_ok;
   logic                                 hrx_hqr_end;
   logic                                 hrx_hqr_end_region;
-  logic                                 hqr_dec_en;
   logic          [      KEEP_CNT_W-1:0] hqr_dec_limit;
   logic                                 dec_hqr_valid;
   keep_cw_t                             dec_hqr_cw;
@@ -92,7 +91,6 @@ module tb_harq_rx;
       .hrx_hqr_hdr_ok       (hrx_hqr_hdr_ok),
       .hrx_hqr_end          (hrx_hqr_end),
       .hrx_hqr_end_region   (hrx_hqr_end_region),
-      .hqr_dec_en           (hqr_dec_en),
       .hqr_dec_limit        (hqr_dec_limit),
       .dec_hqr_valid        (dec_hqr_valid),
       .dec_hqr_cw           (dec_hqr_cw),
@@ -860,7 +858,7 @@ module tb_harq_rx;
   always @(posedge clk) begin
     if (rst_n && inactive) begin
       inactive_cycles++;
-      if (hqr_dec_en || hqr_dec_limit != '0 || hqr_rxc_hold_room || hqr_rxc_verdict_valid ||
+      if (hqr_dec_limit != '0 || hqr_rxc_hold_room || hqr_rxc_verdict_valid ||
           hqr_ror_patch_valid || hqr_csr_cnt != '0) begin
         $error("tb_harq_rx: output active with HARQ inactive at cycle %0d", cyc);
         errors++;
