@@ -336,7 +336,8 @@ is. The table fixes the connections that the units on either side rely on.
      - The held queue takes a record now. It falls in the cycle after the hold that fills the
        queue, so holds can come in consecutive cycles. It is low while the burst that the receive
        check works on has no kept-store bank, and while a later burst with a region has started
-       before the receive check's done pulse for that burst.
+       before the receive check's done pulse for that burst. It comes from registers, so it can be
+       high in a link-down cycle, in which neither side takes a hold.
    * - ``ror_rxc_hold_ok``
      - The reorder store can take a held fragment now. It is low from reset until the store's
        held-slot index table is clear, and high from then until the next reset.
@@ -1281,7 +1282,10 @@ until their done pulses come.
 
 ``hqr_rxc_hold_room`` is high while exactly one burst with a region is unretired, that burst has a
 bank, the bank has a free record, the held queue is not still resolving the bank's last replay, and
-the bank's patch table is not being emptied in that cycle. A hold loads the
+no request to empty the bank's patch table is waiting. It comes from registers only. A bank given
+to a new burst in the same cycle is not looked at, because a held fragment lies over kept
+codewords that the decoder offers before the next burst is heard, so the hold bank is not free
+then. A hold in a link-down cycle is dropped. A hold loads the
 patch mapper's table and the CRC table in the same cycle (both always take a load). Class, seq and
 class_seq go to a ``HARQ_HELD`` x 34 table read by the verdicts, and class and class_seq to a
 ``HARQ_HELD`` x 18 table read by the patch addressing, so neither read waits for the other.
@@ -1332,11 +1336,12 @@ query from before the flush is ignored. No verdict is offered in the link-down c
 sent for a flushed record.
 
 ``bnh_harq_rx_chk`` keeps a shadow of every live record. It asserts that holds come only with room
-and into a free index of the filling bank, never into a bank being resolved, that a patch is sent
-and taken only for a live record not yet queried, that a query is taken only for a live record with
-no patch left in the held queue or offered to it, that each answer follows its query after exactly
-five cycles and ends a live record, that the verdict queue never overflows and holds its output
-while stalled, and that every record of a bank has ended when its resolution ends.
+and into a free index of the filling bank, never into a bank being resolved or given to a new burst
+in that cycle, that a patch is sent and taken only for a live record not yet queried, that a query
+is taken only for a live record with no patch left in the held queue or offered to it, that each
+answer follows its query after exactly five cycles and ends a live record, that the verdict queue
+never overflows and holds its output while stalled, and that every record of a bank has ended when
+its resolution ends.
 bnh_harq_rx: request section
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

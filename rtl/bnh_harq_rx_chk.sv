@@ -124,6 +124,12 @@ module bnh_harq_rx_chk
   assert property (@(posedge clk) disable iff (in_reset)
       hold_take |-> !(replay_active && (replay_bank == hold_bank)));
 
+  // Room does not look at a bank given away in its cycle. The decoder offers a burst's kept
+  // codewords before the next burst is heard, so the bank of a burst with a hold is not free then.
+  a_hold_bank_kept :
+  assert property (@(posedge clk) disable iff (in_reset)
+      hold_take |-> !(kept_held_alloc_valid && (kept_held_alloc_bank == hold_bank)));
+
   a_hold_one_burst :
   assert property (@(posedge clk) disable iff (in_reset) hold_take |-> (regions == 4'd1));
 

@@ -223,13 +223,18 @@ module bnh_harq_rx_held
   logic                    replay_finish;
   logic                    hold_blocked;
   logic [1:0]              clear_want;
+  logic [1:0]              clear_pend_q;
 
   assign hold_blocked = replay_active_q && (replay_bank_q == hold_bank_q);
-  // A fragment can end before its block's offers arrive, so room does not wait for a kept codeword
+
+  // Room comes from registers. It does not wait for a kept codeword, because a fragment can end
+  // before its block's offers arrive. It does not look at a bank given away in its cycle either:
+  // a held fragment lies over kept codewords, which the decoder offers before the next burst is
+  // heard, so the hold bank is not free then. A hold in a link-down cycle is dropped.
   assign hqr_rxc_hold_room = (regions_q == (HEARD_W + 1)'(1)) && hold_has_bank_q &&
       (rec_count_q[hold_bank_q] != COUNT_W'(HARQ_KEEP)) && !hold_blocked &&
-      !clear_want[hold_bank_q] && !link_flush;
-  assign hold_take = rxc_hqr_hold_valid && hqr_rxc_hold_room;
+      !clear_pend_q[hold_bank_q];
+  assign hold_take = rxc_hqr_hold_valid && hqr_rxc_hold_room && !link_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,8 +276,6 @@ module bnh_harq_rx_held
   // A patch table is emptied when its bank is given to a new burst, or when the held queue has
   // resolved the bank's replay if that ends later. The port takes one bank a cycle, so a second
   // request waits a cycle, and holds into that bank wait with it.
-  logic [1:0] clear_pend_q;
-
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       clear_want[bank] = clear_pend_q[bank] ||
