@@ -378,11 +378,13 @@ is. The table fixes the connections that the units on either side rely on.
    * - ``hqr_rxc_verdict_valid``, ``hqr_rxc_verdict`` (``harq_verdict_t``), ``rxc_hqr_verdict_ready``
      - The late verdict on a held seq, valid/ready, recovered (``deliver``) or released, exactly one for
        every held record that the flush does not end, and only after every patch write of its
-       payload was taken by bnh_reorder. bnh_rxchk takes none from the cycle before its
-       ``rxc_ack_done`` until the next ``bst_hqr_req_taken`` (its input ``bst_rxc_sec_taken``), so
-       that the ACK and request sections are built from one state of its two bitmaps. It sets
-       the bitmap bit of a recovered seq that is still held, clears the held bit, counts the verdict
-       unless a SKIP resolved the seq first, and passes it on to bnh_reorder.
+       payload was taken by bnh_reorder. A verdict can be on offer in a link-down cycle, where a
+       take is void on both sides, and the queue is empty after it. bnh_rxchk takes none from the
+       cycle before its ``rxc_ack_done`` until the next ``bst_hqr_req_taken`` (its input
+       ``bst_rxc_sec_taken``), so that the ACK and request sections are built from one state of
+       its two bitmaps. It sets the bitmap bit of a recovered seq that is still held, clears the
+       held bit, counts the verdict unless a SKIP resolved the seq first, and passes it on to
+       bnh_reorder.
    * - ``rxc_ror_verdict_hold``
      - With ``rxc_ror_verdict_valid``: the fragment is held. Its slot keeps its blocks and stays a hole
        until its late verdict. ``rxc_ror_verdict_ok`` is low with it.
@@ -1332,8 +1334,9 @@ valid/ready. Both stages move together, so the path takes one patch a cycle.
 
 ``bst_all_linkdown`` empties both banks' records, the patch tables, the patch addressing stages,
 the verdict queries in flight and the verdict queue in that cycle. An answer of the CRC table for a
-query from before the flush is ignored. No verdict is offered in the link-down cycle, and none is
-sent for a flushed record.
+query from before the flush is ignored. A verdict can still be on offer in the link-down cycle,
+where the queue's clear wins over a pop and the receive check drops a take, and none is sent for a
+flushed record.
 
 ``bnh_harq_rx_chk`` keeps a shadow of every live record. It asserts that holds come only with room
 and into a free index of the filling bank, never into a bank being resolved or given to a new burst

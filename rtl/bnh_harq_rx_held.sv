@@ -557,8 +557,9 @@ module bnh_harq_rx_held
   assign answer = crc_verdict_valid && query_pipe_q[CRC_LAT-1].valid && !link_flush;
   assign verdict_rd_en = answer;
 
-  // No verdict leaves in the cycle of a link-down, which ends every record still held
-  assign hqr_rxc_verdict_valid = verdict_any && !link_flush;
+  // A verdict taken in a link-down cycle is void, because the queue's clear wins over a pop and the
+  // receive check drops it too, so no flushed record gets a verdict
+  assign hqr_rxc_verdict_valid = verdict_any;
   assign verdict_pop = hqr_rxc_verdict_valid && rxc_hqr_verdict_ready;
 
 

@@ -143,9 +143,9 @@ module bnh_harq_rx_held_book_chk
           (hqr_rxc_verdict.seq == tag_q[verdict_rec].seq) &&
           (hqr_rxc_verdict.class_seq == tag_q[verdict_rec].class_seq));
 
-  // A flush ends every record, with no verdict in its cycle
-  a_no_verdict_at_flush :
-  assert property (@(posedge clk) disable iff (in_reset) link_flush |-> !hqr_rxc_verdict_valid);
+  // A flush ends every record. A verdict taken in its cycle is void, and none is offered after it.
+  a_no_verdict_after_flush :
+  assert property (@(posedge clk) disable iff (in_reset) link_flush |=> !hqr_rxc_verdict_valid);
 
   // A replay's resolution ends only once every record of its bank has ended, and the next replay
   // starts only after it

@@ -755,6 +755,7 @@ module tb_harq_rx;
   // MONITORS
   int unsigned patch_pct;
   int unsigned verdict_pct;
+  bit          linkdown_q;
 
   always @(negedge clk) begin
     ror_hqr_patch_ready   <= (patch_pct >= 100) || (rnd(100) < patch_pct);
@@ -803,10 +804,13 @@ module tb_harq_rx;
       patches_seen++;
     end
 
-    if (rst_n && bst_all_linkdown && hqr_rxc_verdict_valid) begin
-      $error("tb_harq_rx: verdict offered in a link-down cycle at cycle %0d", cyc);
+    // A verdict can be on offer in a link-down cycle, where a take counts for nothing, but the
+    // queue is empty in the next cycle
+    if (rst_n && linkdown_q && hqr_rxc_verdict_valid) begin
+      $error("tb_harq_rx: verdict offered in the cycle after a link-down at cycle %0d", cyc);
       errors++;
     end
+    linkdown_q <= rst_n && bst_all_linkdown;
 
     // Receive check: one verdict per held record
     if (rst_n && hqr_rxc_verdict_valid && rxc_hqr_verdict_ready && !bst_all_linkdown) begin

@@ -407,6 +407,16 @@ module bnh_harq_rx_held_fv
     end
   end
 
+  logic flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= any_flush;
+    end
+  end
+
   // Bursts heard and not yet finished by the receive check
   logic [2:0] heard_count_q;
 
@@ -482,8 +492,11 @@ module bnh_harq_rx_held_fv
         assert (verdict.seq == rec_hold_q[verdict_rec].seq);
         assert (verdict.class_seq == rec_hold_q[verdict_rec].class_seq);
       end
-      // No verdict leaves in a flush cycle, which ends every record as flushed
-      assert (!(verdict_valid && any_flush));
+      // A flush ends every record as flushed. A verdict taken in its cycle is void, and none is
+      // offered after it.
+      if (flush_q) begin
+        assert (!verdict_valid);
+      end
       // The next replay may start only once every record of the last one has ended
       if (feed_start) begin
         assert (replay_run_q == '0);
