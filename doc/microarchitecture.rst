@@ -1410,9 +1410,11 @@ scans ``[base, end)`` of the held bitmap:
    * - Chunk
      - 64 seqs from base out of two words, masked at end, into a four-entry queue
    * - 1
-     - Run starts and ends, with the run still open from the chunk before
+     - Run starts and ends, with the run still open from the chunk before, and their counts in
+       groups of eight seqs
    * - 2
-     - Ranks of starts and ends, in a window of the current chunk and the next
+     - Ranks of starts and ends, each the sum of the groups below it plus the edges before it in
+       its group, in a window of the current chunk and the next
    * - 3
      - The start and end of 16 entries by rank, the rest of the current chunk first and then the
        first of the next

@@ -33,6 +33,33 @@ module bnh_harq_rx_req_scan
   localparam int unsigned CQ_CNT_W = $clog2(CQ_DEPTH + 1);
   localparam int unsigned SLOTS = BEAT_BYTES / 4;
   localparam int unsigned RANK_W = 7;
+  localparam int unsigned GROUPS = 8;  // of eight bits, for the ranks
+
+  function automatic logic [3:0] ones(logic [7:0] bits);
+    logic [3:0][1:0] pairs;
+    logic [1:0][2:0] quads;
+    for (int i = 0; i < 4; i++) begin
+      pairs[i] = 2'(bits[2*i]) + 2'(bits[2*i+1]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      quads[i] = 3'(pairs[2*i]) + 3'(pairs[2*i+1]);
+    end
+    return 4'(quads[0]) + 4'(quads[1]);
+  endfunction
+
+  // Inclusive sums of the groups, in log2(GROUPS) levels
+  function automatic logic [GROUPS-1:0][RANK_W-1:0] prefix(logic [GROUPS-1:0][RANK_W-1:0] lead);
+    logic [GROUPS-1:0][RANK_W-1:0] sums;
+    logic [GROUPS-1:0][RANK_W-1:0] prev;
+    sums = lead;
+    for (int step = 1; step < GROUPS; step = step * 2) begin
+      prev = sums;
+      for (int g = step; g < GROUPS; g++) begin
+        sums[g] = prev[g] + prev[g-step];
+      end
+    end
+    return sums;
+  endfunction
 
   // SNAPSHOT
   logic               run_q;
@@ -153,22 +180,29 @@ module bnh_harq_rx_req_scan
   // STAGE 1: RUN EDGES
   // An end edge at i closes a run whose last seq is i - 1; a run still open at the end of the
   // last chunk closes at 64
-  logic               s1_valid_q;
-  logic               s1_last_q;
-  logic [  SEQ_W-1:0] s1_seq_q;
-  logic               s1_open_q;
-  logic [       63:0] s1_starts_q;
-  logic [       64:0] s1_ends_q;
-  logic               carry_q;
-  logic               s1_load;
-  logic               s1_free;
-  logic [CHUNK_W-1:0] c_index;
-  logic               c_last;
-  logic [       63:0] c_bits;
-  logic [       63:0] c_prev;
+  logic                    s1_valid_q;
+  logic                    s1_last_q;
+  logic [  SEQ_W-1:0]      s1_seq_q;
+  logic                    s1_open_q;
+  logic [       63:0]      s1_starts_q;
+  logic [       64:0]      s1_ends_q;
+  logic [ GROUPS-2:0][3:0] s1_start_groups_q;  // starts in each group of eight bits but the last
+  logic [ GROUPS-1:0][3:0] s1_end_groups_q;
+  logic [        3:0]      s1_end_top_q;  // ends in bits 56 to 64
+  logic                    carry_q;
+  logic                    s1_load;
+  logic                    s1_free;
+  logic [CHUNK_W-1:0]      c_index;
+  logic                    c_last;
+  logic [       63:0]      c_bits;
+  logic [       63:0]      c_prev;
+  logic [       63:0]      c_starts;
+  logic [       64:0]      c_ends;
 
   assign {c_index, c_last, c_bits} = cq_data;
   assign c_prev = {c_bits[62:0], carry_q};
+  assign c_starts = c_bits & ~c_prev;
+  assign c_ends = {c_last && c_bits[63], ~c_bits & c_prev};
   assign s1_load = cq_valid && s1_free;
   assign cq_pop = s1_load;
 
@@ -194,8 +228,15 @@ module bnh_harq_rx_req_scan
       s1_last_q   <= c_last;
       s1_seq_q    <= base_q + SEQ_W'({c_index, 6'b000000});
       s1_open_q   <= carry_q;
-      s1_starts_q <= c_bits & ~c_prev;
-      s1_ends_q   <= {c_last && c_bits[63], ~c_bits & c_prev};
+      s1_starts_q <= c_starts;
+      s1_ends_q   <= c_ends;
+      for (int g = 0; g < GROUPS - 1; g++) begin
+        s1_start_groups_q[g] <= ones(c_starts[8*g+:8]);
+      end
+      for (int g = 0; g < GROUPS; g++) begin
+        s1_end_groups_q[g] <= ones(c_ends[8*g+:8]);
+      end
+      s1_end_top_q <= ones(c_ends[63:56]) + 4'(c_ends[64]);
     end
   end
 
@@ -237,21 +278,35 @@ module bnh_harq_rx_req_scan
   logic    [ SEQ_W-1:0]             open_first_q;
   logic    [ SEQ_W-1:0]             nxt_open_first;
 
+  // A rank is the offset of its group, a prefix over the group counts of stage 1, plus the edges
+  // before it in its group
   always_comb begin
-    logic [RANK_W-1:0] start_count;
-    start_count = RANK_W'(s1_open_q);
-    end_count   = '0;
-    top_start   = '0;
+    logic [GROUPS-1:0][RANK_W-1:0] start_lead;
+    logic [GROUPS-1:0][RANK_W-1:0] end_lead;
+    logic [GROUPS-1:0][RANK_W-1:0] start_base;
+    logic [GROUPS-1:0][RANK_W-1:0] end_base;
+    start_lead[0] = RANK_W'(s1_open_q);
+    end_lead[0]   = '0;
+    for (int g = 1; g < GROUPS; g++) begin
+      start_lead[g] = RANK_W'(s1_start_groups_q[g-1]);
+      end_lead[g]   = RANK_W'(s1_end_groups_q[g-1]);
+    end
+    start_base = prefix(start_lead);
+    end_base   = prefix(end_lead);
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int j = 0; j < 8; j++) begin
+        start_rank[8*g+j] = start_base[g] +
+            RANK_W'(ones(s1_starts_q[8*g+:8] & 8'((9'd1 << j) - 9'd1)));
+        end_rank[8*g+j] = end_base[g] + RANK_W'(ones(s1_ends_q[8*g+:8] & 8'((9'd1 << j) - 9'd1)));
+      end
+    end
+    end_rank[64] = end_base[GROUPS-1] + RANK_W'(s1_end_groups_q[GROUPS-1]);
+    end_count    = end_base[GROUPS-1] + RANK_W'(s1_end_top_q);
+    top_start    = '0;
     for (int i = 0; i < 64; i++) begin
-      start_rank[i] = start_count;
-      start_count   = start_count + RANK_W'(s1_starts_q[i]);
       if (s1_starts_q[i]) begin
         top_start = 6'(i);
       end
-    end
-    for (int i = 0; i < 65; i++) begin
-      end_rank[i] = end_count;
-      end_count   = end_count + RANK_W'(s1_ends_q[i]);
     end
   end
 
