@@ -1381,7 +1381,7 @@ We keep a bank's block entries in three steps:
 - A hold record becomes a span of blocks, from the block of its first payload byte to the block of
   the last byte of its CRC field (at ``offset + 4 * floor(len_m1 / 4) + 7``, after the padding).
   The block is ``offset / (IRS_DEPTH * k)``, taken as a multiply by a rounded-up reciprocal of
-  ``2^35`` in two 23 x 13 and 23 x 12 products and a sum, three cycles after the hold. The product
+  ``2^35`` in 23 x 9, 23 x 8 and 23 x 8 products and a sum, three cycles after the hold. The product
   is exact for every offset below ``2^23`` at the three modes and both depths. Spans that overlap or
   touch are merged, and the others wait in a 16-entry FIFO.
 - A join compares the head of the kept list with the oldest span, or with the span still growing

@@ -249,7 +249,9 @@ module bnh_harq_kept
   localparam int unsigned SPAN_OFF_W = BYTE_CNT_W + 1;
   localparam int unsigned RECIP_SHIFT = SPAN_OFF_W + IRS_BLK_W;
   localparam int unsigned RECIP_W = 25;
-  localparam int unsigned RECIP_LO_W = 13;
+  localparam int unsigned RECIP_LO_W = 9;  // the reciprocal in three parts, for shorter products
+  localparam int unsigned RECIP_MID_W = 8;
+  localparam int unsigned RECIP_HI_W = RECIP_W - RECIP_LO_W - RECIP_MID_W;
   localparam int unsigned SPAN_BYTES = (1 << LEN_W) + 4;  // longest payload, padding and CRC
   localparam int unsigned SPAN_BLOCKS = (SPAN_BYTES + IRS_DEPTH * 223 - 2) / (IRS_DEPTH * 223) + 1;
 
@@ -265,29 +267,39 @@ module bnh_harq_kept
   localparam logic [RECIP_W-1:0] RECIP_239 = recip(239);
   localparam logic [RECIP_W-1:0] RECIP_223 = recip(223);
 
-  logic                                     div_valid_q;
-  logic                                     div_bank_q;
-  logic [                   SPAN_OFF_W-1:0] div_first_q;
-  logic [                   SPAN_OFF_W-1:0] div_last_q;
-  logic [                      RECIP_W-1:0] div_recip;
-  logic                                     mul_valid_q;
-  logic                                     mul_bank_q;
-  logic [        SPAN_OFF_W+RECIP_LO_W-1:0] mul_first_lo_q;
-  logic [        SPAN_OFF_W+RECIP_LO_W-1:0] mul_last_lo_q;
-  logic [SPAN_OFF_W+RECIP_W-RECIP_LO_W-1:0] mul_first_hi_q;
-  logic [SPAN_OFF_W+RECIP_W-RECIP_LO_W-1:0] mul_last_hi_q;
-  logic                                     span_valid_q;
-  logic                                     span_bank_q;
-  logic [                    IRS_BLK_W-1:0] span_first_q;
-  logic [                    IRS_BLK_W-1:0] span_last_q;
+  logic                                   div_valid_q;
+  logic                                   div_bank_q;
+  logic      [            SPAN_OFF_W-1:0] div_first_q;
+  logic      [            SPAN_OFF_W-1:0] div_last_q;
+  fec_mode_e                              div_mode_q;
+  logic      [               RECIP_W-1:0] div_recip;
+  logic                                   mul_valid_q;
+  logic                                   mul_bank_q;
+  logic      [ SPAN_OFF_W+RECIP_LO_W-1:0] mul_first_lo_q;
+  logic      [ SPAN_OFF_W+RECIP_LO_W-1:0] mul_last_lo_q;
+  logic      [SPAN_OFF_W+RECIP_MID_W-1:0] mul_first_mid_q;
+  logic      [SPAN_OFF_W+RECIP_MID_W-1:0] mul_last_mid_q;
+  logic      [ SPAN_OFF_W+RECIP_HI_W-1:0] mul_first_hi_q;
+  logic      [ SPAN_OFF_W+RECIP_HI_W-1:0] mul_last_hi_q;
+  logic                                   span_valid_q;
+  logic                                   span_bank_q;
+  logic      [             IRS_BLK_W-1:0] span_first_q;
+  logic      [             IRS_BLK_W-1:0] span_last_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Bits below RECIP_SHIFT are the fraction
-  logic [           SPAN_OFF_W+RECIP_W-1:0] first_prod;
-  logic [           SPAN_OFF_W+RECIP_W-1:0] last_prod;
+  logic      [    SPAN_OFF_W+RECIP_W-1:0] first_prod;
+  logic      [    SPAN_OFF_W+RECIP_W-1:0] last_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The mode is taken with the span, so that the multipliers start from its flops. It is the
+  // bank's mode of the next cycle, which a burst given the bank in this cycle sets.
+  fec_mode_e                              span_mode;
+
+  assign span_mode = (alloc_ok && (alloc_bank == hld_hqr_span_bank)) ? hdr_hqr_mode :
+      bank_mode_q[hld_hqr_span_bank];
+
   always_comb begin
-    case (bank_mode_q[div_bank_q])
+    case (div_mode_q)
       MODE_RS249: div_recip = RECIP_249;
       MODE_RS239: div_recip = RECIP_239;
       default:    div_recip = RECIP_223;
@@ -309,16 +321,19 @@ module bnh_harq_kept
   always_ff @(posedge clk) begin
     if (hld_hqr_span_valid) begin
       div_bank_q <= hld_hqr_span_bank;
+      div_mode_q <= span_mode;
       div_first_q <= SPAN_OFF_W'(hld_hqr_span_offset);
       div_last_q  <= SPAN_OFF_W'(hld_hqr_span_offset) +
                      SPAN_OFF_W'({hld_hqr_span_len_m1[LEN_W-1:2], 2'b00}) + SPAN_OFF_W'(7);
     end
     if (div_valid_q) begin
-      mul_bank_q     <= div_bank_q;
-      mul_first_lo_q <= div_first_q * div_recip[RECIP_LO_W-1:0];
-      mul_last_lo_q  <= div_last_q * div_recip[RECIP_LO_W-1:0];
-      mul_first_hi_q <= div_first_q * div_recip[RECIP_W-1:RECIP_LO_W];
-      mul_last_hi_q  <= div_last_q * div_recip[RECIP_W-1:RECIP_LO_W];
+      mul_bank_q      <= div_bank_q;
+      mul_first_lo_q  <= div_first_q * div_recip[RECIP_LO_W-1:0];
+      mul_last_lo_q   <= div_last_q * div_recip[RECIP_LO_W-1:0];
+      mul_first_mid_q <= div_first_q * div_recip[RECIP_LO_W+:RECIP_MID_W];
+      mul_last_mid_q  <= div_last_q * div_recip[RECIP_LO_W+:RECIP_MID_W];
+      mul_first_hi_q  <= div_first_q * div_recip[RECIP_W-1-:RECIP_HI_W];
+      mul_last_hi_q   <= div_last_q * div_recip[RECIP_W-1-:RECIP_HI_W];
     end
     if (mul_valid_q) begin
       span_bank_q  <= mul_bank_q;
@@ -327,10 +342,12 @@ module bnh_harq_kept
     end
   end
 
-  assign first_prod = ((SPAN_OFF_W + RECIP_W)'(mul_first_hi_q) << RECIP_LO_W) +
-                      (SPAN_OFF_W + RECIP_W)'(mul_first_lo_q);
-  assign last_prod  = ((SPAN_OFF_W + RECIP_W)'(mul_last_hi_q) << RECIP_LO_W) +
-                      (SPAN_OFF_W + RECIP_W)'(mul_last_lo_q);
+  assign first_prod = ((SPAN_OFF_W + RECIP_W)'(mul_first_hi_q) << (RECIP_LO_W + RECIP_MID_W)) +
+      ((SPAN_OFF_W + RECIP_W)'(mul_first_mid_q) << RECIP_LO_W) +
+      (SPAN_OFF_W + RECIP_W)'(mul_first_lo_q);
+  assign last_prod = ((SPAN_OFF_W + RECIP_W)'(mul_last_hi_q) << (RECIP_LO_W + RECIP_MID_W)) +
+      ((SPAN_OFF_W + RECIP_W)'(mul_last_mid_q) << RECIP_LO_W) +
+      (SPAN_OFF_W + RECIP_W)'(mul_last_lo_q);
 
   // Counts and flags are cleared when the bank is given to a burst, and at link-down so that the
   // checker sees an empty store. The block flags are flops because the map RAM is never cleared:

@@ -64,7 +64,9 @@ module bnh_harq_rx_req
   localparam int unsigned OFF_W = BYTE_CNT_W + 1;
   localparam int unsigned RECIP_SHIFT = OFF_W + IRS_BLK_W;
   localparam int unsigned RECIP_W = 25;
-  localparam int unsigned RECIP_LO_W = 13;
+  localparam int unsigned RECIP_LO_W = 9;  // the reciprocal in three parts, for shorter products
+  localparam int unsigned RECIP_MID_W = 8;
+  localparam int unsigned RECIP_HI_W = RECIP_W - RECIP_LO_W - RECIP_MID_W;
 
   // BLOCK DIVISION
   // block = offset / (IRS_DEPTH * k) by a reciprocal rounded up, exact for every offset below
@@ -237,26 +239,28 @@ module bnh_harq_rx_req
 
   // HELD SPANS
   // A held fragment covers its payload, the padding and the CRC field after it
-  logic                                     d0_valid_q;
-  logic                                     d0_bank_q;
-  fec_mode_e                                d0_mode_q;
-  logic      [                   OFF_W-1:0] d0_first_q;
-  logic      [                   OFF_W-1:0] d0_last_q;
-  logic                                     d1_valid_q;
-  logic                                     d1_bank_q;
-  logic      [        OFF_W+RECIP_LO_W-1:0] d1_first_lo_q;
-  logic      [        OFF_W+RECIP_LO_W-1:0] d1_last_lo_q;
-  logic      [OFF_W+RECIP_W-RECIP_LO_W-1:0] d1_first_hi_q;
-  logic      [OFF_W+RECIP_W-RECIP_LO_W-1:0] d1_last_hi_q;
-  logic      [                 RECIP_W-1:0] d0_recip;
-  logic                                     d2_valid_q;
-  logic                                     d2_bank_q;
-  logic      [               IRS_BLK_W-1:0] d2_first_q;
-  logic      [               IRS_BLK_W-1:0] d2_last_q;
+  logic                              d0_valid_q;
+  logic                              d0_bank_q;
+  fec_mode_e                         d0_mode_q;
+  logic      [            OFF_W-1:0] d0_first_q;
+  logic      [            OFF_W-1:0] d0_last_q;
+  logic                              d1_valid_q;
+  logic                              d1_bank_q;
+  logic      [ OFF_W+RECIP_LO_W-1:0] d1_first_lo_q;
+  logic      [ OFF_W+RECIP_LO_W-1:0] d1_last_lo_q;
+  logic      [OFF_W+RECIP_MID_W-1:0] d1_first_mid_q;
+  logic      [OFF_W+RECIP_MID_W-1:0] d1_last_mid_q;
+  logic      [ OFF_W+RECIP_HI_W-1:0] d1_first_hi_q;
+  logic      [ OFF_W+RECIP_HI_W-1:0] d1_last_hi_q;
+  logic      [          RECIP_W-1:0] d0_recip;
+  logic                              d2_valid_q;
+  logic                              d2_bank_q;
+  logic      [        IRS_BLK_W-1:0] d2_first_q;
+  logic      [        IRS_BLK_W-1:0] d2_last_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Bits below RECIP_SHIFT are the fraction
-  logic      [           OFF_W+RECIP_W-1:0] first_prod;
-  logic      [           OFF_W+RECIP_W-1:0] last_prod;
+  logic      [    OFF_W+RECIP_W-1:0] first_prod;
+  logic      [    OFF_W+RECIP_W-1:0] last_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -289,11 +293,13 @@ module bnh_harq_rx_req
                     OFF_W'({rxc_hqr_hold.len_m1[LEN_W-1:2], 2'b00}) + OFF_W'(7);
     end
     if (d0_valid_q) begin
-      d1_bank_q     <= d0_bank_q;
-      d1_first_lo_q <= d0_first_q * d0_recip[RECIP_LO_W-1:0];
-      d1_last_lo_q  <= d0_last_q * d0_recip[RECIP_LO_W-1:0];
-      d1_first_hi_q <= d0_first_q * d0_recip[RECIP_W-1:RECIP_LO_W];
-      d1_last_hi_q  <= d0_last_q * d0_recip[RECIP_W-1:RECIP_LO_W];
+      d1_bank_q      <= d0_bank_q;
+      d1_first_lo_q  <= d0_first_q * d0_recip[RECIP_LO_W-1:0];
+      d1_last_lo_q   <= d0_last_q * d0_recip[RECIP_LO_W-1:0];
+      d1_first_mid_q <= d0_first_q * d0_recip[RECIP_LO_W+:RECIP_MID_W];
+      d1_last_mid_q  <= d0_last_q * d0_recip[RECIP_LO_W+:RECIP_MID_W];
+      d1_first_hi_q  <= d0_first_q * d0_recip[RECIP_W-1-:RECIP_HI_W];
+      d1_last_hi_q   <= d0_last_q * d0_recip[RECIP_W-1-:RECIP_HI_W];
     end
     if (d1_valid_q) begin
       d2_bank_q  <= d1_bank_q;
@@ -302,10 +308,12 @@ module bnh_harq_rx_req
     end
   end
 
-  assign first_prod = ((OFF_W + RECIP_W)'(d1_first_hi_q) << RECIP_LO_W) +
-                      (OFF_W + RECIP_W)'(d1_first_lo_q);
-  assign last_prod  = ((OFF_W + RECIP_W)'(d1_last_hi_q) << RECIP_LO_W) +
-                      (OFF_W + RECIP_W)'(d1_last_lo_q);
+  assign first_prod = ((OFF_W + RECIP_W)'(d1_first_hi_q) << (RECIP_LO_W + RECIP_MID_W)) +
+      ((OFF_W + RECIP_W)'(d1_first_mid_q) << RECIP_LO_W) +
+      (OFF_W + RECIP_W)'(d1_first_lo_q);
+  assign last_prod = ((OFF_W + RECIP_W)'(d1_last_hi_q) << (RECIP_LO_W + RECIP_MID_W)) +
+      ((OFF_W + RECIP_W)'(d1_last_mid_q) << RECIP_LO_W) +
+      (OFF_W + RECIP_W)'(d1_last_lo_q);
 
   // BANKS
   logic [BANKS-1:0][KEEP_CNT_W-1:0]       bank_blocks;
