@@ -270,6 +270,7 @@ is. The table fixes the connections that the units on either side rely on.
        offer, because the decoder keeps a block only within ``hqr_dec_limit``.
    * - ``hqr_dec_en``, ``hqr_dec_limit``
      - HARQ active, and the kept codewords the store can take in this burst, steady during a burst.
+       ``hqr_dec_en`` is ``bst_all_harq`` itself, which is already low in a link-down cycle.
        The decoder counts the burst's kept codewords from the burst's first beat and keeps a
        block's failed and suspect codewords all or none.
    * - ``dec_rxc_kept``, ``dec_rxc_suspect``
@@ -343,7 +344,8 @@ is. The table fixes the connections that the units on either side rely on.
      - The held queue takes a record now. It falls in the cycle after the hold that fills the
        queue, so holds can come in consecutive cycles. It is low while the burst that the receive
        check works on has no kept-store bank, and while a later burst with a region has started
-       before the receive check's done pulse for that burst.
+       before the receive check's done pulse for that burst. It comes from registers, so it can be
+       high in a link-down cycle, in which neither side takes a hold.
    * - ``ror_rxc_hold_ok``
      - The reorder store can take a held fragment now. It is low from reset until the store's
        held-slot index table is clear, and high from then until the next reset.
@@ -384,13 +386,14 @@ is. The table fixes the connections that the units on either side rely on.
    * - ``hqr_rxc_verdict_valid``, ``hqr_rxc_verdict`` (``harq_verdict_t``), ``rxc_hqr_verdict_ready``
      - The late verdict on a held seq, valid/ready, recovered (``deliver``) or released, exactly one for
        every held record that the flush does not end, and only after every patch write of its
-       payload was taken by bnh_reorder. bnh_rxchk takes none from the cycle before its
-       ``rxc_ack_done`` until the next ``bst_hqr_req_taken`` (its input ``bst_rxc_sec_taken``), so
-       that the ACK and request sections are built from one state of its two bitmaps. Its ready
-       comes from registers, so it takes a verdict from the cycle after the verdict is first
-       offered, and drops one taken in a link event cycle. It sets
-       the bitmap bit of a recovered seq that is still held, clears the held bit, counts the verdict
-       unless a SKIP resolved the seq first, and passes it on to bnh_reorder.
+       payload was taken by bnh_reorder. A verdict can be on offer in a link-down cycle, where a
+       take is void on both sides, and the queue is empty after it. bnh_rxchk takes none from the
+       cycle before its ``rxc_ack_done`` until the next ``bst_hqr_req_taken`` (its input
+       ``bst_rxc_sec_taken``), so that the ACK and request sections are built from one state of
+       its two bitmaps. Its ready comes from registers, so it takes a verdict from the cycle after
+       the verdict is first offered. It sets the bitmap bit of a recovered seq that is still held,
+       clears the held bit, counts the verdict unless a SKIP resolved the seq first, and passes it
+       on to bnh_reorder.
    * - ``rxc_ror_verdict_hold``
      - With ``rxc_ror_verdict_valid``: the fragment is held. Its slot keeps its blocks and stays a hole
        until its late verdict. ``rxc_ror_verdict_ok`` is low with it.
@@ -1300,7 +1303,10 @@ until their done pulses come.
 
 ``hqr_rxc_hold_room`` is high while exactly one burst with a region is unretired, that burst has a
 bank, the bank has a free record, the held queue is not still resolving the bank's last replay, and
-the bank's patch table is not being emptied in that cycle. A hold loads the
+no request to empty the bank's patch table is waiting. It comes from registers only. A bank given
+to a new burst in the same cycle is not looked at, because a held fragment lies over kept
+codewords that the decoder offers before the next burst is heard, so the hold bank is not free
+then. A hold in a link-down cycle is dropped. A hold loads the
 patch mapper's table and the CRC table in the same cycle (both always take a load). Class, seq and
 class_seq go to a ``HARQ_HELD`` x 34 table read by the verdicts, and class and class_seq to a
 ``HARQ_HELD`` x 18 table read by the patch addressing, so neither read waits for the other.
@@ -1347,15 +1353,17 @@ valid/ready. Both stages move together, so the path takes one patch a cycle.
 
 ``bst_all_linkdown`` empties both banks' records, the patch tables, the patch addressing stages,
 the verdict queries in flight and the verdict queue in that cycle. An answer of the CRC table for a
-query from before the flush is ignored. No verdict is offered in the link-down cycle, and none is
-sent for a flushed record.
+query from before the flush is ignored. A verdict can still be on offer in the link-down cycle,
+where the queue's clear wins over a pop and the receive check drops a take, and none is sent for a
+flushed record.
 
 ``bnh_harq_rx_chk`` keeps a shadow of every live record. It asserts that holds come only with room
-and into a free index of the filling bank, never into a bank being resolved, that a patch is sent
-and taken only for a live record not yet queried, that a query is taken only for a live record with
-no patch left in the held queue or offered to it, that each answer follows its query after exactly
-five cycles and ends a live record, that the verdict queue never overflows and holds its output
-while stalled, and that every record of a bank has ended when its resolution ends.
+and into a free index of the filling bank, never into a bank being resolved or given to a new burst
+in that cycle, that a patch is sent and taken only for a live record not yet queried, that a query
+is taken only for a live record with no patch left in the held queue or offered to it, that each
+answer follows its query after exactly five cycles and ends a live record, that the verdict queue
+never overflows and holds its output while stalled, and that every record of a bank has ended when
+its resolution ends.
 bnh_harq_rx: request section
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1392,7 +1400,7 @@ We keep a bank's block entries in three steps:
 - A hold record becomes a span of blocks, from the block of its first payload byte to the block of
   the last byte of its CRC field (at ``offset + 4 * floor(len_m1 / 4) + 7``, after the padding).
   The block is ``offset / (IRS_DEPTH * k)``, taken as a multiply by a rounded-up reciprocal of
-  ``2^35`` in two 23 x 13 and 23 x 12 products and a sum, three cycles after the hold. The product
+  ``2^35`` in 23 x 9, 23 x 8 and 23 x 8 products and a sum, three cycles after the hold. The product
   is exact for every offset below ``2^23`` at the three modes and both depths. Spans that overlap or
   touch are merged, and the others wait in a 16-entry FIFO.
 - A join compares the head of the kept list with the oldest span, or with the span still growing
@@ -1421,9 +1429,11 @@ scans ``[base, end)`` of the held bitmap:
    * - Chunk
      - 64 seqs from base out of two words, masked at end, into a four-entry queue
    * - 1
-     - Run starts and ends, with the run still open from the chunk before
+     - Run starts and ends, with the run still open from the chunk before, and their counts in
+       groups of eight seqs
    * - 2
-     - Ranks of starts and ends, in a window of the current chunk and the next
+     - Ranks of starts and ends, each the sum of the groups below it plus the edges before it in
+       its group, in a window of the current chunk and the next
    * - 3
      - The start and end of 16 entries by rank, the rest of the current chunk first and then the
        first of the next

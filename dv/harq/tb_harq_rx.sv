@@ -42,7 +42,6 @@ module tb_harq_rx;
   logic                                 hrx_hqr_hdr_ok;
   logic                                 hrx_hqr_end;
   logic                                 hrx_hqr_end_region;
-  logic                                 hqr_dec_en;
   logic          [      KEEP_CNT_W-1:0] hqr_dec_limit;
   logic                                 dec_hqr_valid;
   keep_cw_t                             dec_hqr_cw;
@@ -92,7 +91,6 @@ module tb_harq_rx;
       .hrx_hqr_hdr_ok       (hrx_hqr_hdr_ok),
       .hrx_hqr_end          (hrx_hqr_end),
       .hrx_hqr_end_region   (hrx_hqr_end_region),
-      .hqr_dec_en           (hqr_dec_en),
       .hqr_dec_limit        (hqr_dec_limit),
       .dec_hqr_valid        (dec_hqr_valid),
       .dec_hqr_cw           (dec_hqr_cw),
@@ -757,6 +755,7 @@ module tb_harq_rx;
   // MONITORS
   int unsigned patch_pct;
   int unsigned verdict_pct;
+  bit          linkdown_q;
 
   always @(negedge clk) begin
     ror_hqr_patch_ready   <= (patch_pct >= 100) || (rnd(100) < patch_pct);
@@ -805,10 +804,13 @@ module tb_harq_rx;
       patches_seen++;
     end
 
-    if (rst_n && bst_all_linkdown && hqr_rxc_verdict_valid) begin
-      $error("tb_harq_rx: verdict offered in a link-down cycle at cycle %0d", cyc);
+    // A verdict can be on offer in a link-down cycle, where a take counts for nothing, but the
+    // queue is empty in the next cycle
+    if (rst_n && linkdown_q && hqr_rxc_verdict_valid) begin
+      $error("tb_harq_rx: verdict offered in the cycle after a link-down at cycle %0d", cyc);
       errors++;
     end
+    linkdown_q <= rst_n && bst_all_linkdown;
 
     // Receive check: one verdict per held record
     if (rst_n && hqr_rxc_verdict_valid && rxc_hqr_verdict_ready && !bst_all_linkdown) begin
@@ -860,7 +862,7 @@ module tb_harq_rx;
   always @(posedge clk) begin
     if (rst_n && inactive) begin
       inactive_cycles++;
-      if (hqr_dec_en || hqr_dec_limit != '0 || hqr_rxc_hold_room || hqr_rxc_verdict_valid ||
+      if (hqr_dec_limit != '0 || hqr_rxc_hold_room || hqr_rxc_verdict_valid ||
           hqr_ror_patch_valid || hqr_csr_cnt != '0) begin
         $error("tb_harq_rx: output active with HARQ inactive at cycle %0d", cyc);
         errors++;
