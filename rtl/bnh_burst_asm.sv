@@ -308,6 +308,40 @@ module bnh_burst_asm
   logic                        ir_need;
   logic                        ir_ok;
 
+  // IR ENTRY QUEUE
+  // Entries of the HARQ sender wait here, so that its ready and the issue of
+  // a beat come from flops. Two places keep the stream at one entry a cycle.
+  // Only the entries taken for this burst are streamed, and all of them are
+  // placed before the burst ends, so the queue is empty between bursts.
+  localparam int unsigned IR_QUEUE_DEPTH = 2;
+
+  logic              ir_held;
+  logic [BEAT_W-1:0] ir_head;
+  logic              ir_room;
+  // The full flag is enough here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [       1:0] ir_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bnh_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(IR_QUEUE_DEPTH)
+  ) u_ir_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (1'b0),
+      .push      (ir_valid && ir_room),
+      .push_data (ir_data),
+      .push_ready(ir_room),
+      .pop       (ir_placed),
+      .pop_data  (ir_head),
+      .pop_valid (ir_held),
+      .count     (ir_queue_count)
+  );
+
+  assign ir_ready = ir_room;
+
+  // STAGE A
   assign space_ok = (fifo_level <= ISSUE_LEVEL);
 
   assign cur_ends = (cur_end_q <= pos_t'(WORDS));
@@ -327,7 +361,7 @@ module bnh_burst_asm
   // for our burst to end, so the IR stream always delivers every entry taken
   assign req_rd = (req_left_q != '0) && (req_pos_q < pos_t'(WORDS));
   assign ir_need = (ir_left_q != '0) && (ir_pos_q < pos_t'(WORDS));
-  assign ir_ok = !ir_need || ir_valid;
+  assign ir_ok = !ir_need || ir_held;
 
   assign issue = run_q && space_ok && (!need_nxt || nxt_valid_q) &&
       ({1'b0, in_need} <= in_count) && (crc_need <= crc_count) && !hold_q && ir_ok;
@@ -339,8 +373,7 @@ module bnh_burst_asm
   assign ack_rd_addr = ack_index_q;
   assign req_rd_en = issue && req_rd;
   assign req_rd_addr = req_addr_q;
-  assign ir_ready = issue && ir_need;
-  assign ir_placed = ir_ready && ir_valid;
+  assign ir_placed = issue && ir_need;
 
   assign cur_lo = clamp(cur_pay_start_q);
   assign cur_hi = clamp(cur_pay_end_q);
@@ -535,7 +568,7 @@ module bnh_burst_asm
       b_in_nxt_q  <= cur_take ? in_second : in_first;
       b_crc_cur_q <= crc_first;
       b_crc_nxt_q <= cur_crc_here ? crc_second : crc_first;
-      b_ir_q      <= ir_data;
+      b_ir_q      <= ir_head;
     end
   end
 
