@@ -364,8 +364,19 @@ module bnh_burst
   assign bst_hrx_harq       = harq;
 
   // HARQ SENDER
-  // The header encode starts two cycles before the header beat
-  assign bst_hqt_burst_sent = hdr_go;
+  // The header encode starts two cycles before the header beat, so the
+  // registered event still comes before it
+  logic sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= 1'b0;
+    end else begin
+      sent_q <= hdr_go;
+    end
+  end
+
+  assign bst_hqt_burst_sent = sent_q;
   assign bst_hqt_sent_num   = burst_num;
   assign bst_hqt_sent_epoch = epoch;
 
