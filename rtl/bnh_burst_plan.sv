@@ -122,6 +122,12 @@ module bnh_burst_plan
   fec_mode_e req_mode_q;
   logic [FRAG_UNITS_W-1:0] req_frag_q;
 
+  // Copies of the offers and settings, one cycle old
+  logic fec_adaptive_q;
+  fec_mode_e fec_fixed_q;
+  fec_mode_e fec_initial_q;
+  logic [FRAG_UNITS_W-1:0] frag_units_q;
+
   // Slot queue
   logic queue_push;
   logic queue_room;
@@ -135,6 +141,15 @@ module bnh_burst_plan
   // Fetch register
   logic fetch_valid_q;
   fetch_t fetch_q;
+
+  // EDGE REGISTERS
+  // A write of the FEC or fragment settings takes effect here one cycle later
+  always_ff @(posedge clk) begin
+    fec_adaptive_q <= cfg.fec_adaptive;
+    fec_fixed_q    <= cfg.fec_fixed;
+    fec_initial_q  <= cfg.fec_initial;
+    frag_units_q   <= cfg.frag_units_m1;
+  end
 
   // CANDIDATES
   logic can_take;
@@ -381,8 +396,8 @@ module bnh_burst_plan
       req_frag_q <= '0;
     end else begin
       if (linkup) begin
-        req_mode_q <= cfg.fec_initial;
-        req_frag_q <= cfg.frag_units_m1;
+        req_mode_q <= fec_initial_q;
+        req_frag_q <= frag_units_q;
       end else if (req_load) begin
         req_mode_q <= req_mode_in;
         req_frag_q <= req_frag_in;
@@ -392,7 +407,7 @@ module bnh_burst_plan
 
   // MODE CHANGE
   // Raised only by an accepted request, never by link-up or a write of FEC
-  assign mode_change = req_load && !linkup && cfg.fec_adaptive && (req_mode_in != req_mode_q);
+  assign mode_change = req_load && !linkup && fec_adaptive_q && (req_mode_in != req_mode_q);
 
   // SLOT QUEUE
   bnh_fifo #(
@@ -446,7 +461,7 @@ module bnh_burst_plan
   assign ing_class_ok       = class_ok;
   assign ing_new_take       = take_new;
   assign ing_flush          = prep_start;
-  assign ing_frag_units_m1  = cfg.fec_adaptive ? req_frag_q : cfg.frag_units_m1;
+  assign ing_frag_units_m1  = fec_adaptive_q ? req_frag_q : frag_units_q;
 
   assign buf_bind_valid     = take_new;
   assign buf_bind.handle    = ing_new.handle;
@@ -461,7 +476,7 @@ module bnh_burst_plan
 
   assign has_slot           = has_slot_q;
   assign slots_open         = (state_q == P_IR) || (state_q == P_TAKE);
-  assign data_mode          = cfg.fec_adaptive ? req_mode_q : cfg.fec_fixed;
+  assign data_mode          = fec_adaptive_q ? req_mode_q : fec_fixed_q;
 
   assign cnt_frag_sent      = take_new;
   assign cnt_frag_resent    = take_rtx && !buf_rtx.expired;
