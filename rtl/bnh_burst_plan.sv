@@ -123,6 +123,8 @@ module bnh_burst_plan
   logic [FRAG_UNITS_W-1:0] req_frag_q;
 
   // Copies of the offers and settings, one cycle old
+  logic ir_count_valid_q;
+  logic [IR_CNT_W-1:0] ir_count_q;
   logic fec_adaptive_q;
   fec_mode_e fec_fixed_q;
   fec_mode_e fec_initial_q;
@@ -143,8 +145,20 @@ module bnh_burst_plan
   fetch_t fetch_q;
 
   // EDGE REGISTERS
-  // A write of the FEC or fragment settings takes effect here one cycle later
+  // The IR count is taken from a copy of the cycle before. The HARQ sender
+  // changes its count only when a request is judged, and its count is not
+  // valid in that cycle, so a valid copy is the count of the take. A write of
+  // the FEC or fragment settings takes effect here one cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ir_count_valid_q <= 1'b0;
+    end else begin
+      ir_count_valid_q <= ir_count_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
+    ir_count_q     <= ir_count;
     fec_adaptive_q <= cfg.fec_adaptive;
     fec_fixed_q    <= cfg.fec_fixed;
     fec_initial_q  <= cfg.fec_initial;
@@ -259,11 +273,11 @@ module bnh_burst_plan
   logic [ IR_CNT_W-1:0] ir_fit_count;
 
   assign ir_room = room_q[BYTE_CNT_W-1:IR_ENTRY_LOG];
-  assign ir_fit_count = !ir_count_valid ? '0 :
-      (IR_ROOM_W'(ir_count) <= ir_room) ? ir_count : IR_CNT_W'(ir_room);
+  assign ir_fit_count = !ir_count_valid_q ? '0 :
+      (IR_ROOM_W'(ir_count_q) <= ir_room) ? ir_count_q : IR_CNT_W'(ir_room);
 
   assign ir_decide = (state_q == P_IR);
-  assign ir_take = ir_decide && ir_count_valid;
+  assign ir_take = ir_decide && ir_count_valid_q;
   assign ir_take_count = ir_fit_count;
 
   // PLAN STATE
