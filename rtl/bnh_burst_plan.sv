@@ -52,10 +52,7 @@ module bnh_burst_plan
     input  logic                  buf_rtx_valid,
     input  logic                  buf_rtx_idle,
     input  logic                  buf_scan_start,
-    // Retransmissions need no credit, so the block count is not read
-    /* verilator lint_off UNUSEDSIGNAL */
     input  rtx_frag_t             buf_rtx,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                  buf_rtx_take,
     output logic                  buf_burst_start,
     output logic                  buf_fetch_valid,
@@ -121,8 +118,20 @@ module bnh_burst_plan
   logic [ACK_WAIT_W-1:0] ack_wait_age_q;
   fec_mode_e req_mode_q;
   logic [FRAG_UNITS_W-1:0] req_frag_q;
+  logic flush_q;  // burst start shown to ingress and the store
 
   // Copies of the offers and settings, one cycle old
+  logic [NUM_CLASSES_MAX-1:0] head_valid_q;
+  logic [NUM_CLASSES_MAX-1:0][FRAG_BLKS_W-1:0] head_nblk_q;
+  logic new_valid_q;
+  new_frag_t new_q;
+  logic rtx_valid_q;
+  logic rtx_idle_q;
+  logic rtx_gone_q;  // the candidate copied was withdrawn in that cycle
+  // Retransmissions need no credit, so the block count is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  rtx_frag_t rtx_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ir_count_valid_q;
   logic [IR_CNT_W-1:0] ir_count_q;
   logic fec_adaptive_q;
@@ -145,19 +154,36 @@ module bnh_burst_plan
   fetch_t fetch_q;
 
   // EDGE REGISTERS
-  // The IR count is taken from a copy of the cycle before. The HARQ sender
-  // changes its count only when a request is judged, and its count is not
-  // valid in that cycle, so a valid copy is the count of the take. A write of
-  // the FEC or fragment settings takes effect here one cycle later.
+  // Takes and class checks use copies of the offers from the cycle before, so
+  // that no output follows an input in the same cycle. Every offer is held
+  // until taken, and the cool cycle after a take skips the stale copy of the
+  // offer just taken. A candidate withdrawn by a scan or a burst start is not
+  // taken from its copy. The HARQ sender changes its count only when a
+  // request is judged, and its count is not valid in that cycle, so a valid
+  // copy is the count of the take. A write of the FEC or fragment settings
+  // takes effect here one cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      head_valid_q     <= '0;
+      new_valid_q      <= 1'b0;
+      rtx_valid_q      <= 1'b0;
+      rtx_idle_q       <= 1'b0;
+      rtx_gone_q       <= 1'b0;
       ir_count_valid_q <= 1'b0;
     end else begin
+      head_valid_q     <= ing_head_valid;
+      new_valid_q      <= ing_new_valid;
+      rtx_valid_q      <= buf_rtx_valid;
+      rtx_idle_q       <= buf_rtx_idle;
+      rtx_gone_q       <= buf_scan_start || flush_q;
       ir_count_valid_q <= ir_count_valid;
     end
   end
 
   always_ff @(posedge clk) begin
+    head_nblk_q    <= ing_head_nblk;
+    new_q          <= ing_new;
+    rtx_q          <= buf_rtx;
     ir_count_q     <= ir_count;
     fec_adaptive_q <= cfg.fec_adaptive;
     fec_fixed_q    <= cfg.fec_fixed;
@@ -181,20 +207,26 @@ module bnh_burst_plan
   logic prep_start;
   logic prep_idle;
 
-  assign can_take  = (state_q == P_TAKE) && !cool_q && !fetch_valid_q && !ack_wait_q && queue_room;
+  // Nothing is taken while the store restarts its walk at the burst start
+  assign can_take = (state_q == P_TAKE) && !cool_q && !fetch_valid_q && !ack_wait_q && queue_room &&
+      !flush_q;
 
-  assign rtx_bytes = buf_rtx.expired ? SKIP_SLOT_BYTES : slot_bytes(buf_rtx.len_m1);
-  assign rtx_fits  = (BYTE_CNT_W'(rtx_bytes) <= room_q);
-  assign new_bytes = slot_bytes(ing_new.len_m1);
+  assign rtx_bytes = rtx_q.expired ? SKIP_SLOT_BYTES : slot_bytes(rtx_q.len_m1);
+  assign rtx_fits = (BYTE_CNT_W'(rtx_bytes) <= room_q);
+  assign new_bytes = slot_bytes(new_q.len_m1);
 
   // Class check against registered headroom and room; a take is followed by
-  // one idle cycle so that both have caught up before the next check.
+  // one idle cycle so that both have caught up before the next check. A head
+  // that the copy does not show yet may be up to the largest fragment, so
+  // that ingress can offer a reloaded head as soon as it is there.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES_MAX; c++) begin
-      logic [BYTE_CNT_W-1:0] slot_bound;
-      slot_bound = BYTE_CNT_W'({ing_head_nblk[c], BLOCK_LOG'(0)}) + BYTE_CNT_W'(SLOT_OVERHEAD);
-      class_ok[c] = (c < NUM_CLASSES) && ing_head_valid[c] && can_take && window_ok_q &&
-          !headroom_q[c][CREDIT_W] && ((CREDIT_W + 1)'(ing_head_nblk[c]) <= headroom_q[c]) &&
+      logic [FRAG_BLKS_W-1:0] nblk_bound;
+      logic [ BYTE_CNT_W-1:0] slot_bound;
+      nblk_bound = head_valid_q[c] ? head_nblk_q[c] : FRAG_BLKS_W'(FRAG_BLKS_MAX);
+      slot_bound = BYTE_CNT_W'({nblk_bound, BLOCK_LOG'(0)}) + BYTE_CNT_W'(SLOT_OVERHEAD);
+      class_ok[c] = (c < NUM_CLASSES) && can_take && window_ok_q &&
+          !headroom_q[c][CREDIT_W] && ((CREDIT_W + 1)'(nblk_bound) <= headroom_q[c]) &&
           (slot_bound <= room_q);
     end
   end
@@ -206,10 +238,9 @@ module bnh_burst_plan
     end
   end
 
-  assign take_rtx = can_take && buf_rtx_valid && rtx_fits;
+  assign take_rtx = can_take && rtx_valid_q && !rtx_gone_q && rtx_fits;
   // New fragments wait until the retransmission walk has offered everything
-  assign take_new = can_take && !buf_rtx_valid && buf_rtx_idle && ing_new_valid &&
-      class_ok[ing_new.cls];
+  assign take_new = can_take && !rtx_valid_q && rtx_idle_q && new_valid_q && class_ok[new_q.cls];
   assign idle_limit = has_slot_q ? IDLE_NEXT : IDLE_FIRST;
 
   // Open fragments are closed once only the turnaround holds the answer back.
@@ -222,7 +253,7 @@ module bnh_burst_plan
   assign prep_idle = !ack_wait_q && buf_rtx_idle && !buf_rtx_valid &&
       (ing_head_valid[NUM_CLASSES-1:0] == '0) && (idle_q < IDLE_FIRST - IDLE_NEXT);
   assign idle_out   = (state_q == P_TAKE) && !take_rtx && !take_new &&
-      ((can_take && buf_rtx_valid && !rtx_fits) || (idle_q >= idle_limit));
+      ((can_take && rtx_valid_q && !rtx_gone_q && !rtx_fits) || (idle_q >= idle_limit));
 
   // The END header is reserved with the ACK and request sections. A request
   // is at most the largest slot, so with any allowed BURST_MAX the three fit
@@ -235,25 +266,25 @@ module bnh_burst_plan
   always_comb begin
     push_hdr = '0;
     if (take_rtx) begin
-      push_hdr.ftype     = buf_rtx.expired ? FRAG_SKIP : FRAG_DATA;
-      push_hdr.cls       = buf_rtx.cls;
-      push_hdr.seq       = buf_rtx.seq;
-      push_hdr.class_seq = buf_rtx.class_seq;
-      push_hdr.len_m1    = buf_rtx.len_m1;
-      if (!buf_rtx.expired) begin
-        push_hdr.brk       = buf_rtx.brk;
-        push_hdr.ffo_valid = buf_rtx.ffo_valid;
-        push_hdr.ffo       = buf_rtx.ffo;
+      push_hdr.ftype     = rtx_q.expired ? FRAG_SKIP : FRAG_DATA;
+      push_hdr.cls       = rtx_q.cls;
+      push_hdr.seq       = rtx_q.seq;
+      push_hdr.class_seq = rtx_q.class_seq;
+      push_hdr.len_m1    = rtx_q.len_m1;
+      if (!rtx_q.expired) begin
+        push_hdr.brk       = rtx_q.brk;
+        push_hdr.ffo_valid = rtx_q.ffo_valid;
+        push_hdr.ffo       = rtx_q.ffo;
       end
     end else if (take_new) begin
       push_hdr.ftype     = FRAG_DATA;
-      push_hdr.brk       = ing_new.brk;
-      push_hdr.cls       = ing_new.cls;
+      push_hdr.brk       = new_q.brk;
+      push_hdr.cls       = new_q.cls;
       push_hdr.seq       = next_seq_q;
-      push_hdr.class_seq = class_next_q[ing_new.cls];
-      push_hdr.len_m1    = ing_new.len_m1;
-      push_hdr.ffo_valid = ing_new.ffo_valid;
-      push_hdr.ffo       = ing_new.ffo;
+      push_hdr.class_seq = class_next_q[new_q.cls];
+      push_hdr.len_m1    = new_q.len_m1;
+      push_hdr.ffo_valid = new_q.ffo_valid;
+      push_hdr.ffo       = new_q.ffo;
     end else begin
       push_hdr.ftype = FRAG_END;
     end
@@ -289,9 +320,11 @@ module bnh_burst_plan
       cool_q     <= 1'b0;
       has_slot_q <= 1'b0;
       prep_q     <= 1'b0;
+      flush_q    <= 1'b0;
     end else begin
-      prep_q <= (state_q == P_IDLE) && plan_prepare && !plan_start;
-      cool_q <= take_rtx || take_new;
+      prep_q  <= (state_q == P_IDLE) && plan_prepare && !plan_start;
+      flush_q <= prep_start;
+      cool_q  <= take_rtx || take_new;
       if (cool_q) begin
         room_q <= room_q - BYTE_CNT_W'(taken_bytes_q);
       end
@@ -320,7 +353,7 @@ module bnh_burst_plan
             has_slot_q <= 1'b1;
           end else if (idle_out) begin
             state_q <= P_END;
-          end else if (can_take && buf_rtx_idle) begin
+          end else if (can_take && rtx_idle_q) begin
             // The wait counts only once the retransmission walk is finished
             idle_q <= idle_q + IDLE_W'(1);
           end
@@ -358,8 +391,8 @@ module bnh_burst_plan
         freed_q      <= '0;
       end else begin
         if (take_new) begin
-          class_next_q[ing_new.cls] <= class_next_q[ing_new.cls] + SEQ_W'(1);
-          reserved_q[ing_new.cls]   <= reserved_q[ing_new.cls] + CREDIT_W'(ing_new.nblk);
+          class_next_q[new_q.cls] <= class_next_q[new_q.cls] + SEQ_W'(1);
+          reserved_q[new_q.cls]   <= reserved_q[new_q.cls] + CREDIT_W'(new_q.nblk);
         end
         // A replayed older section must not take freed blocks back, so a
         // count is taken only when it is not behind the one held
@@ -453,7 +486,7 @@ module bnh_burst_plan
     if (!rst_n) begin
       fetch_valid_q <= 1'b0;
     end else begin
-      if ((take_rtx && !buf_rtx.expired) || take_new) begin
+      if ((take_rtx && !rtx_q.expired) || take_new) begin
         fetch_valid_q <= 1'b1;
       end else if (buf_fetch_ready) begin
         fetch_valid_q <= 1'b0;
@@ -463,27 +496,27 @@ module bnh_burst_plan
 
   always_ff @(posedge clk) begin
     if (take_rtx) begin
-      fetch_q.handle <= buf_rtx.handle;
-      fetch_q.len_m1 <= buf_rtx.len_m1;
+      fetch_q.handle <= rtx_q.handle;
+      fetch_q.len_m1 <= rtx_q.len_m1;
     end else if (take_new) begin
-      fetch_q.handle <= ing_new.handle;
-      fetch_q.len_m1 <= ing_new.len_m1;
+      fetch_q.handle <= new_q.handle;
+      fetch_q.len_m1 <= new_q.len_m1;
     end
   end
 
   // OUTPUTS
   assign ing_class_ok       = class_ok;
   assign ing_new_take       = take_new;
-  assign ing_flush          = prep_start;
+  assign ing_flush          = flush_q;
   assign ing_frag_units_m1  = fec_adaptive_q ? req_frag_q : frag_units_q;
 
   assign buf_bind_valid     = take_new;
-  assign buf_bind.handle    = ing_new.handle;
+  assign buf_bind.handle    = new_q.handle;
   assign buf_bind.seq       = next_seq_q;
-  assign buf_bind.class_seq = class_next_q[ing_new.cls];
-  assign buf_bind.brk       = ing_new.brk;
+  assign buf_bind.class_seq = class_next_q[new_q.cls];
+  assign buf_bind.brk       = new_q.brk;
   assign buf_rtx_take       = take_rtx;
-  assign buf_burst_start    = ing_flush;
+  assign buf_burst_start    = flush_q;
   assign buf_fetch_valid    = fetch_valid_q;
   assign buf_fetch          = fetch_q;
   assign buf_next_seq       = next_seq_q;
@@ -493,7 +526,7 @@ module bnh_burst_plan
   assign data_mode          = fec_adaptive_q ? req_mode_q : fec_fixed_q;
 
   assign cnt_frag_sent      = take_new;
-  assign cnt_frag_resent    = take_rtx && !buf_rtx.expired;
-  assign cnt_skip_sent      = take_rtx && buf_rtx.expired;
+  assign cnt_frag_resent    = take_rtx && !rtx_q.expired;
+  assign cnt_skip_sent      = take_rtx && rtx_q.expired;
 
 endmodule
