@@ -18,21 +18,25 @@ module bnh_burst_chk
     input fec_mode_e                        bst_enc_mode,
 
     // Planner handshakes
-    input logic                         bst_buf_fetch_valid,
-    input fetch_t                       bst_buf_fetch,
-    input logic                         buf_bst_fetch_ready,
-    input logic                         bst_buf_rtx_take,
-    input logic                         buf_bst_rtx_valid,
-    input logic                         bst_ing_new_take,
-    input logic                         ing_bst_new_valid,
-    input logic   [        CLASS_W-1:0] ing_bst_new_cls,
-    input logic   [NUM_CLASSES_MAX-1:0] bst_ing_class_ok,
-    input logic                         bst_buf_data_ready,
-    input logic                         buf_bst_data_valid,
-    input logic                         buf_bst_data_last,
-    input logic                         pay_last,
-    input logic                         bst_ack_sec_rd_en,
-    input logic   [                4:0] bst_ack_sec_rd_addr,
+    input logic                            bst_buf_fetch_valid,
+    input fetch_t                          bst_buf_fetch,
+    input logic                            buf_bst_fetch_ready,
+    input logic                            bst_buf_rtx_take,
+    input logic                            buf_bst_rtx_valid,
+    input rtx_frag_t                       buf_bst_rtx,
+    input rtx_frag_t                       rtx_copy,
+    input logic                            bst_ing_new_take,
+    input logic                            ing_bst_new_valid,
+    input new_frag_t                       ing_bst_new,
+    input new_frag_t                       new_copy,
+    input logic      [        CLASS_W-1:0] ing_bst_new_cls,
+    input logic      [NUM_CLASSES_MAX-1:0] bst_ing_class_ok,
+    input logic                            bst_buf_data_ready,
+    input logic                            buf_bst_data_valid,
+    input logic                            buf_bst_data_last,
+    input logic                            pay_last,
+    input logic                            bst_ack_sec_rd_en,
+    input logic      [                4:0] bst_ack_sec_rd_addr,
 
     // Link, credit and window
     input logic bst_all_linkup,
@@ -50,6 +54,7 @@ module bnh_burst_chk
     input logic [IR_CNT_W-1:0] hqt_bst_ir_count,
     input logic bst_hqt_ir_take,
     input logic [IR_CNT_W-1:0] bst_hqt_ir_take_count,
+    input logic [IR_CNT_W-1:0] ir_count_copy,
     input logic ir_pending,  // entries of the burst not yet placed
     // Classes past NUM_CLASSES are not checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -185,6 +190,16 @@ module bnh_burst_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       bst_ing_new_take |-> ing_bst_new_valid && bst_ing_class_ok[ing_bst_new_cls]);
 
+  // Takes are decided on copies of the offers from the cycle before, which
+  // must still be the offers when the take is given
+  ap_rtx_take_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_buf_rtx_take |-> (buf_bst_rtx == rtx_copy));
+
+  ap_new_take_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_ing_new_take |-> (ing_bst_new == new_copy));
+
   for (genvar c = NUM_CLASSES; c < NUM_CLASSES_MAX; c++) begin : g_class_absent
     ap_class_ok_in_build :
     assert property (@(posedge clk) disable iff (!rst_n) !bst_ing_class_ok[c]);
@@ -286,6 +301,10 @@ module bnh_burst_chk
 
   ap_ir_harq_held :
   assert property (@(posedge clk) disable iff (!rst_n) ir_pending |-> bst_all_harq);
+
+  ap_ir_take_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bst_hqt_ir_take |-> (hqt_bst_ir_count == ir_count_copy));
 
   ap_ir_take_idle :
   assert property (@(posedge clk) disable iff (!rst_n) bst_hqt_ir_take |-> !ir_pending);
@@ -416,8 +435,12 @@ bind bnh_burst bnh_burst_chk #(
     .buf_bst_fetch_ready   (buf_bst_fetch_ready),
     .bst_buf_rtx_take      (bst_buf_rtx_take),
     .buf_bst_rtx_valid     (buf_bst_rtx_valid),
+    .buf_bst_rtx           (buf_bst_rtx),
+    .rtx_copy              (u_plan.rtx_q),
     .bst_ing_new_take      (bst_ing_new_take),
     .ing_bst_new_valid     (ing_bst_new_valid),
+    .ing_bst_new           (ing_bst_new),
+    .new_copy              (u_plan.new_q),
     .ing_bst_new_cls       (ing_bst_new.cls),
     .bst_ing_class_ok      (bst_ing_class_ok),
     .bst_buf_data_ready    (bst_buf_data_ready),
@@ -439,6 +462,7 @@ bind bnh_burst bnh_burst_chk #(
     .hqt_bst_ir_count      (hqt_bst_ir_count),
     .bst_hqt_ir_take       (bst_hqt_ir_take),
     .bst_hqt_ir_take_count (bst_hqt_ir_take_count),
+    .ir_count_copy         (u_plan.ir_count_q),
     .ir_pending            (u_asm.ir_left_q != '0),
     .cnt_link_down         (cnt_link_down),
     .cnt_restart           (cnt_restart),
