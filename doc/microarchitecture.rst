@@ -78,7 +78,8 @@ bnh_ingress and bnh_burst
    * - ``ing_bst_head_valid[c]``, ``ing_bst_head_nblk[c]``
      - Class c has an eligible fragment at the head of its queue, of that many blocks.
    * - ``bst_ing_class_ok[c]``
-     - The planner allows class c now (credit for the head fragment, window, burst_max).
+     - The planner allows class c now (credit for the head fragment of the cycle before, or for the
+       largest fragment while that cycle showed none, window, burst_max).
    * - ``ing_bst_new_*``, ``bst_ing_new_take``
      - The scheduler's pick among allowed classes (class 0 strict, DRR among the rest), valid/ready
        with take as ready. ``ing_bst_new.brk`` is set on the first fragment of each class after
@@ -509,7 +510,14 @@ decision until each section is taken, bnh_burst holds it (``bst_ack_sec_hold``,
 The planner takes its first
 fragment when the answer is decided, takes retransmissions first and then new fragments under
 per-class credit, the window and ``BURST_MAX``, at most one take every two cycles, and queues slot
-headers for the assembler. When the answer waits only for the turnaround and would be a DATA burst,
+headers for the assembler. Every take and class check is decided on copies of the offers, the queue
+heads and the IR count registered one cycle earlier, so that no output of bnh_burst follows an input
+in the same cycle. The offers are held until they are taken, and the idle cycle after each take skips
+the stale copy of the offer just taken. A candidate withdrawn by a scan or a burst start is not taken
+from its copy, and nothing is taken in the cycle in which ``bst_buf_burst_start`` is shown, one cycle
+after it is decided. Each take therefore comes one cycle later after its offer than a take on the
+offer itself would. The planner also copies the ``FEC`` and ``FRAG``
+settings at its edge, so a write of them takes effect there one cycle later. When the answer waits only for the turnaround and would be a DATA burst,
 the planner is prepared: it closes the open fragments and counts the cycles without any candidate
 (no retransmission, no queued fragment in any class, no scan pending) toward its 64-cycle wait for
 the first slot, up to 56 of them. It takes nothing and the ACK section is not read before the
@@ -592,13 +600,15 @@ the request words from the request beat read for that beat, rotated by the ACK s
 offset, and the IR words from the entry taken for that beat, rotated by the offset of both sections
 together. The words that a rotated beat or entry pushes past the end of a beat are kept in one
 residue register per section. Word positions are 19 bits wide, which covers 4,095 entries. An entry
-is taken in the beat in which it starts, and the assembler stalls while ``hqt_bst_ir_valid`` is low.
+is taken in the beat in which it starts. The stream enters a two-entry queue whose ready depends
+only on its count, and the assembler stalls while the queue is empty.
 HARQ cannot drop while a burst is built, because every link-down waits for our burst to end, so the
 stream always delivers every entry taken. A bound assertion checks this.
 
 ``bst_hqr_req_taken`` pulses when the last request beat has been merged, or with
-``bst_ack_sec_taken`` when the request section is empty. ``bst_hqt_burst_sent`` is the start of the
-header encode, at least two cycles before the header beat, with the burst's number and epoch. It
+``bst_ack_sec_taken`` when the request section is empty. ``bst_hqt_burst_sent`` follows the start of
+the header encode by one cycle, at least one cycle before the header beat, with the burst's number and
+epoch. It
 pulses for every burst, SETUP and SETUP_ACK included. Counter 41
 counts every IR entry taken from the stream.
 
