@@ -814,7 +814,8 @@ assertions.
      - burst
      - data
      - land_to_lor
-     - killed by ``smoke`` seed 2 min within 60000 cycles
+     - killed by ``rx_cap_live`` seed 1 small_deep within 200000 cycles (its own run,
+       ``dv/mutants/run.sh m33``, after its line moved)
    * - m34
      - top
      - control
