@@ -70,37 +70,37 @@ module bnh_harq_patch_chk
 );
 
   logic in_reset;
-  logic after_flush;
 
-  assign in_reset    = !rst_n;
-  assign after_flush = link_flush;
+  assign in_reset = !rst_n;
 
   // HANDSHAKES
+  // A link-down ends every offer at the end of its cycle, where a take is void, so a stall in that
+  // cycle carries nothing into the next. The offer must still hold into the link-down cycle.
   a_rpl_stable :
-  assert property (@(posedge clk) disable iff (in_reset || after_flush)
-      rpl_patch_valid && !patch_rpl_ready |=> rpl_patch_valid && $stable(
+  assert property (@(posedge clk) disable iff (in_reset)
+      rpl_patch_valid && !patch_rpl_ready && !link_flush |=> rpl_patch_valid && $stable(
       {rpl_patch_done, rpl_patch_failed, rpl_patch_slot, rpl_patch_value, rpl_patch_mode,
        rpl_patch_block, rpl_patch_lane}
   ))
   else $error("bnh_harq_patch: correction changed while stalled");
 
   a_crc_stable :
-  assert property (@(posedge clk) disable iff (in_reset || after_flush)
-      patch_crc_valid && !crc_patch_ready |=> patch_crc_valid && $stable(
+  assert property (@(posedge clk) disable iff (in_reset)
+      patch_crc_valid && !crc_patch_ready && !link_flush |=> patch_crc_valid && $stable(
       {patch_crc_idx, patch_crc_len_m1, patch_crc_trailer, patch_crc_offset, patch_crc_value}
   ))
   else $error("bnh_harq_patch: CRC request changed while stalled");
 
   a_ro_stable :
-  assert property (@(posedge clk) disable iff (in_reset || after_flush)
-      patch_ro_valid && !ro_patch_ready |=> patch_ro_valid && $stable(
+  assert property (@(posedge clk) disable iff (in_reset)
+      patch_ro_valid && !ro_patch_ready && !link_flush |=> patch_ro_valid && $stable(
       {patch_ro_idx, patch_ro_beat, patch_ro_mask, patch_ro_xor}
   ))
   else $error("bnh_harq_patch: beat patch changed while stalled");
 
   a_done_stable :
-  assert property (@(posedge clk) disable iff (in_reset || after_flush)
-      patch_done_valid && !done_patch_ready |=> patch_done_valid && $stable(
+  assert property (@(posedge clk) disable iff (in_reset)
+      patch_done_valid && !done_patch_ready && !link_flush |=> patch_done_valid && $stable(
       {patch_done_failed, patch_done_hit, patch_done_first, patch_done_last}
   ))
   else $error("bnh_harq_patch: done record changed while stalled");

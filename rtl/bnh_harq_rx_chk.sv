@@ -147,9 +147,11 @@ module bnh_harq_rx_chk
   a_patch_held :
   assert property (@(posedge clk) disable iff (in_reset) hqr_ror_patch_valid |-> live_q[out_idx_q]);
 
+  // A link-down ends the patch and verdict offers at the end of its cycle, where a take is void,
+  // so a stall in that cycle carries nothing into the next
   a_patch_stable :
-  assert property (@(posedge clk) disable iff (in_reset || link_flush)
-      hqr_ror_patch_valid && !ror_hqr_patch_ready |=>
+  assert property (@(posedge clk) disable iff (in_reset)
+      hqr_ror_patch_valid && !ror_hqr_patch_ready && !link_flush |=>
       hqr_ror_patch_valid && $stable(
       hqr_ror_patch_addr
   ));
@@ -183,8 +185,8 @@ module bnh_harq_rx_chk
   assert property (@(posedge clk) disable iff (in_reset) verdict_push |-> verdict_push_ready);
 
   a_verdict_stable :
-  assert property (@(posedge clk) disable iff (in_reset || link_flush)
-      hqr_rxc_verdict_valid && !rxc_hqr_verdict_ready |=>
+  assert property (@(posedge clk) disable iff (in_reset)
+      hqr_rxc_verdict_valid && !rxc_hqr_verdict_ready && !link_flush |=>
       hqr_rxc_verdict_valid && $stable(
       hqr_rxc_verdict
   ));
