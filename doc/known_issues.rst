@@ -12,15 +12,6 @@ Failing tests
 
 No test of CI's list is known to fail. The full list was not run whole on the current RTL.
 
-- ``harq_ldn_replay`` (``PARAMS=min``, full list only) fails on bound assertions of the HARQ
-  receiver in the cycle that a link-down at the receiver lands during a replay, while every check
-  of the testbench passes. At seed 1, near cycle 126,544 (round 3, ``LINK_EN`` of B cleared 520
-  cycles after the IR section), ``a_done_stable`` of the patch mapper's checker (done record
-  changed while stalled) and ``a_patch_stable`` of the held queue's checker fire together. At
-  seed 2, near cycle 54,560 (round 1, 300 cycles after), ``a_rpl_stable`` of the patch mapper's
-  checker fires (correction changed while stalled). Whether a unit or its checker takes the
-  link-down a cycle early has not been traced.
-
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
