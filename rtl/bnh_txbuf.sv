@@ -103,6 +103,34 @@ module bnh_txbuf
   logic [BEAT_AW-1:0] store_rd_addr;
   logic               store_rd_data_valid;
   logic [ BEAT_W-1:0] store_rd_data;
+  logic [ BEAT_W-1:0] store_rd_beat;
+  logic               stage_valid;
+  logic [BEAT_AW-1:0] stage_addr;
+  logic [ BEAT_W-1:0] stage_data;
+  logic               stage_fwd;
+
+  // Write stage
+  // An ingress beat is taken into a register and written from there, so the
+  // ready comes from the stage and the fetch's read, which are flops. A bank
+  // conflict with the read holds the stage and keeps the ready low.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      stage_fwd   <= 1'b0;
+    end else begin
+      if (buf_ing_wr_ready) begin
+        stage_valid <= ing_buf_wr_valid;
+      end
+      stage_fwd <= store_rd_valid && stage_valid && (store_rd_addr == stage_addr);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_buf_wr_valid && buf_ing_wr_ready) begin
+      stage_addr <= ing_buf_wr_addr[BEAT_AW-1:0];
+      stage_data <= ing_buf_wr_data;
+    end
+  end
 
   bnh_ram_banked #(
       .DEPTH        (BLOCKS * BEATS_PER_BLOCK),
@@ -112,16 +140,20 @@ module bnh_txbuf
   ) u_store (
       .clk          (clk),
       .rst_n        (rst_n),
-      .wr_valid     (ing_buf_wr_valid),
+      .wr_valid     (stage_valid),
       .wr_ready     (buf_ing_wr_ready),
-      .wr_addr      (ing_buf_wr_addr[BEAT_AW-1:0]),
-      .wr_data      (ing_buf_wr_data),
+      .wr_addr      (stage_addr),
+      .wr_data      (stage_data),
       .rd_valid     (store_rd_valid),
       .rd_ready     (store_rd_ready),
       .rd_addr      (store_rd_addr),
       .rd_data_valid(store_rd_data_valid),
-      .rd_data      (store_rd_data)
+      .rd_data      (store_rd_beat)
   );
+
+  // A read of the staged beat conflicts with its write, so the stage still
+  // holds the beat when the read returns. It is served from there.
+  assign store_rd_data = stage_fwd ? stage_data : store_rd_beat;
 
   // FREE LIST AND LINKS
   logic                   splice_valid;
