@@ -226,14 +226,18 @@ module bnh_txbuf
   desc_entry_t              desc_rd_entry;
   frag_desc_t               desc_rd_data;
   logic                     drop_go;
+  logic                     drop_rd;
+  logic                     drop_wait;
+  logic        [BLK_AW-1:0] drop_handle_q;
   logic                     drop_pend;
   logic                     drop_hold;
   frag_desc_t               drop_desc;
   logic                     drop_ready;
 
   assign buf_ing_desc_ready = 1'b1;
-  assign desc_rd_en = bst_buf_bind_valid || drop_go;
+  assign desc_rd_en = bst_buf_bind_valid || drop_rd;
   assign desc_rd_addr = bst_buf_bind_valid ? BLK_AW'(bst_buf_bind.handle) :
+                        drop_wait          ? drop_handle_q :
                                              BLK_AW'(ing_buf_drop_handle);
 
   assign desc_wr_entry = '{
@@ -277,15 +281,21 @@ module bnh_txbuf
       };
 
   // UNSENT DROP
-  assign buf_ing_drop_ready = !bst_buf_bind_valid && !drop_pend && !drop_hold;
+  // A drop is accepted in the cycle of a bind too. The bind wins the
+  // descriptor read, and the drop reads in a later cycle from its registered
+  // handle.
+  assign buf_ing_drop_ready = !drop_wait && !drop_pend && !drop_hold;
   assign drop_go = ing_buf_drop_valid && buf_ing_drop_ready;
+  assign drop_rd = (drop_go || drop_wait) && !bst_buf_bind_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      drop_wait <= 1'b0;
       drop_pend <= 1'b0;
       drop_hold <= 1'b0;
     end else begin
-      drop_pend <= drop_go;
+      drop_wait <= (drop_go || drop_wait) && bst_buf_bind_valid;
+      drop_pend <= drop_rd;
       if (drop_pend) begin
         drop_hold <= 1'b1;
       end else if (drop_ready) begin
@@ -295,6 +305,9 @@ module bnh_txbuf
   end
 
   always_ff @(posedge clk) begin
+    if (drop_go) begin
+      drop_handle_q <= BLK_AW'(ing_buf_drop_handle);
+    end
     if (drop_pend) begin
       drop_desc <= desc_rd_data;
     end
