@@ -336,8 +336,8 @@ module bnh_txbuf_rtx
 
   // WALK FINISHED
   // The walk has passed the limit and nothing is in the pipeline or the
-  // candidate queue
-  assign rtx_idle = !flush && !seq_lt(
+  // candidate queue. Taken from flops only, so a flush shows from the next cycle.
+  assign rtx_idle = !seq_lt(
       pres_seq, walk_limit
   ) && !word_valid && !peek_pend && !s1_valid && !s2_valid && !c1_valid && !c2_valid && !rtx_valid;
 
