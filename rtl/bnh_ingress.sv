@@ -87,9 +87,21 @@ module bnh_ingress
   // CLASS PACKERS
   for (genvar c = 0; c < NC; c++) begin : g_class
     if (c < NUM_CLASSES) begin : g_on
-      logic freed_valid;
+      logic                 freed_valid;
+      logic [BLK_CNT_W-1:0] tx_limit_q;
 
       assign freed_valid = buf_ing_freed_valid && (buf_ing_freed_cls == CLASS_W'(c));
+
+      // The block limit is registered at the edge, so that the free-list request
+      // starts at a flop. A limit written over the register port takes effect a
+      // cycle later.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tx_limit_q <= '0;
+        end else begin
+          tx_limit_q <= cfg.tx_limit[c];
+        end
+      end
 
       bnh_ingress_pack #(
           .CLS  (c),
@@ -100,7 +112,7 @@ module bnh_ingress
           .class_en     (cfg.class_en[c]),
           .max_frame    (cfg.max_frame),
           .flush_idle   (cfg.flush_idle),
-          .tx_limit     (cfg.tx_limit[c]),
+          .tx_limit     (tx_limit_q),
           .now_us       (now_us),
           .frag_units_m1(frag_units_m1),
           .flush        (bst_ing_flush),
