@@ -169,6 +169,12 @@ module bnh_ingress
   end
 
   // FREE LIST
+  // The head is popped only when it was shown in the last cycle and not popped
+  // there, so the pop comes from flops. The store holds a shown head until it
+  // is popped. It refills from its recycled list at one block every two
+  // cycles, so a pop every other cycle takes blocks as fast as they come back.
+  logic                  free_valid_q;
+  logic                  free_pop_q;
   logic                  free_any;
   // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(NC)-1:0] free_sel;  // grants taken from free_pres
@@ -180,7 +186,7 @@ module bnh_ingress
   ) u_free_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (buf_ing_free_valid ? blk_req : '0),
+      .req   ((free_valid_q && !free_pop_q) ? blk_req : '0),
       .accept(1'b1),
       .valid (free_any),
       .sel   (free_sel),
@@ -189,6 +195,16 @@ module bnh_ingress
 
   assign blk_gnt          = free_pres;
   assign ing_buf_free_pop = free_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+      free_pop_q   <= 1'b0;
+    end else begin
+      free_valid_q <= buf_ing_free_valid;
+      free_pop_q   <= free_any;
+    end
+  end
 
   // STORE WRITES
   logic                  wr_valid;
