@@ -52,10 +52,13 @@ The transmit store is BLOCKS blocks of 256 B, each four beats. A beat address is
      - Rule
    * - ``buf_ing_free_*``, ``ing_buf_free_pop``
      - The head of the free list. ``ing_buf_free_pop`` takes ``buf_ing_free_blk`` while
-       ``buf_ing_free_valid`` is high. Ownership of the block passes to bnh_ingress.
+       ``buf_ing_free_valid`` is high. Ownership of the block passes to bnh_ingress. A shown head
+       stays until it is popped, so bnh_ingress pops a head that was shown in the cycle before and
+       not popped there, at most every other cycle.
    * - ``ing_buf_wr_*``
-     - Beat writes into owned blocks, valid/ready. Reads of the store take priority, so
-       ``buf_ing_wr_ready`` falls on a bank conflict.
+     - Beat writes into owned blocks, valid/ready. A beat is taken into a write stage and written
+       from there. Reads of the store take priority, so the stage waits on a bank conflict and
+       ``buf_ing_wr_ready`` is low meanwhile. A read of the staged beat is served from the stage.
    * - ``ing_buf_link_*``
      - Writes the link ``from -> to`` of a chain, valid/ready.
    * - ``ing_buf_desc_*``
@@ -63,6 +66,7 @@ The transmit store is BLOCKS blocks of 256 B, each four beats. A beat address is
        data beat and link of the fragment is written before its descriptor.
    * - ``ing_buf_drop_*``
      - An unsent fragment expired at the head of its queue. bnh_txbuf frees its chain. valid/ready.
+       A drop is taken in the cycle of a bind too, and reads its descriptor after the bind.
    * - ``buf_ing_freed_*``
      - Event for every fragment freed (acknowledged, expired or dropped at link-down), with its class
        and block count, so bnh_ingress keeps the per-class count of blocks held in the store.
@@ -116,10 +120,14 @@ bnh_burst and bnh_txbuf
    * - ``buf_bst_rtx_idle``
      - No further candidate can appear in this burst: the walk is past the last queued seq, nothing
        is in flight, and no scan is running (or a link-down drop has left nothing). The planner takes
-       new fragments only while it is high, so retransmissions always come first.
+       new fragments only while it is high, so retransmissions always come first. The flag comes
+       from flops, so in the cycle of ``bst_buf_burst_start`` or ``bst_all_linkdown`` it still
+       shows the walk before the restart. The planner does not read it in either cycle.
    * - ``buf_bst_scan_start``
-     - Pulse: the scan of a newly accepted peer ACK starts. From the acceptance until this pulse the
-       planner reads no candidate.
+     - Pulse in the cycle after the scan of a newly accepted peer ACK starts. From the acceptance
+       until this pulse the planner reads no candidate. bnh_txbuf registers ``ack_buf_peer_*`` at
+       its edge, so the scan starts a cycle after the ACK is offered, or in the cycle the peer-held
+       list turns ready.
    * - ``buf_bst_oldest_seq``, ``bst_buf_next_seq``
      - The oldest unresolved seq and the next seq to assign. The planner keeps
        ``next_seq - oldest < WINDOW`` in every cycle. Both return to 0 at link-down.
@@ -451,8 +459,8 @@ link-up, so the span is 0 when the link comes back.
 With HARQ active, the scan also reads the peer-held list of ``bnh_harq_tx``, one word with each peer
 bitmap word and at the same address. An ACK that arrives while ``hqt_buf_list_ready`` is low keeps
 its base, end and limit and waits. ``buf_ack_scan_busy`` stays high meanwhile, so bnh_ack holds the
-next section, and ``buf_bst_scan_start`` and the 160-cycle budget count from the cycle the list is
-ready. With HARQ inactive the list is always ready and empty, and the scan is unchanged.
+next section. The scan starts in the cycle the list is ready, ``buf_bst_scan_start`` follows a cycle
+later, and the 160-cycle budget counts from the list. With HARQ inactive the list is always ready and empty, and the scan is unchanged.
 
 The state word carries a fifth field, held, which is set only together with queued:
 
