@@ -441,7 +441,9 @@ module bnh_txbuf
   // ACK SCAN
   // The peer ACK is registered at the edge, so the idle and busy flags shown
   // to the planner and the ACK unit can cover it from flops in the cycle
-  // that it reaches the scan.
+  // that it reaches the scan. The candidates are withdrawn a cycle after the
+  // scan starts, in the cycle the start is shown, while the scan holds the
+  // candidate walk.
   logic                  ack_valid_q;
   peer_ack_t             ack_q;
   logic                  scan_start_q;
@@ -552,7 +554,7 @@ module bnh_txbuf
       .clk               (clk),
       .rst_n             (rst_n),
       .burst_start       (bst_buf_burst_start),
-      .scan_start        (scan_start),
+      .scan_start        (scan_start_q),
       .linkdown          (bst_buf_linkdown),
       .pause             (scan_busy || drain || linkdown_busy),
       .floor_seq         (floor_seq),
@@ -611,7 +613,7 @@ module bnh_txbuf
   // No candidate can come before the next burst: a scan may still add some,
   // while a link-down drop leaves none. The flag comes from flops, so in the
   // cycle of a burst start or a link-down it still shows the walk before the
-  // restart; the planner does not read it there.
+  // restart, and the planner masks it there.
   assign buf_bst_rtx_idle = (rtx_walk_idle && !ack_valid_q && !scan_busy && !scan_wait) ||
                             drain || linkdown_busy;
   assign buf_ack_scan_busy = ack_valid_q || scan_busy || scan_wait;

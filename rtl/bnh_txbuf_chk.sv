@@ -56,6 +56,7 @@ module bnh_txbuf_chk
     input logic [FRAG_BLKS_W-1:0] splice_nblk,
     input logic [       BLK_AW:0] free_blocks,
     input logic                   scan_start,
+    input logic                   scan_shown,        // candidates withdrawn for the scan
     input logic                   scan_busy,
     input logic                   drain,
     input logic                   walk_pick,
@@ -104,10 +105,10 @@ module bnh_txbuf_chk
   assert_pop_valid :
   assert property (@(posedge clk) disable iff (in_reset) ing_buf_free_pop |-> buf_ing_free_valid);
 
-  // A candidate is withdrawn only at a burst start, a new ACK or link-down
+  // A candidate is withdrawn only at a burst start, the shown start of a scan or link-down
   assert_rtx_hold :
   assert property (@(posedge clk) disable iff (in_reset)
-      buf_bst_rtx_valid && !bst_buf_rtx_take && !bst_buf_burst_start && !scan_start &&
+      buf_bst_rtx_valid && !bst_buf_rtx_take && !bst_buf_burst_start && !scan_shown &&
       !bst_buf_linkdown |=> buf_bst_rtx_valid && $stable(
       buf_bst_rtx
   ));
@@ -515,6 +516,7 @@ bind bnh_txbuf bnh_txbuf_chk #(
     .splice_nblk         (splice_nblk),
     .free_blocks         (free_blocks),
     .scan_start          (scan_start),
+    .scan_shown          (buf_bst_scan_start),
     .scan_busy           (scan_busy),
     .drain               (drain),
     .walk_pick           (u_walk.pick),
