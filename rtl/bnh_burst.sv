@@ -250,9 +250,9 @@ module bnh_burst
       .buf_bind_valid   (bst_buf_bind_valid),
       .buf_bind         (bst_buf_bind),
       .buf_rtx_valid    (buf_bst_rtx_valid),
-      // The store's idle flag comes from its flops and shows a link-down's
-      // restart of the walk only from the next cycle
-      .buf_rtx_idle     (buf_bst_rtx_idle && !linkdown),
+      // The store's idle flag comes from its flops and shows the restart of
+      // the walk at a burst start or link-down only from the next cycle
+      .buf_rtx_idle     (buf_bst_rtx_idle && !bst_buf_burst_start && !linkdown),
       .buf_scan_start   (buf_bst_scan_start),
       .buf_rtx          (buf_bst_rtx),
       .buf_rtx_take     (bst_buf_rtx_take),
