@@ -122,12 +122,12 @@ bnh_burst and bnh_txbuf
        is in flight, and no scan is running (or a link-down drop has left nothing). The planner takes
        new fragments only while it is high, so retransmissions always come first. The flag comes
        from flops, so in the cycle of ``bst_buf_burst_start`` or ``bst_all_linkdown`` it still
-       shows the walk before the restart. The planner does not read it in either cycle.
+       shows the walk before the restart, and the planner masks it in both cycles.
    * - ``buf_bst_scan_start``
-     - Pulse in the cycle after the scan of a newly accepted peer ACK starts. From the acceptance
-       until this pulse the planner reads no candidate. bnh_txbuf registers ``ack_buf_peer_*`` at
-       its edge, so the scan starts a cycle after the ACK is offered, or in the cycle the peer-held
-       list turns ready.
+     - Pulse in the cycle after the scan of a newly accepted peer ACK starts, in which the shown
+       candidates are withdrawn. From the acceptance until this pulse the planner reads no
+       candidate. bnh_txbuf registers ``ack_buf_peer_*`` at its edge, so the scan starts a cycle
+       after the ACK is offered, or in the cycle the peer-held list turns ready.
    * - ``buf_bst_oldest_seq``, ``bst_buf_next_seq``
      - The oldest unresolved seq and the next seq to assign. The planner keeps
        ``next_seq - oldest < WINDOW`` in every cycle. Both return to 0 at link-down.
