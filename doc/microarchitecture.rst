@@ -126,8 +126,8 @@ bnh_burst and bnh_txbuf
    * - ``buf_bst_scan_start``
      - Pulse in the cycle after the scan of a newly accepted peer ACK starts, in which the shown
        candidates are withdrawn. From the acceptance until this pulse the planner reads no
-       candidate. bnh_txbuf registers ``ack_buf_peer_*`` at its edge, so the scan starts a cycle
-       after the ACK is offered, or in the cycle the peer-held list turns ready.
+       candidate. The scan starts in the cycle the ACK is offered, or in the cycle the peer-held list
+       turns ready, and ``buf_bst_rtx_idle`` is low from the next cycle.
    * - ``buf_bst_oldest_seq``, ``bst_buf_next_seq``
      - The oldest unresolved seq and the next seq to assign. The planner keeps
        ``next_seq - oldest < WINDOW`` in every cycle. Both return to 0 at link-down.

@@ -439,35 +439,31 @@ module bnh_txbuf
   );
 
   // ACK SCAN
-  // The peer ACK is registered at the edge, so the idle and busy flags shown
-  // to the planner and the ACK unit can cover it from flops in the cycle
-  // that it reaches the scan. The candidates are withdrawn a cycle after the
-  // scan starts, in the cycle the start is shown, while the scan holds the
-  // candidate walk.
-  logic                  ack_valid_q;
-  peer_ack_t             ack_q;
-  logic                  scan_start_q;
-  logic                  scan_start;
-  logic                  scan_wait;
-  logic                  scan_busy;
-  logic      [SEQ_W-1:0] scan_issue_seq;
-  logic                  scan_done;
-  logic      [SEQ_W-1:0] floor_seq;
-  logic      [SEQ_W-1:0] limit_seq;
-  logic                  linkdown_busy;
-  logic      [WORD_AW:0] linkdown_words;
-  logic                  rtx_walk_idle;
-  logic                  drain;
-  logic      [SEQ_W-1:0] walk_pos;
-  logic                  walk_drain_done;
+  // The start of a scan is shown to the planner a cycle late, from a flop, and
+  // the candidates are withdrawn in that cycle, while the scan already holds
+  // the candidate walk.
+  logic             scan_start_q;
+  logic             scan_start;
+  logic             scan_wait;
+  logic             scan_busy;
+  logic [SEQ_W-1:0] scan_issue_seq;
+  logic             scan_done;
+  logic [SEQ_W-1:0] floor_seq;
+  logic [SEQ_W-1:0] limit_seq;
+  logic             linkdown_busy;
+  logic [WORD_AW:0] linkdown_words;
+  logic             rtx_walk_idle;
+  logic             drain;
+  logic [SEQ_W-1:0] walk_pos;
+  logic             walk_drain_done;
 
   bnh_txbuf_scan #(
       .WINDOW(WINDOW)
   ) u_scan (
       .clk            (clk),
       .rst_n          (rst_n),
-      .ack_valid      (ack_valid_q),
-      .ack            (ack_q),
+      .ack_valid      (ack_buf_peer_valid),
+      .ack            (ack_buf_peer),
       .list_ready     (hqt_buf_list_ready),
       .next_seq       (bst_buf_next_seq),
       .linkdown       (bst_buf_linkdown),
@@ -596,17 +592,9 @@ module bnh_txbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ack_valid_q  <= 1'b0;
       scan_start_q <= 1'b0;
     end else begin
-      ack_valid_q  <= ack_buf_peer_valid;
       scan_start_q <= scan_start;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ack_buf_peer_valid) begin
-      ack_q <= ack_buf_peer;
     end
   end
 
@@ -614,9 +602,8 @@ module bnh_txbuf
   // while a link-down drop leaves none. The flag comes from flops, so in the
   // cycle of a burst start or a link-down it still shows the walk before the
   // restart, and the planner masks it there.
-  assign buf_bst_rtx_idle = (rtx_walk_idle && !ack_valid_q && !scan_busy && !scan_wait) ||
-                            drain || linkdown_busy;
-  assign buf_ack_scan_busy = ack_valid_q || scan_busy || scan_wait;
+  assign buf_bst_rtx_idle = (rtx_walk_idle && !scan_busy && !scan_wait) || drain || linkdown_busy;
+  assign buf_ack_scan_busy = scan_busy || scan_wait;
   assign buf_bst_scan_start = scan_start_q;
   assign buf_bst_drain = drain;
 

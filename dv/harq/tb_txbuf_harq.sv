@@ -288,7 +288,6 @@ module tb_txbuf_harq;
     int unsigned expiries_at;
     int unsigned starts_at;
     int unsigned begin_cyc;
-    int unsigned start_lag;
     int unsigned quiet;
     int unsigned round_errors;
 
@@ -362,14 +361,11 @@ module tb_txbuf_harq;
     while (buf_ack_scan_busy) begin
       step();
     end
-    // The store takes the ACK a cycle after it is offered and shows the start
-    // a cycle after the scan starts, which is the cycle the list turns ready
-    // when it comes late
-    start_lag = (late == 0) ? 2 : 1;
-    if ((starts != starts_at + 1) || (start_cyc != begin_cyc + start_lag)) begin
-      $error(
-          "%s: %0d scan starts, the last shown %0d cycles after the list was ready, expected %0d",
-          name, starts - starts_at, start_cyc - begin_cyc, start_lag);
+    // The store shows the start a cycle after the scan starts, which is the
+    // cycle of the ACK or, when the list comes late, the cycle it turns ready
+    if ((starts != starts_at + 1) || (start_cyc != begin_cyc + 1)) begin
+      $error("%s: %0d scan starts, the last shown %0d cycles after the list was ready, not 1",
+             name, starts - starts_at, start_cyc - begin_cyc);
       errors++;
     end
     if (read_cyc - begin_cyc > SCAN_BUDGET) begin
