@@ -29,34 +29,38 @@ module tb_txbuf_harq;
   end
 
   // DUT
-  cfg_t                   cfg;
-  logic                   buf_ing_free_valid;
-  logic       [BLK_W-1:0] buf_ing_free_blk;
-  logic                   ing_buf_free_pop;
-  logic                   ing_buf_desc_valid;
-  frag_desc_t             ing_buf_desc;
-  logic                   buf_ing_freed_valid;
-  logic                   bst_buf_bind_valid;
-  bind_t                  bst_buf_bind;
-  logic                   buf_bst_rtx_valid;
-  logic                   buf_bst_rtx_idle;
-  logic                   buf_bst_scan_start;
-  rtx_frag_t              buf_bst_rtx;
-  logic                   bst_buf_rtx_take;
-  logic                   bst_buf_burst_start;
-  logic       [SEQ_W-1:0] buf_bst_oldest_seq;
-  logic       [SEQ_W-1:0] bst_buf_next_seq;
-  logic                   ack_buf_peer_valid;
-  peer_ack_t              ack_buf_peer;
-  logic                   buf_ack_pbm_rd_en;
-  logic       [      6:0] buf_ack_pbm_rd_addr;
-  logic       [     63:0] ack_buf_pbm_rd_data;
-  logic                   buf_ack_scan_busy;
-  logic                   hqt_buf_list_ready;
-  logic                   buf_hqt_held_rd_en;
-  logic       [      6:0] buf_hqt_held_rd_addr;
-  logic       [     63:0] hqt_buf_held_rd_data;
-  cnt_inc_t               buf_csr_cnt;
+  cfg_t                     cfg;
+  logic                     buf_ing_free_valid;
+  logic       [  BLK_W-1:0] buf_ing_free_blk;
+  logic                     ing_buf_free_pop;
+  logic                     ing_buf_desc_valid;
+  frag_desc_t               ing_buf_desc;
+  logic                     buf_ing_freed_valid;
+  logic       [CLASS_W-1:0] buf_ing_freed_cls;
+  logic                     ing_buf_drop_valid;
+  logic       [  BLK_W-1:0] ing_buf_drop_handle;
+  logic                     buf_ing_drop_ready;
+  logic                     bst_buf_bind_valid;
+  bind_t                    bst_buf_bind;
+  logic                     buf_bst_rtx_valid;
+  logic                     buf_bst_rtx_idle;
+  logic                     buf_bst_scan_start;
+  rtx_frag_t                buf_bst_rtx;
+  logic                     bst_buf_rtx_take;
+  logic                     bst_buf_burst_start;
+  logic       [  SEQ_W-1:0] buf_bst_oldest_seq;
+  logic       [  SEQ_W-1:0] bst_buf_next_seq;
+  logic                     ack_buf_peer_valid;
+  peer_ack_t                ack_buf_peer;
+  logic                     buf_ack_pbm_rd_en;
+  logic       [        6:0] buf_ack_pbm_rd_addr;
+  logic       [       63:0] ack_buf_pbm_rd_data;
+  logic                     buf_ack_scan_busy;
+  logic                     hqt_buf_list_ready;
+  logic                     buf_hqt_held_rd_en;
+  logic       [        6:0] buf_hqt_held_rd_addr;
+  logic       [       63:0] hqt_buf_held_rd_data;
+  cnt_inc_t                 buf_csr_cnt;
 
   /* verilator lint_off PINCONNECTEMPTY */
   bnh_txbuf #(
@@ -81,11 +85,11 @@ module tb_txbuf_harq;
       .ing_buf_desc_valid  (ing_buf_desc_valid),
       .ing_buf_desc        (ing_buf_desc),
       .buf_ing_desc_ready  (),
-      .ing_buf_drop_valid  (1'b0),
-      .ing_buf_drop_handle ('0),
-      .buf_ing_drop_ready  (),
+      .ing_buf_drop_valid  (ing_buf_drop_valid),
+      .ing_buf_drop_handle (ing_buf_drop_handle),
+      .buf_ing_drop_ready  (buf_ing_drop_ready),
       .buf_ing_freed_valid (buf_ing_freed_valid),
-      .buf_ing_freed_cls   (),
+      .buf_ing_freed_cls   (buf_ing_freed_cls),
       .buf_ing_freed_nblk  (),
       .bst_buf_bind_valid  (bst_buf_bind_valid),
       .bst_buf_bind        (bst_buf_bind),
@@ -145,27 +149,28 @@ module tb_txbuf_harq;
   // REFERENCE MODEL
   // Per seq: bound and not yet freed, expired at creation, SKIP sent, and
   // queued for a resend by a scan that did not list it
-  bit          live                                                 [FRAGS];
-  bit          expired                                              [FRAGS];
-  bit          skip                                                 [FRAGS];
-  bit          queued                                               [FRAGS];
-  bit          acked                                                [FRAGS];
-  bit          listed                                               [FRAGS];
-  bit          want_send                                            [FRAGS];
-  bit          want_skip                                            [FRAGS];
-  bit          got_send                                             [FRAGS];
-  bit          got_skip                                             [FRAGS];
-  int unsigned want_frees;
-  int unsigned want_expiries;
-  int unsigned lowest_open;  // lowest seq not resolved by the model
+  bit                        live                                                 [FRAGS];
+  bit                        expired                                              [FRAGS];
+  bit                        skip                                                 [FRAGS];
+  bit                        queued                                               [FRAGS];
+  bit                        acked                                                [FRAGS];
+  bit                        listed                                               [FRAGS];
+  bit                        want_send                                            [FRAGS];
+  bit                        want_skip                                            [FRAGS];
+  bit                        got_send                                             [FRAGS];
+  bit                        got_skip                                             [FRAGS];
+  int unsigned               want_frees;
+  int unsigned               want_expiries;
+  int unsigned               lowest_open;  // lowest seq not resolved by the model
 
   // PLANNER MODEL
   // Takes a shown candidate at most every other cycle, as the planner does
-  bit          take_en;
-  bit          take_gap;
-  int unsigned frees;
-  int unsigned expiries;
-  int unsigned takes_wrong;
+  bit                        take_en;
+  bit                        take_gap;
+  int unsigned               frees;
+  logic        [CLASS_W-1:0] freed_cls_last;
+  int unsigned               expiries;
+  int unsigned               takes_wrong;
 
   assign bst_buf_rtx_take = take_en && buf_bst_rtx_valid && !take_gap;
 
@@ -184,6 +189,7 @@ module tb_txbuf_harq;
     end
     if (buf_ing_freed_valid) begin
       frees++;
+      freed_cls_last = buf_ing_freed_cls;
     end
     if (buf_csr_cnt[CNT_FRAG_EXPIRED] != '0) begin
       expiries++;
@@ -220,6 +226,8 @@ module tb_txbuf_harq;
     ing_buf_free_pop    = 1'b0;
     ing_buf_desc_valid  = 1'b0;
     ing_buf_desc        = '0;
+    ing_buf_drop_valid  = 1'b0;
+    ing_buf_drop_handle = '0;
     bst_buf_bind_valid  = 1'b0;
     bst_buf_bind        = '0;
     bst_buf_burst_start = 1'b0;
@@ -268,6 +276,69 @@ module tb_txbuf_harq;
     bst_buf_next_seq   = SEQ_W'(seq + 1);
     live[seq]          = 1'b1;
     expired[seq]       = old;
+  endtask
+
+  // An unsent fragment of class 1 dropped in the cycle that a class 0 fragment
+  // is bound: the drop is taken at once and frees its own chain after the bind
+  task automatic drop_with_bind(int unsigned seq);
+    logic        [BLK_W-1:0] blk         [2];
+    int unsigned             frees_at;
+    int unsigned             waited;
+    int unsigned             drop_errors;
+    drop_errors = errors;
+    for (int i = 0; i < 2; i++) begin
+      step();
+      while (!buf_ing_free_valid) begin
+        step();
+      end
+      blk[i] = buf_ing_free_blk;
+      ing_buf_free_pop = 1'b1;
+      step();
+      ing_buf_free_pop        = 1'b0;
+      ing_buf_desc_valid      = 1'b1;
+      ing_buf_desc            = '0;
+      ing_buf_desc.cls        = CLASS_W'(1 - i);
+      ing_buf_desc.len_m1     = LEN_W'(BLOCK_BYTES - 1);
+      ing_buf_desc.nblk       = FRAG_BLKS_W'(1);
+      ing_buf_desc.first_blk  = blk[i];
+      ing_buf_desc.last_blk   = blk[i];
+      ing_buf_desc.created_us = TIME_US_W'(NOW - 10);
+      step();
+      ing_buf_desc_valid = 1'b0;
+    end
+    step();
+    frees_at            = frees;
+    ing_buf_drop_valid  = 1'b1;
+    ing_buf_drop_handle = blk[0];
+    bst_buf_bind_valid  = 1'b1;
+    bst_buf_bind        = '{handle: blk[1], seq: SEQ_W'(seq), class_seq: SEQ_W'(seq), brk: 1'b0};
+    if (!buf_ing_drop_ready) begin
+      $error("drop with bind: drop not ready in the cycle of the bind");
+      errors++;
+    end
+    step();
+    // The handle port moves on, so a late read of it would free the bound chain
+    ing_buf_drop_valid  = 1'b0;
+    ing_buf_drop_handle = blk[1];
+    bst_buf_bind_valid  = 1'b0;
+    bst_buf_next_seq    = SEQ_W'(seq + 1);
+    waited              = 0;
+    while ((frees == frees_at) && (waited < 64)) begin
+      step();
+      waited++;
+    end
+    if ((frees != frees_at + 1) || (freed_cls_last != CLASS_W'(1))) begin
+      $error("drop with bind: %0d chains freed, the last of class %0d, expected one of class 1",
+             frees - frees_at, freed_cls_last);
+      errors++;
+    end
+    repeat (8) step();
+    if (frees != frees_at + 1) begin
+      $error("drop with bind: %0d chains freed, expected 1", frees - frees_at);
+      errors++;
+    end
+    $display("drop with bind: chain freed %0d cycles after the drop, %0s", waited,
+             (errors == drop_errors) ? "ok" : "FAILED");
   endtask
 
   function automatic bit in_list(int unsigned seq, int unsigned ranges[$]);
@@ -523,6 +594,8 @@ module tb_txbuf_harq;
 
     // The list empties: the tail not acknowledged goes again
     ack_round("tail list emptied", 100, 226, evens, none, 0, 1'b1);
+
+    drop_with_bind(FRAGS);
 
     if (errors == 0) begin
       $display("PASS tb_txbuf_harq BUF_BYTES=%0d seed %0d", BUF_BYTES, seed);
