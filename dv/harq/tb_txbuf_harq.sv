@@ -29,38 +29,47 @@ module tb_txbuf_harq;
   end
 
   // DUT
-  cfg_t                     cfg;
-  logic                     buf_ing_free_valid;
-  logic       [  BLK_W-1:0] buf_ing_free_blk;
-  logic                     ing_buf_free_pop;
-  logic                     ing_buf_desc_valid;
-  frag_desc_t               ing_buf_desc;
-  logic                     buf_ing_freed_valid;
-  logic       [CLASS_W-1:0] buf_ing_freed_cls;
-  logic                     ing_buf_drop_valid;
-  logic       [  BLK_W-1:0] ing_buf_drop_handle;
-  logic                     buf_ing_drop_ready;
-  logic                     bst_buf_bind_valid;
-  bind_t                    bst_buf_bind;
-  logic                     buf_bst_rtx_valid;
-  logic                     buf_bst_rtx_idle;
-  logic                     buf_bst_scan_start;
-  rtx_frag_t                buf_bst_rtx;
-  logic                     bst_buf_rtx_take;
-  logic                     bst_buf_burst_start;
-  logic       [  SEQ_W-1:0] buf_bst_oldest_seq;
-  logic       [  SEQ_W-1:0] bst_buf_next_seq;
-  logic                     ack_buf_peer_valid;
-  peer_ack_t                ack_buf_peer;
-  logic                     buf_ack_pbm_rd_en;
-  logic       [        6:0] buf_ack_pbm_rd_addr;
-  logic       [       63:0] ack_buf_pbm_rd_data;
-  logic                     buf_ack_scan_busy;
-  logic                     hqt_buf_list_ready;
-  logic                     buf_hqt_held_rd_en;
-  logic       [        6:0] buf_hqt_held_rd_addr;
-  logic       [       63:0] hqt_buf_held_rd_data;
-  cnt_inc_t                 buf_csr_cnt;
+  cfg_t                         cfg;
+  logic                         buf_ing_free_valid;
+  logic       [      BLK_W-1:0] buf_ing_free_blk;
+  logic                         ing_buf_free_pop;
+  logic                         ing_buf_desc_valid;
+  frag_desc_t                   ing_buf_desc;
+  logic                         buf_ing_freed_valid;
+  logic       [    CLASS_W-1:0] buf_ing_freed_cls;
+  logic                         ing_buf_wr_valid;
+  logic       [BEAT_ADDR_W-1:0] ing_buf_wr_addr;
+  logic       [     BEAT_W-1:0] ing_buf_wr_data;
+  logic                         buf_ing_wr_ready;
+  logic                         bst_buf_fetch_valid;
+  fetch_t                       bst_buf_fetch;
+  logic                         buf_bst_fetch_ready;
+  logic                         buf_bst_data_valid;
+  logic       [     BEAT_W-1:0] buf_bst_data;
+  logic                         ing_buf_drop_valid;
+  logic       [      BLK_W-1:0] ing_buf_drop_handle;
+  logic                         buf_ing_drop_ready;
+  logic                         bst_buf_bind_valid;
+  bind_t                        bst_buf_bind;
+  logic                         buf_bst_rtx_valid;
+  logic                         buf_bst_rtx_idle;
+  logic                         buf_bst_scan_start;
+  rtx_frag_t                    buf_bst_rtx;
+  logic                         bst_buf_rtx_take;
+  logic                         bst_buf_burst_start;
+  logic       [      SEQ_W-1:0] buf_bst_oldest_seq;
+  logic       [      SEQ_W-1:0] bst_buf_next_seq;
+  logic                         ack_buf_peer_valid;
+  peer_ack_t                    ack_buf_peer;
+  logic                         buf_ack_pbm_rd_en;
+  logic       [            6:0] buf_ack_pbm_rd_addr;
+  logic       [           63:0] ack_buf_pbm_rd_data;
+  logic                         buf_ack_scan_busy;
+  logic                         hqt_buf_list_ready;
+  logic                         buf_hqt_held_rd_en;
+  logic       [            6:0] buf_hqt_held_rd_addr;
+  logic       [           63:0] hqt_buf_held_rd_data;
+  cnt_inc_t                     buf_csr_cnt;
 
   /* verilator lint_off PINCONNECTEMPTY */
   bnh_txbuf #(
@@ -74,10 +83,10 @@ module tb_txbuf_harq;
       .buf_ing_free_valid  (buf_ing_free_valid),
       .buf_ing_free_blk    (buf_ing_free_blk),
       .ing_buf_free_pop    (ing_buf_free_pop),
-      .ing_buf_wr_valid    (1'b0),
-      .ing_buf_wr_addr     ('0),
-      .ing_buf_wr_data     ('0),
-      .buf_ing_wr_ready    (),
+      .ing_buf_wr_valid    (ing_buf_wr_valid),
+      .ing_buf_wr_addr     (ing_buf_wr_addr),
+      .ing_buf_wr_data     (ing_buf_wr_data),
+      .buf_ing_wr_ready    (buf_ing_wr_ready),
       .ing_buf_link_valid  (1'b0),
       .ing_buf_link_from   ('0),
       .ing_buf_link_to     ('0),
@@ -99,11 +108,11 @@ module tb_txbuf_harq;
       .buf_bst_rtx         (buf_bst_rtx),
       .bst_buf_rtx_take    (bst_buf_rtx_take),
       .bst_buf_burst_start (bst_buf_burst_start),
-      .bst_buf_fetch_valid (1'b0),
-      .bst_buf_fetch       ('0),
-      .buf_bst_fetch_ready (),
-      .buf_bst_data_valid  (),
-      .buf_bst_data        (),
+      .bst_buf_fetch_valid (bst_buf_fetch_valid),
+      .bst_buf_fetch       (bst_buf_fetch),
+      .buf_bst_fetch_ready (buf_bst_fetch_ready),
+      .buf_bst_data_valid  (buf_bst_data_valid),
+      .buf_bst_data        (buf_bst_data),
       .buf_bst_data_last   (),
       .bst_buf_data_ready  (1'b1),
       .buf_bst_oldest_seq  (buf_bst_oldest_seq),
@@ -226,6 +235,11 @@ module tb_txbuf_harq;
     ing_buf_free_pop    = 1'b0;
     ing_buf_desc_valid  = 1'b0;
     ing_buf_desc        = '0;
+    ing_buf_wr_valid    = 1'b0;
+    ing_buf_wr_addr     = '0;
+    ing_buf_wr_data     = '0;
+    bst_buf_fetch_valid = 1'b0;
+    bst_buf_fetch       = '0;
     ing_buf_drop_valid  = 1'b0;
     ing_buf_drop_handle = '0;
     bst_buf_bind_valid  = 1'b0;
@@ -339,6 +353,52 @@ module tb_txbuf_harq;
     end
     $display("drop with bind: chain freed %0d cycles after the drop, %0s", waited,
              (errors == drop_errors) ? "ok" : "FAILED");
+  endtask
+
+  // A beat written in the cycle that a fetch of it is taken: the fetch reads it
+  // while it still waits in the store's write stage, behind the bank conflict
+  // with that very read
+  task automatic read_staged_beat();
+    logic        [ BLK_W-1:0] blk;
+    logic        [BEAT_W-1:0] beat;
+    int unsigned              waited;
+    step();
+    while (!buf_ing_free_valid) begin
+      step();
+    end
+    blk = buf_ing_free_blk;
+    ing_buf_free_pop = 1'b1;
+    step();
+    ing_buf_free_pop = 1'b0;
+    for (int w = 0; w < BEAT_W / 32; w++) begin
+      beat[32*w+:32] = 32'h5a00_0000 + w;
+    end
+    ing_buf_wr_valid     = 1'b1;
+    ing_buf_wr_addr      = BEAT_ADDR_W'({blk, 2'b00});
+    ing_buf_wr_data      = beat;
+    bst_buf_fetch_valid  = 1'b1;
+    bst_buf_fetch.handle = blk;
+    bst_buf_fetch.len_m1 = LEN_W'(BEAT_BYTES - 1);
+    if (!buf_ing_wr_ready || !buf_bst_fetch_ready) begin
+      $error("read of a staged beat: write ready %0b, fetch ready %0b", buf_ing_wr_ready,
+             buf_bst_fetch_ready);
+      errors++;
+    end
+    step();
+    ing_buf_wr_valid    = 1'b0;
+    bst_buf_fetch_valid = 1'b0;
+    waited              = 0;
+    while (!buf_bst_data_valid && (waited < 16)) begin
+      step();
+      waited++;
+    end
+    if (!buf_bst_data_valid || (buf_bst_data !== beat)) begin
+      $error("read of a staged beat: valid %0b, data %0h, expected %0h", buf_bst_data_valid,
+             buf_bst_data[31:0], beat[31:0]);
+      errors++;
+    end
+    $display("read of a staged beat: beat back %0d cycles after the fetch, %0s", waited + 1,
+             (buf_bst_data_valid && (buf_bst_data === beat)) ? "ok" : "FAILED");
   endtask
 
   function automatic bit in_list(int unsigned seq, int unsigned ranges[$]);
@@ -596,6 +656,7 @@ module tb_txbuf_harq;
     ack_round("tail list emptied", 100, 226, evens, none, 0, 1'b1);
 
     drop_with_bind(FRAGS);
+    read_staged_beat();
 
     if (errors == 0) begin
       $display("PASS tb_txbuf_harq BUF_BYTES=%0d seed %0d", BUF_BYTES, seed);
