@@ -87,9 +87,21 @@ module bnh_ingress
   // CLASS PACKERS
   for (genvar c = 0; c < NC; c++) begin : g_class
     if (c < NUM_CLASSES) begin : g_on
-      logic freed_valid;
+      logic                 freed_valid;
+      logic [BLK_CNT_W-1:0] tx_limit_q;
 
       assign freed_valid = buf_ing_freed_valid && (buf_ing_freed_cls == CLASS_W'(c));
+
+      // The block limit is registered at the edge, so that the free-list request
+      // starts at a flop. A limit written over the register port takes effect a
+      // cycle later.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tx_limit_q <= '0;
+        end else begin
+          tx_limit_q <= cfg.tx_limit[c];
+        end
+      end
 
       bnh_ingress_pack #(
           .CLS  (c),
@@ -100,7 +112,7 @@ module bnh_ingress
           .class_en     (cfg.class_en[c]),
           .max_frame    (cfg.max_frame),
           .flush_idle   (cfg.flush_idle),
-          .tx_limit     (cfg.tx_limit[c]),
+          .tx_limit     (tx_limit_q),
           .now_us       (now_us),
           .frag_units_m1(frag_units_m1),
           .flush        (bst_ing_flush),
@@ -157,6 +169,12 @@ module bnh_ingress
   end
 
   // FREE LIST
+  // The head is popped only when it was shown in the last cycle and not popped
+  // there, so the pop comes from flops. The store holds a shown head until it
+  // is popped. It refills from its recycled list at one block every two
+  // cycles, so a pop every other cycle takes blocks as fast as they come back.
+  logic                  free_valid_q;
+  logic                  free_pop_q;
   logic                  free_any;
   // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(NC)-1:0] free_sel;  // grants taken from free_pres
@@ -168,7 +186,7 @@ module bnh_ingress
   ) u_free_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (buf_ing_free_valid ? blk_req : '0),
+      .req   ((free_valid_q && !free_pop_q) ? blk_req : '0),
       .accept(1'b1),
       .valid (free_any),
       .sel   (free_sel),
@@ -177,6 +195,16 @@ module bnh_ingress
 
   assign blk_gnt          = free_pres;
   assign ing_buf_free_pop = free_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+      free_pop_q   <= 1'b0;
+    end else begin
+      free_valid_q <= buf_ing_free_valid;
+      free_pop_q   <= free_any;
+    end
+  end
 
   // STORE WRITES
   logic                  wr_valid;

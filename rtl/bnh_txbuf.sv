@@ -103,6 +103,34 @@ module bnh_txbuf
   logic [BEAT_AW-1:0] store_rd_addr;
   logic               store_rd_data_valid;
   logic [ BEAT_W-1:0] store_rd_data;
+  logic [ BEAT_W-1:0] store_rd_beat;
+  logic               stage_valid;
+  logic [BEAT_AW-1:0] stage_addr;
+  logic [ BEAT_W-1:0] stage_data;
+  logic               stage_fwd;
+
+  // Write stage
+  // An ingress beat is taken into a register and written from there, so the
+  // ready comes from the stage and the fetch's read, which are flops. A bank
+  // conflict with the read holds the stage and keeps the ready low.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      stage_fwd   <= 1'b0;
+    end else begin
+      if (buf_ing_wr_ready) begin
+        stage_valid <= ing_buf_wr_valid;
+      end
+      stage_fwd <= store_rd_valid && stage_valid && (store_rd_addr == stage_addr);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_buf_wr_valid && buf_ing_wr_ready) begin
+      stage_addr <= ing_buf_wr_addr[BEAT_AW-1:0];
+      stage_data <= ing_buf_wr_data;
+    end
+  end
 
   bnh_ram_banked #(
       .DEPTH        (BLOCKS * BEATS_PER_BLOCK),
@@ -112,16 +140,20 @@ module bnh_txbuf
   ) u_store (
       .clk          (clk),
       .rst_n        (rst_n),
-      .wr_valid     (ing_buf_wr_valid),
+      .wr_valid     (stage_valid),
       .wr_ready     (buf_ing_wr_ready),
-      .wr_addr      (ing_buf_wr_addr[BEAT_AW-1:0]),
-      .wr_data      (ing_buf_wr_data),
+      .wr_addr      (stage_addr),
+      .wr_data      (stage_data),
       .rd_valid     (store_rd_valid),
       .rd_ready     (store_rd_ready),
       .rd_addr      (store_rd_addr),
       .rd_data_valid(store_rd_data_valid),
-      .rd_data      (store_rd_data)
+      .rd_data      (store_rd_beat)
   );
+
+  // A read of the staged beat conflicts with its write, so the stage still
+  // holds the beat when the read returns. It is served from there.
+  assign store_rd_data = stage_fwd ? stage_data : store_rd_beat;
 
   // FREE LIST AND LINKS
   logic                   splice_valid;
@@ -194,14 +226,18 @@ module bnh_txbuf
   desc_entry_t              desc_rd_entry;
   frag_desc_t               desc_rd_data;
   logic                     drop_go;
+  logic                     drop_rd;
+  logic                     drop_wait;
+  logic        [BLK_AW-1:0] drop_handle_q;
   logic                     drop_pend;
   logic                     drop_hold;
   frag_desc_t               drop_desc;
   logic                     drop_ready;
 
   assign buf_ing_desc_ready = 1'b1;
-  assign desc_rd_en = bst_buf_bind_valid || drop_go;
+  assign desc_rd_en = bst_buf_bind_valid || drop_rd;
   assign desc_rd_addr = bst_buf_bind_valid ? BLK_AW'(bst_buf_bind.handle) :
+                        drop_wait          ? drop_handle_q :
                                              BLK_AW'(ing_buf_drop_handle);
 
   assign desc_wr_entry = '{
@@ -245,15 +281,21 @@ module bnh_txbuf
       };
 
   // UNSENT DROP
-  assign buf_ing_drop_ready = !bst_buf_bind_valid && !drop_pend && !drop_hold;
+  // A drop is accepted in the cycle of a bind too. The bind wins the
+  // descriptor read, and the drop reads in a later cycle from its registered
+  // handle.
+  assign buf_ing_drop_ready = !drop_wait && !drop_pend && !drop_hold;
   assign drop_go = ing_buf_drop_valid && buf_ing_drop_ready;
+  assign drop_rd = (drop_go || drop_wait) && !bst_buf_bind_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      drop_wait <= 1'b0;
       drop_pend <= 1'b0;
       drop_hold <= 1'b0;
     end else begin
-      drop_pend <= drop_go;
+      drop_wait <= (drop_go || drop_wait) && bst_buf_bind_valid;
+      drop_pend <= drop_rd;
       if (drop_pend) begin
         drop_hold <= 1'b1;
       end else if (drop_ready) begin
@@ -263,6 +305,9 @@ module bnh_txbuf
   end
 
   always_ff @(posedge clk) begin
+    if (drop_go) begin
+      drop_handle_q <= BLK_AW'(ing_buf_drop_handle);
+    end
     if (drop_pend) begin
       drop_desc <= desc_rd_data;
     end
@@ -394,6 +439,10 @@ module bnh_txbuf
   );
 
   // ACK SCAN
+  // The start of a scan is shown to the planner a cycle late, from a flop, and
+  // the candidates are withdrawn in that cycle, while the scan already holds
+  // the candidate walk.
+  logic             scan_start_q;
   logic             scan_start;
   logic             scan_wait;
   logic             scan_busy;
@@ -501,7 +550,7 @@ module bnh_txbuf
       .clk               (clk),
       .rst_n             (rst_n),
       .burst_start       (bst_buf_burst_start),
-      .scan_start        (scan_start),
+      .scan_start        (scan_start_q),
       .linkdown          (bst_buf_linkdown),
       .pause             (scan_busy || drain || linkdown_busy),
       .floor_seq         (floor_seq),
@@ -541,11 +590,21 @@ module bnh_txbuf
       .rtx_take          (bst_buf_rtx_take)
   );
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_start_q <= 1'b0;
+    end else begin
+      scan_start_q <= scan_start;
+    end
+  end
+
   // No candidate can come before the next burst: a scan may still add some,
-  // while a link-down drop leaves none
+  // while a link-down drop leaves none. The flag comes from flops, so in the
+  // cycle of a burst start or a link-down it still shows the walk before the
+  // restart, and the planner masks it there.
   assign buf_bst_rtx_idle = (rtx_walk_idle && !scan_busy && !scan_wait) || drain || linkdown_busy;
   assign buf_ack_scan_busy = scan_busy || scan_wait;
-  assign buf_bst_scan_start = scan_start;
+  assign buf_bst_scan_start = scan_start_q;
   assign buf_bst_drain = drain;
 
   // The held word of each peer bitmap word, in the same cycle
