@@ -10,26 +10,66 @@ run reads "Open planted faults" the same way.
 Failing tests
 -------------
 
-No test of CI's list is known to fail. The full list was not run whole on the current RTL.
+- ``harq_recovery_1e3`` (``PARAMS=default``) fails its goodput comparison at seed 1: 103.28 Gbps
+  with HARQ against 105.61 Gbps without, over the window of A's 3rd to 10th burst with fragments
+  (``make test TEST=harq_recovery_1e3``). Every other figure of the row is met: 18 of 18 failed
+  codewords recovered, no fragment sent again against 81 without HARQ. The RTL that registers the
+  ports between the units moved the cycles in which ingress and the planner take fragments, so the
+  classes of the fragments in each burst, and so the holes pending at the window's edges, moved
+  too. A's bursts follow each other 29,504 or 29,505 cycles apart, as before within a cycle, the HARQ part of the run delivers
+  12,212,247 bytes in 424,704 cycles against 12,217,828 in 425,212 before, and seeds 2 and 3 give
+  105.37 against 104.82 and 102.37 against 100.66 Gbps. The test plan gives the window's noise
+  (5 % between two parts with HARQ off). The comparison was not changed.
+
+No other test of CI's list is known to fail. The full list was not run whole on the current RTL.
 
 Targets and checks not yet met or not yet run
 ---------------------------------------------
 
-- The HARQ closure is not done. ``make synth`` and ``make gl`` were not run on the current RTL. The
+- The HARQ closure is not done. ``make gl`` was not run on the current RTL. The
   adaptation target with HARQ on, and every target of the requirements with HARQ on at both ends
   (the ACK latency also with the request section at its largest), were not measured at the top
   level. The combined decode of one lane is not proved against the syndrome definition; the replay
   decoder's testbench checks it against vectors from galois and reedsolo. No planted-fault rows
   were drawn on the RTL of this change.
-- ``make synth`` on the current RTL and constraints (1,681,409 cells) misses the clock by 124 ps in
-  the HARQ receiver's request builder, from ``u_harq_rx.u_req.u_scan.s1_open_q`` to its scan
-  register ``cur_q``. Two runs on the RTL before the receive check's cut counting missed by 161 ps
-  (the request builder's CRC) and, with the earlier constraints, by 196 ps (its scan), so the miss
-  is the RTL's. It is not mended. ``make gl`` was not run on the current RTL, and the README's
-  gate-level row is that of the release 1.0 RTL.
-- The HARQ receiver's equivalence check ran out of its 1,200 s budget in ``make pnr-harq_rx``
-  (exit 2). Run by hand with 3,600 s it proved the routed netlist equal (exit 0, about 11 minutes);
-  the make row still fails on it.
+- ``make synth`` meets the clock by the layout estimate that it judges (FLOW-040, 203 ps to spare
+  at 1,690,021 cells). The timing of the netlist as synthesized, which synthesis reports beside it
+  with longer wires and without the repair that layout makes, was read on the HARQ receiver alone
+  at the full size (2 MiB, depth 16): there the kept store's and the request builder's block
+  multipliers still end 186.8 and 60.8 ps short, from a mode decode that drives 84 and 112 loads
+  unbuffered, and 68.9 ps to spare on the request scan. No layout of the full-size receiver was
+  made. ``make gl`` was not run on the current RTL, and the README's gate-level row is that of the
+  release 1.0 RTL.
+- ``make pnr`` passes every one of its 20 rows (one run on the final RTL, ``doc/signoff.rst``),
+  but with small hold margins at the fast corner in two units: ingress +3.7 ps and the reorder
+  store +4.2 ps. The reorder store's row repairs hold to 25 ps instead of 10 (its receive-data
+  flops missed hold by 1.3 ps at WC and 3.3 ps at BC with 10 ps), which took 26,041 hold buffers
+  against 3,499. The top's own logic between the units, which packs the status word, ORs the
+  counter increments and ands ``bb_tx_ready`` into the end of a sent burst, is laid out in no row,
+  so a path between two units through it is timed in neither layout.
+- The planner decides its takes on copies of the offers of ingress, the transmit store and the HARQ
+  sender from the cycle before, and its bound checker asserts that each take answers the offer
+  still shown (``ap_rtx_take_copy``, ``ap_new_take_copy``, ``ap_ir_take_copy``), which held in
+  every run. Three parts of this rest on reading the RTL only: no test reaches a candidate that a
+  scan start or a burst start withdraws in the cycle after its copy (``rtx_gone_q``; removing it
+  changed no result of ``scan_after_ack`` or ``newer_scan``); a candidate withdrawn at link-down is
+  not taken because the planner masks the store's idle flag in that cycle and a link-down does not
+  fall in a burst's take phase; and the HARQ sender's count is valid in the planner's take cycle
+  only while no request of ours opens in the cycle before the IR decision (its checker's
+  ``take_when_counted``). The copied FEC and fragment settings have no reset and follow the
+  registers from the first clock.
+- Registering these handshakes costs cycles that no target measures: by reading the RTL, new
+  fragments of one class are taken at most every 4 cycles instead of 3, ingress pops the transmit
+  store's free list at most every other cycle (the first fill from blocks never used is slower),
+  a late verdict waits one cycle more in the receive check and in the reorder store, and IR
+  entries and the burst-sent event reach the HARQ sender a cycle later. The targets rerun on this
+  RTL are met but for the one failing test above (goodput, ACK latency, DRR shares, the HARQ
+  goodput at 5e-4). ``tx_rate_160`` checks that A's ACK body holds at least 32 bytes, and seed 2 at
+  ``min`` gives exactly 32; a version of the transmit store that started its scan a cycle after
+  the ACK gave 28 at seeds 1 to 3, so that check sits at its threshold.
+- The regression runner counts design assertion failures only in Verilator's message form; a
+  failed assertion with its own message in the simulator's log fails the run (the simulator exits
+  1) but is counted as zero in its result line.
 - CI's CPU seconds are at or over its budget. ``.ci/run`` on a clean clone of the final tree, with
   an empty HOME and no other job, passed on eight cores in 1,506 s with 10,625 CPU seconds over its
   steps (lint 396, elaboration 17, proofs 615, planted faults 1,584, coverage 2,512, regression
@@ -38,22 +78,6 @@ Targets and checks not yet met or not yet run
   within the 100 allowed) with 10,279. The allowed sum is 10,000. The Verilator build of the
   ``small_deep`` model for the regression's one Verilator row takes about 740 of them. Nothing was
   trimmed.
-- ``make pnr`` misses the clock in nine of its 20 rows under the sign-off constraints, in which the
-  two sides of a path between units share one period and both delays of a port count from the
-  clock's arrival at a register of the unit. Each was laid out once on these constraints, and every
-  miss is setup at both corners, with no router DRC violation, no unrouted net and the routed
-  netlist proved equal to the RTL: burst unit -327.7 ps at WC and -187.4 ps at BC (TNS -13,414 ps
-  at WC), header front end -285.0 and -165.4 (TNS -27,529), ingress -255.0 and -149.6, receive
-  check -196.2 and -121.8 (TNS -737.4, laid out again on its current RTL, 75,962 cells and 24
-  macros, the worst paths from its inputs to ``rxc_hqr_verdict_ready``, ``rxc_hqr_held_rd_gnt``
-  and ``rxc_ack_bm_rd_gnt``, its own register paths with 337.7 ps to spare), reorder store -170.9 and -110.5, transmit store -157.8 and -103.0,
-  encoder -116.8 and -81.8, HARQ sender -92.0 and -70.1, the HARQ sender also missing hold at BC by
-  1.1 ps, and the HARQ receiver -276.0 and -172.7, whose equivalence check also ended without an
-  answer (exit 2) (``make pnr-UNIT``). Under the earlier budgets, which gave each unit 70 % of the period on
-  its side of a port, these units passed on the RTL of their last layouts, so the misses are paths that cross a unit port and take
-  more than one period in all. They must be mended in the RTL by registering the port on one side;
-  that was not done. The top ``bnh_top`` holds only the packing and OR logic between the
-  units and is not laid out on its own.
 - Mutant m32 is waived by reading the RTL (it changes only the latency count before the first burst is
   heard, when no ACK section is built), not by a proof.
 - Planted fault m39 on the HARQ sender survives and is neither proved equivalent nor waived (both

@@ -1698,7 +1698,7 @@ Budgets
      - quantum of at least 256 bytes, pointer moves to the next allowed class in one cycle
    * - Clock at the slow corner
      - 2,604 ps
-     - whole chip missed by 124 ps in the HARQ receiver's request builder (``make synth``, see
+     - whole chip met with 203 ps to spare by the layout estimate (``make synth``, see
        ``tools/synth_summary.txt``)
 
 Stores

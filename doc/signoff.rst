@@ -207,12 +207,9 @@ cells after layout, hold buffers included, plus macros. Hold buffers are those
 that every repair of the flow inserted, from its logs. Time is synthesis and
 layout, without the corner timing and the equivalence check, on the 8-core
 machine beside other simulation jobs, so it says little about the flow
-itself. All figures come from ``make pnr-UNIT PNR_CORES=2``, one row of ``make
-pnr`` each, with the current SDC and three layouts at a time.
-
-The column RTL names the commit whose RTL was laid out. The RTL of every unit
-is the same at commit ad8678a as in its row, so the table holds for that
-commit.
+itself. All figures come from one plain ``make pnr`` (two layouts at a time on
+three cores each) on the RTL of the commit in column RTL, with the current SDC
+and config, beside a regression and other jobs.
 
 .. list-table:: Unit layouts at the sign-off build (``make pnr``)
    :header-rows: 1
@@ -233,7 +230,7 @@ commit.
      - Result
    * - ``bnh_rst_sync``
      - not applicable
-     - d70d92e
+     - 9ee81fd
      - 158
      - 1,123.3 / 0.0
      - 28.4 / 0.0
@@ -243,11 +240,11 @@ commit.
      - 0
      - 2
      - pass
-     - 183
+     - 39
      - pass
    * - ``bnh_la``
      - not applicable
-     - d70d92e
+     - 9ee81fd
      - 5,498
      - 136.2 / 0.0
      - 27.8 / 0.0
@@ -257,11 +254,11 @@ commit.
      - 0
      - 10
      - pass
-     - 343
+     - 56
      - pass
    * - ``bnh_csr``
      - BUF_BYTES=65536 IRS_DEPTH=8 NUM_CLASSES=4
-     - ad8678a
+     - 9ee81fd
      - 25,654
      - 72.2 / 0.0
      - 23.7 / 0.0
@@ -271,81 +268,81 @@ commit.
      - 0
      - 943
      - pass
-     - 352
+     - 102
      - pass
    * - ``bnh_ingress``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - d70d92e
-     - 118,584 + 2
-     - -255.0 / -255.0
-     - 32.2 / 0.0
-     - -149.6 / -149.6
-     - 12.6 / 0.0
+     - 9ee81fd
+     - 116,236 + 2
+     - 139.9 / 0.0
+     - 11.9 / 0.0
+     - 702.1 / 0.0
+     - 3.7 / 0.0
      - 0
      - 0
-     - 5,525
+     - 4,158
      - pass
-     - 2,287
-     - fail
+     - 327
+     - pass
    * - ``bnh_txbuf``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - d70d92e
-     - 48,096 + 13
-     - -157.8 / -571.2
-     - 28.8 / 0.0
-     - -103.0 / -383.4
-     - 10.2 / 0.0
+     - 9ee81fd
+     - 48,673 + 13
+     - 262.1 / 0.0
+     - 20.2 / 0.0
+     - 773.9 / 0.0
+     - 11.8 / 0.0
      - 0
      - 0
-     - 1,787
+     - 1,667
      - pass
-     - 1,024
-     - fail
+     - 164
+     - pass
    * - ``bnh_burst``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - cd32b2f
-     - 75,610 + 8
-     - -327.7 / -13,414.4
-     - 27.6 / 0.0
-     - -187.4 / -8,180.5
-     - 11.6 / 0.0
+     - 9ee81fd
+     - 78,631 + 8
+     - 89.6 / 0.0
+     - 15.8 / 0.0
+     - 678.4 / 0.0
+     - 7.7 / 0.0
      - 0
      - 0
-     - 2,981
+     - 2,372
      - pass
-     - 347
-     - fail
+     - 212
+     - pass
    * - ``bnh_irs_enc``
      - IRS_DEPTH=8
-     - d70d92e
-     - 198,864
-     - -116.8 / -116.8
-     - 31.7 / 0.0
-     - -81.8 / -81.8
-     - 7.5 / 0.0
+     - 9ee81fd
+     - 195,823
+     - 269.0 / 0.0
+     - 23.4 / 0.0
+     - 376.1 / 0.0
+     - 8.8 / 0.0
      - 0
      - 0
-     - 647
+     - 722
      - pass
-     - 3,094
-     - fail
+     - 452
+     - pass
    * - ``bnh_hdr_rx``
      - not applicable
-     - cd32b2f
-     - 31,795
-     - -285.0 / -27,529.2
-     - 31.1 / 0.0
-     - -165.4 / -16,601.9
-     - 11.0 / 0.0
+     - 9ee81fd
+     - 31,257
+     - 205.2 / 0.0
+     - 28.0 / 0.0
+     - 723.2 / 0.0
+     - 11.1 / 0.0
      - 0
      - 0
-     - 783
+     - 774
      - pass
-     - 171
-     - fail
-   * - ``bnh_rs_syndrome`` (decoder lane)
+     - 84
+     - pass
+   * - ``bnh_rs_syndrome``
      - P=8
-     - d70d92e
+     - 9ee81fd
      - 5,074
      - 301.1 / 0.0
      - 46.5 / 0.0
@@ -355,11 +352,11 @@ commit.
      - 0
      - 3
      - pass
-     - 138
+     - 53
      - pass
-   * - ``bnh_rs_bm`` (decoder lane)
+   * - ``bnh_rs_bm``
      - not applicable
-     - d70d92e
+     - 9ee81fd
      - 15,794
      - 321.6 / 0.0
      - 34.2 / 0.0
@@ -369,11 +366,11 @@ commit.
      - 0
      - 8
      - pass
-     - 133
+     - 65
      - pass
-   * - ``bnh_rs_root_count`` (decoder lane)
+   * - ``bnh_rs_root_count``
      - C=16
-     - d70d92e
+     - 9ee81fd
      - 5,006
      - 205.1 / 0.0
      - 53.1 / 0.0
@@ -383,11 +380,11 @@ commit.
      - 0
      - 2
      - pass
-     - 98
+     - 48
      - pass
-   * - ``bnh_rs_chien_forney`` (decoder lane)
+   * - ``bnh_rs_chien_forney``
      - P=8
-     - d70d92e
+     - 9ee81fd
      - 11,739
      - 205.7 / 0.0
      - 43.7 / 0.0
@@ -397,11 +394,11 @@ commit.
      - 0
      - 68
      - pass
-     - 107
+     - 51
      - pass
-   * - ``bnh_irs_dec_pack`` (decoder)
+   * - ``bnh_irs_dec_pack``
      - IRS_DEPTH=8
-     - cd32b2f
+     - 9ee81fd
      - 15,592
      - 883.5 / 0.0
      - 25.3 / 0.0
@@ -411,11 +408,11 @@ commit.
      - 0
      - 559
      - pass
-     - 110
+     - 64
      - pass
-   * - ``bnh_irs_dec`` (whole decoder)
+   * - ``bnh_irs_dec``
      - IRS_DEPTH=8
-     - cd32b2f
+     - 9ee81fd
      - 379,458 + 22
      - 112.6 / 0.0
      - 19.8 / 0.0
@@ -425,39 +422,39 @@ commit.
      - 0
      - 2,404
      - pass
-     - 1,504
+     - 662
      - pass
    * - ``bnh_rxchk``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - db05d37
-     - 75,962 + 24
-     - -196.2 / -737.4
-     - 43.2 / 0.0
-     - -121.8 / -463.8
-     - 11.5 / 0.0
+     - 9ee81fd
+     - 74,887 + 24
+     - 202.7 / 0.0
+     - 47.5 / 0.0
+     - 742.0 / 0.0
+     - 12.7 / 0.0
      - 0
      - 0
-     - 1,263
+     - 1,953
      - pass
-     - 261
-     - fail
+     - 196
+     - pass
    * - ``bnh_reorder``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - d70d92e
-     - 215,992 + 20
-     - -170.9 / -333.8
-     - 33.2 / 0.0
-     - -110.5 / -217.3
-     - 12.8 / 0.0
+     - 9ee81fd
+     - 232,859 + 20
+     - 210.9 / 0.0
+     - 13.4 / 0.0
+     - 714.2 / 0.0
+     - 4.2 / 0.0
      - 0
      - 0
-     - 7,362
+     - 26,041
      - pass
-     - 2,240
-     - fail
+     - 380
+     - pass
    * - ``bnh_ack``
      - BUF_BYTES=65536 NUM_CLASSES=4
-     - cd32b2f
+     - 9ee81fd
      - 91,777 + 24
      - 78.6 / 0.0
      - 17.9 / 0.0
@@ -467,25 +464,25 @@ commit.
      - 0
      - 2,122
      - pass
-     - 549
+     - 257
      - pass
    * - ``bnh_harq_tx``
      - BUF_BYTES=65536 IRS_DEPTH=8
-     - d70d92e
-     - 60,384 + 2
-     - -92.0 / -92.0
-     - 14.8 / 0.0
-     - -70.1 / -70.1
-     - -1.1 / -1.1
+     - 9ee81fd
+     - 59,896 + 2
+     - 244.8 / 0.0
+     - 29.1 / 0.0
+     - 767.3 / 0.0
+     - 11.0 / 0.0
      - 0
      - 0
-     - 1,174
+     - 1,704
      - pass
-     - 988
-     - fail
+     - 171
+     - pass
    * - ``bnh_harq_replay``
      - not applicable
-     - d70d92e
+     - 9ee81fd
      - 57,022
      - 722.1 / 0.0
      - 22.1 / 0.0
@@ -495,22 +492,22 @@ commit.
      - 0
      - 468
      - pass
-     - 738
+     - 124
      - pass
    * - ``bnh_harq_rx``
      - BUF_BYTES=65536 IRS_DEPTH=8
-     - cd32b2f
-     - 357,069 + 32
-     - -276.0 / -598.2
-     - 38.0 / 0.0
-     - -172.7 / -405.0
-     - 10.0 / 0.0
+     - 9ee81fd
+     - 355,366 + 32
+     - 187.6 / 0.0
+     - 37.5 / 0.0
+     - 711.6 / 0.0
+     - 11.0 / 0.0
      - 0
      - 0
-     - 6,840
-     - exit 2
-     - 1,783
-     - fail
+     - 2,815
+     - pass
+     - 795
+     - pass
 
 Parameters are ``BUF_BYTES``, ``IRS_DEPTH`` and ``NUM_CLASSES`` where the unit
 takes them, and the lane parameters that ``bnh_irs_dec`` gives its modules.
@@ -534,20 +531,20 @@ The corner timing also reports the latency of each unit's clock tree, from the
      - 124 to 152
      - 74 to 97
    * - ``bnh_ingress``
-     - 103 to 374
-     - 70 to 224
+     - 86 to 348
+     - 49 to 197
    * - ``bnh_txbuf``
-     - 143 to 408
-     - 81 to 233
+     - 119 to 377
+     - 73 to 217
    * - ``bnh_burst``
-     - 195 to 234
-     - 117 to 146
+     - 208 to 238
+     - 124 to 146
    * - ``bnh_irs_enc``
-     - 246 to 280
-     - 144 to 174
+     - 246 to 279
+     - 145 to 172
    * - ``bnh_hdr_rx``
-     - 124 to 152
-     - 76 to 97
+     - 134 to 159
+     - 80 to 102
    * - ``bnh_rs_syndrome`` (decoder lane)
      - 81 to 90
      - 45 to 50
@@ -567,23 +564,23 @@ The corner timing also reports the latency of each unit's clock tree, from the
      - 346 to 397
      - 201 to 233
    * - ``bnh_rxchk``
-     - 197 to 477
-     - 109 to 277
+     - 176 to 444
+     - 108 to 257
    * - ``bnh_reorder``
-     - 304 to 652
-     - 182 to 382
+     - 254 to 546
+     - 157 to 330
    * - ``bnh_ack``
      - 164 to 388
      - 99 to 226
    * - ``bnh_harq_tx``
-     - 87 to 263
-     - 51 to 157
+     - 91 to 231
+     - 62 to 137
    * - ``bnh_harq_replay``
      - 163 to 189
      - 96 to 116
    * - ``bnh_harq_rx``
-     - 279 to 662
-     - 169 to 392
+     - 193 to 576
+     - 118 to 336
 
 The ports of a unit are timed against one register of it, within this range.
 The chip's tree is built once for the whole block, so these figures show the
@@ -599,94 +596,21 @@ and the equivalence check proves the routed netlist equal to the RTL with exit
 0, the macros compared at their pins. ``bnh_csr`` is checked with both
 clocks, so its crossings are not judged by the equivalence check.
 
-Eleven units pass: the reset synchronizer, link adaptation, the register
-block, the four decoder lanes, the packer, the whole decoder, the ACK unit and
-the replay store. Every unit routes with no DRC violation and no unrouted net.
+Every unit passes. Every unit routes with no DRC violation and no unrouted net,
+and every routed netlist is proved equal to its RTL within the check's budget
+of 1,200 s (3,600 s for the whole decoder). No path runs combinationally from
+a unit input to a unit output: such a path is the middle of a path through
+three units, and under the budgets above it has no time left. The units hand
+over between them from registers on one side, as the microarchitecture notes
+describe for each port.
 
-Nine units miss setup at both corners, and every path that misses is
-combinational from a unit input to a unit output. Such a path is the middle of
-a path through three units, and under the budgets above it has no time left.
-Whether the whole path meets the clock in the chip is not known from these
-layouts. Every path between a register and a port, and every path between
-registers, meets setup and hold at both corners in every unit.
-
-.. list-table:: Setup misses (``make pnr-UNIT``)
-   :header-rows: 1
-
-   * - Unit
-     - Endpoints at WC
-     - Worst path at WC
-     - WC worst (ps)
-     - BC worst (ps)
-   * - ``bnh_ingress``
-     - 1
-     - ``cfg`` to ``ing_buf_free_pop``
-     - -255.0
-     - -149.6
-   * - ``bnh_txbuf``
-     - 4
-     - ``ing_buf_wr_addr`` to ``buf_ing_wr_ready``
-     - -157.8
-     - -103.0
-   * - ``bnh_burst``
-     - 62
-     - ``buf_bst_rtx`` to ``bst_buf_rtx_take``
-     - -327.7
-     - -187.4
-   * - ``bnh_irs_enc``
-     - 1
-     - ``hqt_enc_en`` to ``enc_hqt_valid``
-     - -116.8
-     - -81.8
-   * - ``bnh_hdr_rx``
-     - 105
-     - ``bst_hrx_harq`` to ``hrx_hqr_hdr``
-     - -285.0
-     - -165.4
-   * - ``bnh_rxchk``
-     - 4
-     - ``bst_rxc_linkup`` to ``rxc_hqr_verdict_ready``
-     - -196.2
-     - -121.8
-   * - ``bnh_reorder``
-     - 2
-     - ``bst_ror_linkup`` to ``ror_hqr_patch_ready``
-     - -170.9
-     - -110.5
-   * - ``bnh_harq_tx``
-     - 1
-     - ``bst_hqt_en`` to ``hqt_enc_en``
-     - -92.0
-     - -70.1
-   * - ``bnh_harq_rx``
-     - 3
-     - ``hrx_hqr_hdr`` to ``hqr_rxc_hold_room``
-     - -276.0
-     - -172.7
-
-The other misses of burst start at ``hqt_bst_ir_count``, ``ing_bst_head_nblk``,
-``ing_bst_new``, ``cfg``, ``ack_bst_sec_current`` and the HARQ sender's
-valids, and end at ``bst_hqt_ir_take_count``, ``bst_buf_bind``,
-``bst_ing_class_ok`` and other take and ready outputs. Those of the transmit
-store end at ``buf_bst_rtx_idle``, ``buf_bst_scan_start`` and
-``buf_ing_drop_ready``. Every miss of ``bnh_hdr_rx`` starts at
-``bst_hrx_harq``. The reorder unit also misses from ``bst_ror_linkdown`` to
-``ror_rxc_late_ready`` (-162.9 ps), the receive check from
-``ror_rxc_late_ready`` to ``rxc_hqr_verdict_ready``, and the HARQ receiver
-from ``bst_all_linkdown`` to ``hqr_rxc_verdict_valid`` and from
-``bst_all_harq`` to ``hqr_dec_en``.
-
-Two more checks fail:
-
-- ``bnh_harq_tx`` misses hold at BC by 1.1 ps, on the same path from
-  ``bst_hqt_en`` to ``hqt_enc_en``, which passes through two buffers and
-  nothing else. Its input and output each keep 20 ps, so the unit must add 20
-  ps and the hold uncertainty.
-- The equivalence check of ``bnh_harq_rx`` (357,069 cells and 32 macros) ran
-  out of its wall budget of 1,200 s with no answer (exit 2). The same job
-  run again by hand with a budget of 3,600 s proved the routed netlist equal
-  to the RTL (exit 0, the 32 macros compared at their pins) in about 11
-  minutes. The row keeps the result of ``make pnr-harq_rx``.
+The smallest margins are hold at BC in ingress (+3.7 ps) and in the reorder
+store (+4.2 ps). The reorder store's row repairs hold to 25 ps
+(``PNR_ENV_reorder`` in the Makefile): with the 10 ps of the other rows its
+receive data, which reach the write register through one gate from its input
+ports, missed hold by 1.3 ps at WC and 3.3 ps at BC after detailed routing,
+where the tree reached those flops about 12 ps later than repair had
+estimated. The larger margin took 26,041 hold buffers against 3,499.
 
 In ``bnh_csr`` the corner timing shows the paths between the clocks under the
 maximum delay. From ``pclk`` to ``clk`` the worst runs from
@@ -702,18 +626,17 @@ utilization.
 
 The whole decoder at ``IRS_DEPTH=8`` (``make pnr-dec``) is laid out flat,
 lanes and glue in one layout, with 379,458 standard cells and 22 macros after
-layout. The whole ``make pnr-dec`` took 2,980 s on two cores, the equivalence
-check included, whose budget is 3,600 s for this unit against 1,200 s for the
-others. The routed-netlist timing leaves drivers without parasitics (52,122 in
-the decoder, 861 in ``bnh_hdr_rx`` and 27 in ingress), which we did not look
-at in these runs.
+layout. Its synthesis and layout took 662 s on three cores; its equivalence
+check has a budget of 3,600 s against 1,200 s for the others. Each check runs
+on as many threads as its layout. The routed-netlist timing leaves drivers
+without parasitics (52,122 in the decoder, 890 in ``bnh_hdr_rx`` and 27 in ingress), which we did not look at in these runs.
 
 Synthesis figures
 -----------------
 
 Synthesis gives its own estimate of the layout, with the clock tree and the
-wires. The sign-off row is of an earlier RTL, and the full-size build misses
-the clock on the RTL of commit ad8678a:
+wires. The sign-off row is of an earlier RTL; the full-size row is of the
+final RTL, with the RTL column's commit:
 
 .. list-table:: Synthesis estimates
    :header-rows: 1
@@ -733,27 +656,26 @@ the clock on the RTL of commit ad8678a:
        ``u_ack.u_build.u_crc32.state_q``
    * - Full size (2097152, 16, 4)
      - ``make synth``
-     - ad8678a
-     - 1,676,629 (213,710)
-     - -161 ps
-     - ``u_harq_rx.u_req.u_crc.crc_in_first_q`` to
-       ``u_harq_rx.u_req.u_crc.u_crc.state_q``
+     - 9ee81fd
+     - 1,690,021 (215,618)
+     - 203 ps
+     - ``u_ack.u_parse.u_expand.ex_base`` to
+       ``u_ack.u_parse.u_expand.rq_data``
 
-The full-size run took 930 s wall at two threads beside other jobs, and
-``make synth`` fails on it because the clock is not met. The miss lies inside
-the HARQ receiver's request builder. A run of the same script on the same RTL
-with the earlier chip SDC, whose clocks were asynchronous, missed by 196 ps,
-from ``u_harq_rx.u_req.u_scan.s1_starts_q`` to ``u_harq_rx.u_req.u_scan.cur_q``,
-so the bound on the clock crossings does not cause it. Synthesis reads every
-line of ``syn/bnh_top.sdc`` with no warning.
+The full-size run took 336 s wall at two threads beside layouts and a
+regression, and ``make synth`` passes on it. The RTL of commit ad8678a missed
+by 161 ps, and later RTL by 124 ps, inside the HARQ receiver's request builder
+(its CRC, then its scan's running sums); the scan now builds its ranks from
+group counts of the stage before. Synthesis reads every line of
+``syn/bnh_top.sdc`` with no warning.
 
 Gate level
 ----------
 
 ``make gl`` synthesizes the whole top at the sign-off build (``make
-gl-netlist``) and runs two tests on its netlist (``make gl-sim``). On the
-current RTL the netlist has 897,711 cells (125,704 registers), and both tests
-pass. The wrapper ``dv/gl/bnh_top_gl.sv`` keeps the RTL's name and
+gl-netlist``) and runs two tests on its netlist (``make gl-sim``). On an
+earlier RTL, before HARQ, the netlist had 897,711 cells (125,704 registers), and both tests
+passed. The wrapper ``dv/gl/bnh_top_gl.sv`` keeps the RTL's name and
 parameters. Its parameter ``GATES`` picks the netlist or the RTL, renamed
 ``bnh_top_rtl`` at build time.
 

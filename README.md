@@ -116,41 +116,43 @@ patches the held payloads in the reorder store, updates their CRCs by linearity 
 releases them. Thirteen units now make the block: the HARQ sender `bnh_harq_tx` and receiver
 `bnh_harq_rx` joined the eleven. With HARQ off the block behaves as release 1.0. The HARQ targets
 of goodput at 5e-4, recovery at 1e-3 and the replay rate are met. The HARQ closure is not
-finished: synthesis misses the clock by 124 ps, gate level and the adaptation target with HARQ on
-are not done, and nine unit layouts miss the clock under the sign-off constraints
-(`doc/known_issues.rst`).
+finished: gate level and the adaptation target with HARQ on are not done, and the HARQ recovery
+row's goodput comparison misses at seed 1 (`doc/known_issues.rst`). No path runs combinationally
+from one unit's input to its output, so every unit layout meets the sign-off constraints, and the
+full-size synthesis meets the clock.
 
 ## Measured results
 
 Every figure was measured in the simulator or the named tool, with the make target given, on the
 current RTL unless its row says otherwise. The gate-level row was measured on the release 1.0 RTL.
-The rows of the driver's configuration, adaptation, the mode step, the binomial
-check, the 1 KiB ACK latency, DRR and the replay rate were measured before this revision's fixes to
-the APB bridge, the burst unit's answer, the decoder's kept mark and the receive check's cut counting,
-and their figures were not taken again. The regression runs each test at the seeds of
+The rows of adaptation, the binomial check and the replay rate were measured before this
+revision's registered handshakes between the units and the earlier fixes to the APB bridge, the
+burst unit's answer, the decoder's kept mark and the receive check's cut counting, and their figures
+were not taken again; the second and third seeds of the goodput row and the second of the HARQ
+goodput row were measured on earlier RTL as well. The regression runs each test at the seeds of
 `dv/tests/regress.list`.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Client goodput, 128 Gbps raw, 1.891 us preamble, 1 us turnaround, 1 MiB bursts, 1 KiB fragments, RS(255,239), BER 1e-4, bursts 2 to 5 | at least 100 Gbps | 105.25 Gbps, lowest of seeds 1 to 3 (105.66, 105.25, 105.25) | `make test TEST=goodput SEED=1 BER=1e-4` (seeds 1 to 3) |
-| The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | 102.06 Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
+| Client goodput, 128 Gbps raw, 1.891 us preamble, 1 us turnaround, 1 MiB bursts, 1 KiB fragments, RS(255,239), BER 1e-4, bursts 2 to 5 | at least 100 Gbps | 105.30 Gbps at seed 1; seeds 2 and 3 gave 105.25 and 105.25 on earlier RTL | `make test TEST=goodput SEED=1 BER=1e-4` (seeds 1 to 3) |
+| The same with the driver's example configuration (adaptive, four classes, lifetime 500 us) | at least 100 Gbps | 102.02 Gbps | `make test TEST=goodput_driver SEED=1 BER=1e-4` |
 | Adaptive goodput against the best fixed mode, BER 1e-6, 1e-5, 1e-4, 1e-3 | at least 95 % at each | 98.3 %, 97.3 %, 97.9 %, 97.4 % (adaptive 109.21, 106.42, 109.03, 104.24 Gbps against 111.08 for FEC off, 109.37 and 111.35 for RS(255,249), 107.06 for RS(255,239)), every fixed mode measured at every BER in one run | `make adapt` |
-| Mode after a step from 1e-6 to 1e-3, and goodput over bursts 5 to 12 after it | settled within 4 bursts on the best fixed mode at 1e-3 (RS(255,239)), at least 95 % of its goodput | settled from the third burst, 105.43 against 107.93 Gbps (97.7 %); the minimum build (seed 2) settles from the second burst, 15.89 against 16.12 Gbps (98.6 %) | `make test TEST=adapt_step SEED=1` |
+| Mode after a step from 1e-6 to 1e-3, and goodput over bursts 5 to 12 after it | settled within 4 bursts on the best fixed mode at 1e-3 (RS(255,239)), at least 95 % of its goodput | settled from the second burst, 109.44 against 110.02 Gbps (99.5 %); the minimum build (seed 2) settled from the second burst, 15.89 against 16.12 Gbps (98.6 %), on earlier RTL | `make test TEST=adapt_step SEED=1` |
 | Codeword failures and corrected symbols against the binomial law, each mode at 1e-4, 1e-3 and the highest BER it is counted at | within five standard deviations | every point within (table in the test plan) | `make test LIST=full` (the `cw_fail_rate` rows; CI runs seed 1 at 1e-3 at `min`) |
-| ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | 276 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_256 SEED=1` |
-| The same with 1 KiB fragments | at most 384 cycles | 163 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_1k SEED=1` |
+| ACK section ready after the burst's last beat, 16 errors in every RS(255,223) codeword, 1 MiB bursts, 256 B fragments, RANGES section with 255 ranges over 8,191 seqs | at most 384 cycles | 272 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_256 SEED=1` |
+| The same with 1 KiB fragments | at most 384 cycles | 164 cycles (ACK_LAT_WORST) | `make test TEST=ack_scale_1k SEED=1` |
 | IRS decode latency at t = 16, last input beat to last output beat | at most 128 cycles | asserted in every run | `make test TEST=irs_d16` |
 | DRR at the smallest quantum (256 B) with 256 B fragments at 160 Gbps | every burst filled, a pick within 4 cycles of a request | 18 of 18 bursts filled, shares 0.143, 0.286, 0.571 for quanta 1:2:4; the pick bound is asserted in every run | `make test TEST=drr_min_quantum SEED=1` |
-| Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | missed by 124 ps by the layout estimate, 1,681,409 cells, in the HARQ receiver's request builder (`tools/synth_summary.txt`); release 1.0's RTL met it with 270 ps to spare | `make synth` |
-| Unit layouts at the sign-off build, both corners, equivalence, on the current RTL and constraints (both delays of a clk port from the clock's arrival at a register of the unit, unit port budgets of half a period on each side, clk and pclk paths bounded to one period) | every unit passes | 11 of 20 rows pass every check: registers 25,654 cells (+72.2 ps at WC), ACK unit 91,777 and 24 macros (+78.6 ps), the whole decoder flat at `IRS_DEPTH=8` 379,458 and 22 (+112.6 ps), its packer, its four lane modules, the replay decoder, adaptation and the reset synchronizer. The HARQ receiver, 357,069 cells and 32 macros, misses setup by 276.0 ps at WC (172.7 at BC), and its equivalence check ended without an answer (exit 2). Eight more miss setup at both corners, with no router DRC violation, no unrouted net and the equivalence check passing: burst unit -327.7 ps at WC (-187.4 at BC), header front end -285.0 (-165.4), ingress -255.0 (-149.6), receive check -196.2 (-121.8, laid out again on its current RTL), reorder store -170.9 (-110.5), transmit store -157.8 (-103.0), encoder -116.8 (-81.8) and HARQ sender -92.0 (-70.1, and hold -1.1 ps at BC). One layout each on these constraints; the misses are in `doc/known_issues.rst` | `make pnr` (`make pnr-UNIT` for each row) |
+| Clock, whole chip at 2 MiB, depth 16, four classes, ASAP7 slow corner | 2,604 ps | met with 203 ps to spare by the layout estimate, 1,690,021 cells (`tools/synth_summary.txt`); the netlist's own timing, longer wires and no repair, still shows two multiplier paths of the HARQ receiver short at this size (known issues) | `make synth` |
+| Unit layouts at the sign-off build, both corners, equivalence, on the current RTL and constraints (both delays of a clk port from the clock's arrival at a register of the unit, unit port budgets of half a period on each side, clk and pclk paths bounded to one period) | every unit passes | all 20 rows pass every check in one `make pnr`: no router DRC violation, no unrouted net, every routed netlist proved equal to its RTL; worst setup slack at WC +72.2 ps (registers), +78.6 (ACK unit), +89.6 (burst unit), the whole decoder flat at `IRS_DEPTH=8` (379,458 cells and 22 macros) +112.6, the HARQ receiver (355,366 cells and 32 macros) +187.6, its equivalence check about 10 minutes on three threads; worst hold at BC +3.7 ps (ingress) and +4.2 (reorder store, whose row repairs hold to 25 ps). The top's own glue between the units is laid out in no row (known issues); `doc/signoff.rst` has every row | `make pnr` (`make pnr-UNIT` for each row) |
 | Gate level, sign-off netlist (release 1.0 RTL) | reset test and smoke test pass | both pass: reset from an unknown start with 35,630 flop checks and every control output known; smoke test with the netlist as instance A, 81,032 cycles, 100 frames each way on four classes, no scoreboard error or design assertion failure (in Verilator, `tools/README.rst` says why) | `make gl` |
 | Line and branch coverage of the RTL, the HARQ units included | at least 90 % of each, every cover point of the test plan | 92.2 % of lines (4,054 of 4,399) and 93.9 % of branches (2,506 of 2,668), one top-level model at `min` and the decoder's testbench at depth 8 (`dv/coverage/notes.rst` gives the earlier per-unit figures); the merge of the cover points with the regression's and the proofs' is CI's last step | `make coverage` |
 | Planted faults | every row killed, at most two waived | 46 rows drawn, 36 with their line (the lines of m08 and m17 are gone): 31 killed, 2 proved equivalent (m38, m46), 2 waived (m09, m32), 1 open and listed (m39 on the HARQ sender), missed | `make mutants` |
 | Proofs | every task decided and passing | every task passes, with the HARQ held queue (14 cycles) and the reorder store's held slots (18 cycles) as bounded tasks with cover tasks; bounded tasks state their depth (`doc/verification.rst`) | `make formal` |
-| HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 107.13 Gbps at seed 1 (HARQ off 70.10 Gbps); seed 2 (106.52, HARQ off 62.42) was measured on the RTL before the fixes of this revision | `make test TEST=harq_goodput_5e4` (seeds 1 and 2) |
-| HARQ recovery, BER 1e-3, RS(255,239) fixed | at least 99 % of failed codewords recovered, resends at most 10 % of HARQ off, goodput not below HARQ off | 100 % (18 of 18 failed codewords recovered), 0 fragments sent again against 81 with HARQ off, 108.78 Gbps against 105.15 | `make test TEST=harq_recovery_1e3` |
+| HARQ goodput, BER 5e-4, RS(255,249) fixed, HARQ at both ends, bursts 3 to 10, setup of the goodput row above | at least 105 Gbps, HARQ off at the same seed beside it | 106.94 Gbps at seed 1 (HARQ off 74.10 Gbps); seed 2 (106.52, HARQ off 62.42) was measured on earlier RTL | `make test TEST=harq_goodput_5e4` (seeds 1 and 2) |
+| HARQ recovery, BER 1e-3, RS(255,239) fixed | at least 99 % of failed codewords recovered, resends at most 10 % of HARQ off, goodput not below HARQ off | 100 % (18 of 18 failed codewords recovered), 0 fragments sent again against 81 with HARQ off; goodput missed at seed 1, 103.28 Gbps against 105.61, by the edges of its window (known issues), met at seeds 2 and 3 (105.37 against 104.82, 102.37 against 100.66; `SEED=2`, `SEED=3`) | `make test TEST=harq_recovery_1e3` |
 | HARQ replay rate, patch writes and CRC updates included, receive stream running | one kept codeword per 36 cycles or better at t = 3 and 8, per 52 at t = 16 | replay decoder alone 32.00, 33.00 and 49.00 cycles per codeword at t = 3, 8 and 16 with the patch side always ready, up to 34.53 at t = 8 with it ready half the time; the HARQ receiver with patch writes and CRC updates and the patch port ready in half the cycles 30.27 to 31.13, 32.79 to 33.40 and 48.40 to 49.00 (worst of each build, seeds 1 to 3, both builds); met, but only while the reorder store takes a patch in about a third of the cycles or more (known issues) | `make test TEST=harq_replay`, `make harq-rx SEED=1` (2, 3) |
-| Regression | no unexpected failure | CI's list, 144 rows (145 runs): every row passed; the full list was not run whole on the current RTL | `make test`, `make test LIST=full` |
+| Regression | no unexpected failure | CI's list, 144 rows (145 runs): every row passed but `harq_recovery_1e3` at seed 1 (its goodput comparison, listed in the known issues); the five tests of the full list that drive link-downs, register writes and ready patterns across the handshakes between the units (`ldn_decision`, `tight_pace`, `live_fec`, `live_link`, `harq_ldn_replay`) pass at seeds 1 and 2; the full list was not run whole on the current RTL | `make test`, `make test LIST=full` |
 
 ## Release
 
@@ -161,10 +163,9 @@ corruption or hang. Since then the main branch carries incremental-redundancy HA
 end, the adaptation fix for a late section failure, and fixes to the APB bridge's reset crossings,
 a LINK_EN clear undone within a burst, the answer after a cut burst, HARQ at a link-down, the kept
 mark of a beat shared by two blocks and the counts of a cut FEC-off burst. Version 1.1 (HARQ) is
-not declared: one planted fault is open, synthesis misses the clock by 124 ps, gate level was not
-run on the current RTL, nine unit layouts miss the clock under the sign-off constraints, and the
-adaptation target and every requirement target with HARQ on were not measured
-(`doc/known_issues.rst`).
+not declared: one planted fault is open, gate level was not run on the current RTL, the HARQ
+recovery row's goodput comparison misses at seed 1, and the adaptation target and every
+requirement target with HARQ on were not measured (`doc/known_issues.rst`).
 
 ## Known issues
 
