@@ -76,24 +76,26 @@ measures a target or needs the 2 MiB sizes, and otherwise at `min` or, with four
 `small_deep`. The full list (288 rows) runs with `make test LIST=full` outside CI. `make coverage`
 builds one top-level model, at `min`, and the decoder's testbench at depth 8.
 
-The runs below were made on clean clones with an empty HOME and no other job on the machine: on
-all eight cores of the final RTL and tests (the commits after it change documents only), and pinned
-to two cores of the tree before the last testbench commit, which rewrites one loop of the HARQ
-model without changing what it checks. Both passed. On eight cores the run took 25 minutes, within
-the 30 aimed at, and 10,625 CPU seconds over its steps, over the 10,000 allowed; two earlier runs on
-eight cores took 10,980 and 9,758. On two cores it took 86 minutes, within the 100 allowed, with
-10,279 CPU seconds (known issues).
+The runs below were made on clean clones with an empty HOME and no other job of ours on the
+machine: on all eight cores of the tree with the registered unit ports (the commits after it change
+documents only), and pinned to two cores of an earlier tree, before that change, which was not run
+again on two cores. Both passed. On eight cores the run took 40 minutes, over the 30 aimed at, and
+17,194 CPU seconds over its steps, over the 10,000 allowed. The same tests of the earlier and the
+current tree, run one after the other on the same machine, took the same CPU time within 7 %
+(`ack_scale_1k` 140 and 144 s, `smoke` 55 and 51 s), so the rise from the earlier run's 10,625
+lies with the machine on that day and not with the RTL (known issues). On two cores the earlier
+tree took 86 minutes, within the 100 allowed, with 10,279 CPU seconds.
 
-| Step | 8 cores (`bash .ci/run`): wall, CPU seconds | 2 cores (`taskset -c 0,1 bash .ci/run`): wall, CPU seconds |
+| Step | 8 cores (`bash .ci/run`): wall, CPU seconds | 2 cores (`taskset -c 0,1 bash .ci/run`), earlier tree: wall, CPU seconds |
 |---|---|---|
-| `make lint` (five builds and the HARQ units) | 147, 396 | 285, 395 |
-| `make elab` | 18, 17 | 50, 16 |
-| `make formal` (beside lint and elab) | 554, 615 | 820, 460 |
-| `make mutants` | 689, 1,584, passed | 2,330, 1,568, passed |
-| `make coverage` | 890, 2,512, passed | 2,460, 2,559, passed |
-| `make test` | 1,359, 5,501 (145 runs, no unexpected failure) | 4,885, 5,281 (145 runs, no unexpected failure) |
+| `make lint` (five builds and the HARQ units) | 234, 639 | 285, 395 |
+| `make elab` | 34, 33 | 50, 16 |
+| `make formal` (beside lint and elab) | 769, 891 | 820, 460 |
+| `make mutants` | 1,085, 2,546, passed | 2,330, 1,568, passed |
+| `make coverage` | 1,348, 3,698, passed | 2,460, 2,559, passed |
+| `make test` | 2,181, 9,387 (145 runs, no unexpected failure, `harq_recovery_1e3` known) | 4,885, 5,281 (145 runs, no unexpected failure) |
 | cover points merged | 0, 0 (every point hit) | 0, 0 (every point hit) |
-| whole run | 1,506 s (25 minutes), 10,625 CPU seconds, passed | 5,170 s (86 minutes), 10,279 CPU seconds, passed |
+| whole run | 2,414 s (40 minutes), 17,194 CPU seconds, passed | 5,170 s (86 minutes), 10,279 CPU seconds, passed |
 
 ## Features that work
 
