@@ -57,6 +57,15 @@ Targets and checks not yet met or not yet run
   only while no request of ours opens in the cycle before the IR decision (its checker's
   ``take_when_counted``). The copied FEC and fragment settings have no reset and follow the
   registers from the first clock.
+- The hold between the receive check and the HARQ receiver is an offer taken on both sides by one
+  rule, but the two rules differ in a link-up cycle: the receive check takes no hold in any link
+  event (its clear is link-up or link-down), while the held queue drops only at link-down. A
+  restart raises link-up without link-down and may keep HARQ on, so an offer in that cycle, with
+  room in the held queue, would leave a record that the receive check does not count as held. We
+  expect that the offer cannot come then, since it follows the check of a data fragment by one
+  cycle and a restart's link-up follows the header of a later SETUP burst, but that rests on the
+  decoder's latency staying below the gap between two bursts heard, which was not checked. No
+  assertion states it and no test reaches it.
 - Registering these handshakes costs cycles that no target measures: by reading the RTL, new
   fragments of one class are taken at most every 4 cycles instead of 3, ingress pops the transmit
   store's free list at most every other cycle (the first fill from blocks never used is slower),
