@@ -4,22 +4,31 @@ Known issues
 Each entry is a test that fails, a missed target or a feature not yet built, with its reason. The
 regression runner reads the test names at the start of the entries of "Failing tests" only: a
 failing test listed there does not fail ``make test``, and any other failure does. An entry that
-names builds or simulators (``PARAMS=set``, ``SIM=name``) covers only those runs. The planted-fault
-run reads "Open planted faults" the same way.
+names builds, simulators or seeds (``PARAMS=set``, ``SIM=name``, ``SEED=n``) covers only those runs.
+An entry that names error kinds (``ERRORS=kind``, several joined by "; ") covers only a run that
+ends on the test's result line with no assertion failure and whose error summary counts nothing
+but those kinds; the coverage report excuses no such entry. The planted-fault run reads "Open
+planted faults" the same way.
 
 Failing tests
 -------------
 
-- ``harq_recovery_1e3`` (``PARAMS=default``) fails its goodput comparison at seed 1: 103.28 Gbps
-  with HARQ against 105.61 Gbps without, over the window of A's 3rd to 10th burst with fragments
-  (``make test TEST=harq_recovery_1e3``). Every other figure of the row is met: 18 of 18 failed
-  codewords recovered, no fragment sent again against 81 without HARQ. The registered handshakes
-  between the units moved the cycles in which fragments are taken. A's bursts follow each other
-  29,504 or 29,505 cycles apart, as before within a cycle; the HARQ part of the run delivers
-  12,212,247 bytes in 424,704 cycles against 12,217,828 in 425,212 before; and seeds 2 and 3 give
-  105.37 against 104.82 and 102.37 against 100.66 Gbps. So the miss is taken to lie in which
-  fragments are still held at the window's edges, which the test plan gives as the window's noise
-  (5 % between two parts with HARQ off). The comparison was not changed.
+- ``harq_recovery_1e3`` (``PARAMS=default``, ``SIM=sim``, ``SEED=1``, ``ERRORS=HARQ goodput``)
+  misses its goodput comparison at seed 1: 103.28 Gbps with HARQ against 105.61 Gbps without,
+  over the window from the start of A's 3rd burst with fragments to the start of its 11th (``make
+  test TEST=harq_recovery_1e3``). Only that comparison is excused: a run of it with any other
+  error, with an assertion failure, or that ends without its result line fails ``make test``. The
+  rest of the row is met at seed 1: 18 of 18 failed codewords recovered, no fragment sent again
+  against 81 without HARQ. Seeds 2 and 3 meet the comparison, 105.37 against 104.82 and 102.37
+  against 100.66 Gbps. The miss lies in the window's edges. Scratch dumps of B's egress and of A's
+  fragments, added to the testbench for one run and not kept, give for the part with HARQ: the
+  window opens 1,030 cycles before the verdicts of the eight held fragments of the burst before
+  it, all of class 0, while 395,954 bytes wait in B's reorder store, and closes about 1,000 cycles
+  before those of the four held fragments of its last burst, of classes 0, 2 and 3, while 557,319
+  bytes wait; those 161,365 bytes are what B's egress lacks of the 8,100,864 bytes of fragments
+  that reach B inside the window. Every held fragment of the part is recovered and delivered at
+  least 15,747 cycles before the next burst ends, and the same window moved one burst earlier or
+  later gives 106.79 or 114.05 Gbps.
 
 No other test of CI's list is known to fail. The full list was not run whole on the current RTL.
 

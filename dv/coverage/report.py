@@ -39,7 +39,9 @@ def read_points(path):
 
 def is_known(name, params):
     """A failing run listed in the known issues' "Failing tests" section, as the regression runner
-    reads it: a line that names builds (PARAMS=set) or simulators (SIM=name) covers only those"""
+    reads it: a line that names builds (PARAMS=set) or simulators (SIM=name) covers only those. A
+    line that names seeds (SEED=n) or error kinds (ERRORS=kind) covers no coverage run, since only
+    the regression runner reads a run's seed and error summary"""
     if not os.path.exists(KNOWN_ISSUES):
         return False
     with open(KNOWN_ISSUES) as handle:
@@ -54,6 +56,8 @@ def is_known(name, params):
         if "PARAMS=" in raw and not re.search(rf"PARAMS={params}\b", raw):
             continue
         if "SIM=" in raw and not re.search(r"SIM=verilator\b", raw):
+            continue
+        if "SEED=" in raw or "ERRORS=" in raw:
             continue
         return True
     return False

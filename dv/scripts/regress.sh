@@ -113,20 +113,52 @@ export -f run_one is_toplevel baseline_of unit_bench unit_bench_sizes
 export out
 
 # Known failing tests: lines "- ``name`` ..." of the known-issues list's "Failing tests" section.
-# A line that names builds or simulators as ``PARAMS=set`` or ``SIM=name`` covers only those runs.
+# A line that names builds, simulators or seeds as ``PARAMS=set``, ``SIM=name`` or ``SEED=n`` covers
+# only those runs. A line that names error kinds as ``ERRORS=kind`` (several joined by "; ") covers
+# only a run that ended on the test's own result line, with exit 1 and no design assertion failure,
+# whose every error is of one of those kinds as the test's error summary counts them.
 is_known() {
-  local line
+  local name="$1" p="$2" sim="$3" s="$4" log="$5" line kinds
   while read -r line; do
-    if echo "$line" | grep -q 'PARAMS=' && ! echo "$line" | grep -q "PARAMS=$2\b"; then
-      continue
-    fi
-    if echo "$line" | grep -q 'SIM=' && ! echo "$line" | grep -q "SIM=$3\b"; then
-      continue
+    names_other "$line" PARAMS "$p" && continue
+    names_other "$line" SIM "$sim" && continue
+    names_other "$line" SEED "$s" && continue
+    if [[ "$line" == *'``ERRORS='* ]]; then
+      kinds=$(echo "$line" | sed -n 's/.*``ERRORS=\([^`]*\)``.*/\1/p')
+      [ -n "$kinds" ] && only_errors_of "$log" "$name" "$s" "$kinds" || continue
     fi
     return 0
   done < <(awk -v section="Failing tests" -f dv/scripts/known_section.awk "$known" 2>/dev/null |
     grep -E "^- \`\`$1\`\`")
   return 1
+}
+names_other() {
+  echo "$1" | grep -q "$2=" && ! echo "$1" | grep -q "$2=$3\b"
+}
+
+# A failed run's log ends on the test's result line with exit 1 and no design assertion failure,
+# the test's own log has no assertion failure of any scope, and its error summary counts all its
+# errors, each of the given kinds
+only_errors_of() {
+  local log="$1" name="${2%%+*}" s="$3" kinds="$4" last test_log
+  last=$(tail -n 1 "$log" 2> /dev/null)
+  [[ "$last" =~ ^FAIL\ "$name"\ seed\ "$s"\ params\ [^\ ]+\ cycles\ [0-9]+\ errors\ ([0-9]+)\ \([a-z]+,\ exit\ 1,\ 0\ design\ assertion\ failures,\ log\ ([^\ ]+)\)$ ]] ||
+    return 1
+  test_log="${BASH_REMATCH[2]}"
+  [ -f "$test_log" ] || return 1
+  awk -v kinds="$kinds" -v errors="${BASH_REMATCH[1]}" -v head="FAIL $name seed $s " '
+    BEGIN { n = split(kinds, list, "; "); for (i = 1; i <= n; i++) excused[list[i]] = 1 }
+    /^ERRORS [0-9]+ x / {
+      kind = $0
+      sub(/^ERRORS [0-9]+ x /, "", kind)
+      if (!(kind in excused)) other++
+      counted += $2
+    }
+    /Assertion failed|ProcAssertFail/ { other++ }
+    index($0, head) == 1 { result = $0 }
+    END {
+      exit !(result ~ (" errors " errors "$") && counted == errors && counted > 0 && other == 0)
+    }' "$test_log"
 }
 
 if [ -n "$test_name" ]; then
@@ -180,7 +212,7 @@ while read -r name s b p sim; do
   cpu=$((cpu + ${used:-0}))
   if [ "$rc" -eq 0 ]; then
     printf 'PASS  %-14s seed=%-3s ber=%-6s params=%-8s %-9s %4ss\n' "$name" "$s" "$b" "$p" "$sim" "$took"
-  elif is_known "$name" "$p" "$sim"; then
+  elif is_known "$name" "$p" "$sim" "$s" "$out/$tag.log"; then
     printf 'KNOWN %-14s seed=%-3s ber=%-6s params=%-8s %-9s %4ss (listed known issue)\n' "$name" "$s" "$b" "$p" "$sim" "$took"
   else
     printf 'FAIL  %-14s seed=%-3s ber=%-6s params=%-8s %-9s %4ss rc=%s\n' "$name" "$s" "$b" "$p" "$sim" "$took" "$rc"

@@ -117,9 +117,11 @@ the request section names the kept codewords and held seqs, the sender answers w
 patches the held payloads in the reorder store, updates their CRCs by linearity and delivers or
 releases them. Thirteen units now make the block: the HARQ sender `bnh_harq_tx` and receiver
 `bnh_harq_rx` joined the eleven. With HARQ off the block behaves as release 1.0. The HARQ targets
-of goodput at 5e-4, recovery at 1e-3 and the replay rate are met. The HARQ closure is not
-finished: gate level and the adaptation target with HARQ on are not done, and the HARQ recovery
-row's goodput comparison misses at seed 1 (`doc/known_issues.rst`). No path runs combinationally
+of goodput at 5e-4 and of the replay rate are met. The recovery target at 1e-3 is missed at seed
+1: its codewords are all recovered and no fragment is sent again, but its goodput of 103.28 Gbps
+falls below the 105.61 Gbps of HARQ off, because of the held fragments that wait at its window's
+edges (`doc/known_issues.rst`); seeds 2 and 3 meet it. The HARQ closure is not finished: gate level
+and the adaptation target with HARQ on are not done. No path runs combinationally
 from one unit's input to its output, so every unit layout meets the sign-off constraints, and the
 full-size synthesis meets the clock.
 
