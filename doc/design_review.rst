@@ -36,7 +36,9 @@ that covers it. The status of each covering test is in the known-issues list whe
      - A clk reset of the initiator alone makes it relink with the same epoch, and the responder keeps
        its old state, so credit underflows and nothing moves.
      - high
-     - A SETUP while linked restarts the link unless it repeats the epoch before any DATA.
+     - A SETUP while linked restarts the link unless it repeats the epoch before any DATA or arrives
+       while the responder's own burst is decided or on air, and then the initiator's next SETUP
+       restarts it.
      - test ``reset_clk``
    * - DR-04
      - Data kept over a link-down overflows the reorder store after link-up and aliases slots.
@@ -53,7 +55,8 @@ that covers it. The status of each covering test is in the known-issues list whe
      - Both ends time out together and both ACK requests are lost.
      - medium
      - Responder timeout at least twice the initiator's plus a preamble, an ACK_REQ burst and a
-       turnaround, and the timer is held while receiving.
+       turnaround, and the timer is held from the start of each burst heard until its answer is
+       decided.
      - test ``ack_loss``
    * - DR-07
      - One shared credit pool lets a stalled class starve class 0.

@@ -435,12 +435,15 @@ Exchange
 The ends alternate strictly. A block transmits only as initiator at link-up, after it has heard a
 burst end and ``TURNAROUND`` cycles have passed, or on its own response timeout. It answers every
 burst it hears, including one whose burst header failed, so that a bad header costs one exchange and
-not a timeout. A block with nothing to send answers with a burst of a header, its ACK section and an
-END header (one IRS block in RS(255,223)). A block whose link is down never transmits, except the
-initiator's SETUP.
+not a timeout. The exception is a burst that starts after the block has decided on a burst of its
+own and ends before that burst has ended (see Concurrent requests). A block with nothing to send
+answers with a burst of a header, its ACK section and an END header (one IRS block in RS(255,223)).
+A block whose link is down never transmits, except the initiator's SETUP.
 
-The response timer starts at our own ``bb_tx_last`` and is held from ``bb_rx_first`` to the end of
-every burst heard. A burst ends at ``bb_rx_last``, or when ``RX_HOLD_MAX`` cycles have passed since its
+The response timer starts at our own ``bb_tx_last``. It is held from ``bb_rx_first`` of every burst
+heard until the answer to that burst is decided, whether or not an answer is sent, and that decision
+comes ``TURNAROUND`` cycles after the burst's end at the earliest.
+A burst ends at ``bb_rx_last``, or when ``RX_HOLD_MAX`` cycles have passed since its
 ``bb_rx_first``, or when a new ``bb_rx_first`` arrives. A burst cut off this way is ended internally:
 its unfinished IRS block counts as ``IRS_DEPTH`` failed codewords (counter 5), also when the cut falls
 on a block boundary or before the first region beat (the block that never started), and what its
@@ -478,8 +481,10 @@ when both ends hold valid capacities.
 While linked, a SETUP that repeats the current epoch before any DATA burst of that epoch was heard is
 answered again without other effect. Any other SETUP (a new epoch, or the current one after DATA) is a
 restart: the responder runs its own link-down, comes up with the new epoch and answers SETUP_ACK. This
-covers a peer whose clk domain was reset alone. DATA and ACK_REQ bursts of another epoch are counted
-and ignored, and still answered.
+covers a peer whose clk domain was reset alone. A SETUP that arrives between the responder's
+decision on a burst of its own and the end of that burst is ignored instead (see Concurrent
+requests). DATA and ACK_REQ bursts of another epoch are counted and ignored, and still answered.
+Their ACK sections are still checked, so a failed one is counted (see Counter and interrupt events).
 
 At link-down a block drops every sent fragment and its sequence number, and the reorder store drops
 everything it holds, including in-order data not yet delivered, counted per class. A partial frame
@@ -1050,11 +1055,17 @@ Concurrent requests
        applies to that burst or to the next.
    * - ``CTRL`` write of ``LINK_EN = 0`` during a burst
      - The burst on air, or one already decided after the turnaround, is completed, then the link
-       goes down, also when ``LINK_EN`` is set again before then. The initiator's SETUP of the next
-       epoch then answers the peer's burst or follows its own response timeout.
-   * - A SETUP crossing a DATA burst
-     - Cannot happen on a half-duplex link that follows the exchange rules. A SETUP heard while linked
-       follows the restart rule above.
+       goes down, also when ``LINK_EN`` is set again before then. In that case the initiator's SETUP
+       of the next epoch answers the peer's burst or follows its own response timeout. When
+       ``LINK_EN`` is set again only after the link has gone down, the SETUP is sent at once, because
+       the response timer was cleared while ``LINK_EN`` was clear.
+   * - A burst heard after our own burst is decided
+     - A burst that starts after we have decided on a burst of our own (an answer or a burst on our
+       timeout) and ends before ours has ended is not answered. A SETUP or SETUP_ACK whose section
+       is checked in that time is ignored, so it neither brings the link up nor restarts it. The
+       link comes up with the next SETUP that the initiator sends, in answer to a burst of the
+       responder or on its own timeout. A SETUP sent at once (see the row above) or after a clk reset
+       of the initiator can meet the responder's burst in this way.
    * - A burst header in the cycle a previous burst is cut off
      - The previous burst is ended first, and the new header is processed.
    * - Ingress write and payload read on one bank of the transmit store
@@ -1304,6 +1315,10 @@ The counters that could be read more than one way count these events:
   comes up again with the new epoch. A SETUP epoch given up while setting up is not a link-down,
   because the link was not up. Interrupt bit 1 is raised exactly when this counter counts, and bit
   0 exactly when the link comes up, the link-up that completes a restart included.
+- ACK sections failed (13) counts every ACK section that fails in a burst whose burst header
+  decoded, whatever the burst's type and epoch and the state of the link, and interrupt bit 7 is
+  raised with it. Only the use of a good section depends on them, so the failed section of a burst
+  that is otherwise ignored, such as DATA of the old epoch heard while setting up, is counted too.
 - Restarts (31) counts the restarts of the responder, each of which also counts as one link-down.
 - Link-down drops (32 to 35) count the sent fragments that a block drops at its own link-down, in
   the counter of the fragment's class. A fragment counts when its seq belongs to the closing epoch,

@@ -525,7 +525,10 @@ is RS(255,223) for a burst without fragments. With HARQ the sections and IR entr
 those 96 beats before the planner has decided on its first slot, so the header also waits until the
 planner has taken a slot or has ended the slot list. A burst whose end is reported
 after the decision and before our header has gone out still restarts the turnaround, so we never
-transmit during a reception, but that answer carries the older section. From the cycle after the
+transmit during a reception, but that answer carries the older section. From the decision until our
+burst has ended, the state machine marks no burst end as owed an answer and takes no section
+result of SETUP or SETUP_ACK (``tx_busy_q``). A burst that ends in that time gets no answer, and a SETUP or SETUP_ACK
+whose section result comes in that time neither brings the link up nor restarts it. From the cycle after the
 decision until each section is taken, bnh_burst holds it (``bst_ack_sec_hold``,
 ``bst_hqr_req_hold``), so a build asked for meanwhile starts only after the section has been read.
 The planner takes its first
@@ -575,7 +578,8 @@ The state machine raises one link-down event for every passage from up to down: 
 of ``CTRL.LINK_EN`` is kept in a flop until the link has gone down, so a clear undone during our
 burst still takes the link down once the burst has ended, and the state machine reads the enable as
 clear meanwhile. The initiator's SETUP then waits for the peer's answer to that burst or for its own
-response timeout, so the ends still alternate. That
+response timeout, so the ends still alternate. An enable set again only after the link has gone
+down finds the response timer cleared, and the SETUP goes out at once. That
 event both sets ``bst_all_linkdown`` in the next cycle and counts a link-down, so the counter and the
 pulse never disagree. A SETUP epoch given up while setting up drops no sent state, so it is neither.
 The timeout counter takes every expiry, the last of ``TRIES`` included, but only the first
@@ -1485,13 +1489,15 @@ cycles come only where the runs average more than 16 a chunk. The worst case is 
 runs, which take 64 cycles and so add 32 cycles to the 128 chunks of a full window.
 
 The receive check leaves the held bitmap port free for the whole build. It is idle at its done
-pulse, it holds late verdicts from that pulse until our request section is taken, and no burst can
-arrive before our answer has gone out, because the peer transmits only after hearing it or on its
-own timeout, which covers two turnarounds and its longest burst. Header checks, queued verdicts and
-base steps of the burst heard all end before the done pulse, so in legal operation no read of the
-build is refused. A read can be refused only when a new burst arrives during the build, after a
-burst was cut off or on the peer's timeout, and then each refused read adds a cycle, as in the ACK
-builder. No section is then due within the budget, because the answer waits for the new burst.
+pulse, it holds late verdicts from that pulse until our request section is taken, and a burst
+arrives before our answer has gone out only as a SETUP that the initiator sends at once (its
+``LINK_EN`` set again after its link went down, or after its clk reset), because otherwise the peer
+transmits only after hearing our answer or on its own timeout, which covers two turnarounds and its
+longest burst. Header checks, queued verdicts and
+base steps of the burst heard all end before the done pulse, so in the usual exchange no read of
+the build is refused. A read can be refused only when a new burst arrives during the build, after a
+burst was cut off, on the peer's timeout or as such a SETUP, and then each refused read adds a
+cycle, as in the ACK builder. No section is then due within the budget, because the answer waits for the new burst.
 
 We measure from the done pulse to valid, over seeds 1 to 8 of the unit's testbench in the
 simulator (``make harq-rx-req SEED=n``), at 2 MiB and depth 16:
