@@ -116,6 +116,12 @@ Weaknesses found in the design
   performed. The bridge's liveness task, an access waiting at most 25 pclk edges for ``pready``,
   gave no result within 3,000 s on the level handshake and is left out of ``make formal``, so the
   wait bound after a reset is not proved. The bound checker's ``ap_ready_bound`` runs in simulation.
+- A SETUP or SETUP_ACK heard while our own decided burst is on air, whose end comes before ours
+  has ended and whose section result comes after it, is taken (a restart, or the link coming up)
+  although its end was not marked as owed an answer: ``tx_busy_q`` masks the end of a burst heard
+  and its section result each in its own cycle. No answer follows it, and the exchange goes on only
+  at the next burst heard or on a response timeout. Found by reading the exchange state machine; no
+  test reaches it and no assertion states it.
 - The delay of 1,400 cycles from the end of the turnaround to the answer's first beat that the
   specification gives (Exchange) is a sum of the design's waits, taken by reading the burst unit.
   No test measures it at its worst and no assertion bounds it.

@@ -505,55 +505,55 @@ bnh_burst
 
 The exchange state machine owns the link state, the epoch, the response timer and the tries. A burst
 counts as heard from ``hrx_rx_active`` until its ``hrx_rx_end``, which comes a few cycles after the
-last beat. A peer section result (credit, freed counts, SETUP and SETUP_ACK) is applied with the type
-and epoch that bnh_ack hands on with it, because the section of a burst cut off by the next header
-is checked only after that header is heard. The answer alone follows the last header heard, so a
-responder does not answer when that header was a SETUP whose section failed. The answer is decided only once the turnaround has passed and no burst is heard. It also
-waits for an ACK section built after the last burst end. bnh_ack counts the burst ends against the
-done pulses that start its builds, which follow the ends one for one and in order, and marks its
-section current only when no end waits for its pulse and no build is pending. A burst cut off by the
-next header can have its build start after that header's burst has ended, so a fall and rise of
-valid alone does not show the build of the last burst. The request section falls with every done
-pulse and rises only with its newest build, which ends before the ACK section is current again. A
-cut-off burst therefore gets no answer of its own when the next burst follows at once: the answer
-covers both. The region is built from the decision on, starting with the ACK section, so deciding at
-the end of the turnaround lets a burst that starts within it (a repeated burst, or the peer's
-ACK_REQ after a timeout) restart the wait, and the answer carries the section built after that
-burst. The header then waits for the prefetch FIFO below to hold 96 beats or the whole region, so an
-answer with fragments starts that fill time after the turnaround. The header names the mode, which
-is RS(255,223) for a burst without fragments. With HARQ the sections and IR entries alone can fill
-those 96 beats before the planner has decided on its first slot, so the header also waits until the
-planner has taken a slot or has ended the slot list. A burst whose end is reported
-after the decision and before our header has gone out still restarts the turnaround, so we never
-transmit during a reception, but that answer carries the older section. From the decision until our
-burst has ended, the state machine marks no burst end as owed an answer and takes no section
-result of SETUP or SETUP_ACK (``tx_busy_q``). A burst that ends in that time gets no answer, and a SETUP or SETUP_ACK
-whose section result comes in that time neither brings the link up nor restarts it. From the cycle after the
-decision until each section is taken, bnh_burst holds it (``bst_ack_sec_hold``,
-``bst_hqr_req_hold``), so a build asked for meanwhile starts only after the section has been read.
-The planner takes its first
-fragment when the answer is decided, takes retransmissions first and then new fragments under
-per-class credit, the window and ``BURST_MAX``, at most one take every two cycles, and queues slot
-headers for the assembler. Every take and class check is decided on copies of the offers, the queue
-heads and the IR count registered one cycle earlier, so that no output of bnh_burst follows an input
-in the same cycle. The offers are held until they are taken, and the idle cycle after each take skips
-the stale copy of the offer just taken. A candidate withdrawn by a scan or a burst start is not taken
-from its copy, and nothing is taken in the cycle in which ``bst_buf_burst_start`` is shown, one cycle
-after it is decided. Each take therefore comes one cycle later after its offer than a take on the
-offer itself would. The planner also copies the ``FEC`` and ``FRAG``
-settings at its edge, so a write of them takes effect there one cycle later. When the answer waits only for the turnaround and would be a DATA burst,
-the planner is prepared: it closes the open fragments and counts the cycles without any candidate
-(no retransmission, no queued fragment in any class, no scan pending) toward its 64-cycle wait for
-the first slot, up to 56 of them. It takes nothing and the ACK section is not read before the
-decision, so a burst heard within the turnaround still restarts the wait and is covered by the
-section sent, and the preparation starts again after it. An answer without fragments then starts
-about 16 cycles after the turnaround instead of 72. The assembler builds the header beat with two
-header encoders and builds the coded region one full beat per cycle. It holds the next slot header
-in a lookahead register, so the slot that owns the first word of a beat and the slot that starts
-inside it are both known. Each beat is merged word by word from the ACK section, the rotated header,
-the payload beat of each of the two slots (each rotated by its own offset), the payload words
-carried over from the previous store beat and up to two CRC words, with zero fill elsewhere. The
-payload intake in front of it trims each fragment's last beat, computes the CRC-32 as the beats
+last beat. A peer section result (credit, freed counts, SETUP and SETUP_ACK) is applied with the
+type and epoch that bnh_ack hands on with it, because the section of a burst cut off by the next
+header is checked only after that header is heard. The answer alone follows the last header heard,
+so a responder does not answer when that header was a SETUP whose section failed. The answer is
+decided only once the turnaround has passed and no burst is heard. It also waits for an ACK section
+built after the last burst end. bnh_ack counts the burst ends against the done pulses that start its
+builds, which follow the ends one for one and in order, and marks its section current only when no
+end waits for its pulse and no build is pending. A burst cut off by the next header can have its
+build start after that header's burst has ended, so a fall and rise of valid alone does not show the
+build of the last burst. The request section falls with every done pulse and rises only with its
+newest build, which ends before the ACK section is current again. A cut-off burst therefore gets no
+answer of its own when the next burst follows at once: the answer covers both. The region is built
+from the decision on, starting with the ACK section, so deciding at the end of the turnaround lets a
+burst that starts within it (a repeated burst, or the peer's ACK_REQ after a timeout) restart the
+wait, and the answer carries the section built after that burst. The header then waits for the
+prefetch FIFO below to hold 96 beats or the whole region, so an answer with fragments starts that
+fill time after the turnaround. The header names the mode, which is RS(255,223) for a burst without
+fragments. With HARQ the sections and IR entries alone can fill those 96 beats before the planner
+has decided on its first slot, so the header also waits until the planner has taken a slot or has
+ended the slot list. A burst whose end is reported after the decision and before our header has gone
+out still restarts the turnaround, so we never transmit during a reception, but that answer carries
+the older section. From the decision until our burst has ended, the state machine marks no burst end
+as owed an answer and takes no section result of SETUP or SETUP_ACK (``tx_busy_q``). A burst that
+ends in that time gets no answer, and a SETUP or SETUP_ACK whose section result comes in that time
+neither brings the link up nor restarts it. From the cycle after the decision until each section is
+taken, bnh_burst holds it (``bst_ack_sec_hold``, ``bst_hqr_req_hold``), so a build asked for
+meanwhile starts only after the section has been read. The planner takes its first fragment when the
+answer is decided, takes retransmissions first and then new fragments under per-class credit, the
+window and ``BURST_MAX``, at most one take every two cycles, and queues slot headers for the
+assembler. Every take and class check is decided on copies of the offers, the queue heads and the IR
+count registered one cycle earlier, so that no output of bnh_burst follows an input in the same
+cycle. The offers are held until they are taken, and the idle cycle after each take skips the stale
+copy of the offer just taken. A candidate withdrawn by a scan or a burst start is not taken from its
+copy, and nothing is taken in the cycle in which ``bst_buf_burst_start`` is shown, one cycle after
+it is decided. Each take therefore comes one cycle later after its offer than a take on the offer
+itself would. The planner also copies the ``FEC`` and ``FRAG`` settings at its edge, so a write of
+them takes effect there one cycle later. When the answer waits only for the turnaround and would be
+a DATA burst, the planner is prepared: it closes the open fragments and counts the cycles without
+any candidate (no retransmission, no queued fragment in any class, no scan pending) toward its
+64-cycle wait for the first slot, up to 56 of them. It takes nothing and the ACK section is not read
+before the decision, so a burst heard within the turnaround still restarts the wait and is covered
+by the section sent, and the preparation starts again after it. An answer without fragments then
+starts about 16 cycles after the turnaround instead of 72. The assembler builds the header beat with
+two header encoders and builds the coded region one full beat per cycle. It holds the next slot
+header in a lookahead register, so the slot that owns the first word of a beat and the slot that
+starts inside it are both known. Each beat is merged word by word from the ACK section, the rotated
+header, the payload beat of each of the two slots (each rotated by its own offset), the payload
+words carried over from the previous store beat and up to two CRC words, with zero fill elsewhere.
+The payload intake in front of it trims each fragment's last beat, computes the CRC-32 as the beats
 arrive and keeps up to four beats, because a beat that ends one fragment and starts the next takes
 two store beats. The intake takes one store beat per cycle, so only fragments of 257 to 260 bytes
 can outrun it: five store beats feed 4.6 region beats, which bounds back-to-back slots of that
@@ -1493,11 +1493,11 @@ pulse, it holds late verdicts from that pulse until our request section is taken
 arrives before our answer has gone out only as a SETUP that the initiator sends at once (its
 ``LINK_EN`` set again after its link went down, or after its clk reset), because otherwise the peer
 transmits only after hearing our answer or on its own timeout, which covers two turnarounds and its
-longest burst. Header checks, queued verdicts and
-base steps of the burst heard all end before the done pulse, so in the usual exchange no read of
-the build is refused. A read can be refused only when a new burst arrives during the build, after a
-burst was cut off, on the peer's timeout or as such a SETUP, and then each refused read adds a
-cycle, as in the ACK builder. No section is then due within the budget, because the answer waits for the new burst.
+longest burst. Header checks, queued verdicts and base steps of the burst heard all end before the
+done pulse, so in the usual exchange no read of the build is refused. A read can be refused only
+when a new burst arrives during the build, after a burst was cut off, on the peer's timeout or as
+such a SETUP, and then each refused read adds a cycle, as in the ACK builder. No section is then due
+within the budget, because the answer waits for the new burst.
 
 We measure from the done pulse to valid, over seeds 1 to 8 of the unit's testbench in the
 simulator (``make harq-rx-req SEED=n``), at 2 MiB and depth 16:
