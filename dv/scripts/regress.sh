@@ -115,8 +115,8 @@ export out
 # Known failing tests: lines "- ``name`` ..." of the known-issues list's "Failing tests" section.
 # A line that names builds, simulators or seeds as ``PARAMS=set``, ``SIM=name`` or ``SEED=n`` covers
 # only those runs. A line that names error kinds as ``ERRORS=kind`` (several joined by "; ") covers
-# only a run that ended on the test's own result line, with exit 1 and no design assertion failure,
-# whose every error is of one of those kinds as the test's error summary counts them.
+# only a run that ended on the test's own result line, with exit 1 and no assertion failure, whose
+# every error is of one of those kinds as the test's error summary counts them.
 is_known() {
   local name="$1" p="$2" sim="$3" s="$4" log="$5" line kinds
   while read -r line; do
@@ -137,7 +137,8 @@ names_other() {
 }
 
 # A failed run's log ends on the test's result line with exit 1 and no design assertion failure,
-# the test's own log has no assertion failure of any scope, and its error summary counts all its
+# the test's own log (a path that rows differing only in error rate share) still holds that
+# result line and has no assertion failure of any scope, and its error summary counts all its
 # errors, each of the given kinds
 only_errors_of() {
   local log="$1" name="${2%%+*}" s="$3" kinds="$4" last test_log
